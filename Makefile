@@ -26,6 +26,9 @@ all: lint elab test
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/tb/ref.mk
+-include dv/tb/pwr.mk
+-include dv/tb/stats.mk
 -include syn/flow.mk
 -include dv/model/model.mk
 -include dv/tb_reg/reg.mk

@@ -8,10 +8,19 @@ module tb_top;
 
   tq_cmd_if cif (clk);
   tq_apb_if apb (clk);
+  tq_pwr_if pwr (clk);
 
   initial begin
     cif.rst_n = 1'b0;
     cif.sched_valid = '0;
+    pwr.pwr_valid = 1'b0;
+    pwr.pwr_sample = '0;
+    pwr.pwr_status = '0;
+    pwr.temp_valid = 1'b0;
+    pwr.temp_dimm = 1'b0;
+    pwr.temp_sample = '0;
+    pwr.temp_status = '0;
+    pwr.emergency = 1'b0;
   end
 
   tq_top dut (
@@ -32,14 +41,14 @@ module tb_top;
     .phy_ca1_o        (cif.phy_ca1),
     .phy_cs_o         (cif.phy_cs),
     .phy_slot_o       (cif.phy_slot),
-    .pwr_valid_i      (1'b0),
-    .pwr_sample_i     ('0),
-    .pwr_status_i     ('0),
-    .temp_valid_i     (1'b0),
-    .temp_dimm_i      (1'b0),
-    .temp_sample_i    ('0),
-    .temp_status_i    ('0),
-    .emergency_i      (1'b0),
+    .pwr_valid_i      (pwr.pwr_valid),
+    .pwr_sample_i     (pwr.pwr_sample),
+    .pwr_status_i     (pwr.pwr_status),
+    .temp_valid_i     (pwr.temp_valid),
+    .temp_dimm_i      (pwr.temp_dimm),
+    .temp_sample_i    (pwr.temp_sample),
+    .temp_status_i    (pwr.temp_status),
+    .emergency_i      (pwr.emergency),
     .PSEL             (apb.psel),
     .PENABLE          (apb.penable),
     .PWRITE           (apb.pwrite),
@@ -63,7 +72,11 @@ module tb_top;
     if (!$value$plusargs("test=%s", name)) name = "path_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
-    test = create(name, cif, apb, seed);
+    tq_top_test_pkg::pwr_vif = pwr;
+    test = tq_top_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_ref_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_pwr_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_stats_test_pkg::create(name, cif, apb, seed);
     if (test == null) begin
       $display("FAIL %s seed=%0d: no such test", name, seed);
       $fatal(1);

@@ -1,9 +1,11 @@
 TOP_DIR      := $(BUILD)/top
 TOP_SIM      := $(TOP_DIR)/sim
 TOP_LOGS     := $(TEST_LOGS)
-TOP_TB_SRCS  := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/env/cmd/tq_cmd_if.sv \
-                dv/env/cmd/tq_cmd_env_pkg.sv dv/tb/tq_top_tests.sv dv/tb/tb_top.sv
-TOP_DEPS     := $(TOP_TB_SRCS) $(wildcard dv/env/cmd/*.svh dv/env/apb/*.svh) \
+TOP_TB_SRCS  := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/env/cmd/tq_cmd_if.sv dv/env/pwr/tq_pwr_if.sv \
+                dv/env/cmd/tq_cmd_env_pkg.sv dv/env/pwr/tq_pwr_env_pkg.sv dv/tb/tq_top_tests.sv \
+                dv/tb/tq_ref_tests.sv \
+                dv/tb/tq_pwr_tests.sv dv/tb/tq_stats_tests.sv dv/tb/tb_top.sv
+TOP_DEPS     := $(TOP_TB_SRCS) $(wildcard dv/env/*/*.svh dv/env/*/*.sv) \
                 $(wildcard rtl/*/*.sv rtl/*.f rtl/*/*.f)
 TOP_CASES    := $(wildcard dv/tests/cases/*.txt)
 
@@ -31,7 +33,7 @@ top_sim: $(TOP_SIM)
 $(TOP_SIM): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o sim \
-	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb $(TOP_TB_SRCS)
+	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
 
 $(TOP_DIR)/cases.txt: $(TOP_CASES)
 	@mkdir -p $(TOP_DIR)

@@ -3,6 +3,9 @@ package tq_top_test_pkg;
   import tq_cmd_env_pkg::*;
   import tq_apb_pkg::*;
 
+  // Telemetry and emergency drivers, set by the testbench top before any test is built
+  virtual tq_pwr_if pwr_vif;
+
   // BASE TEST
   class tq_top_test;
     string name;

@@ -360,7 +360,7 @@ module tq_csr
   assign unused_inputs = ^{telem_if.pwr_valid, telem_if.pwr_mw, telem_if.src_switch,
                            telem_if.temp_valid, telem_if.temp, telem_if.temp_raw,
                            telem_if.pt_reject, telem_if.tt_reject, telem_if.fallback,
-                           therm_if.emergency_rise, therm_if.step_change, therm_if.hot,
-                           therm_if.pd_req, loop_if.frac, pprot[2:1]};
+                           therm_if.emergency_rise, therm_if.step_change,
+                           therm_if.pd_req, loop_if.frac, loop_if.update, pprot[2:1]};
 
 endmodule

@@ -181,6 +181,6 @@ module tq_gate
   assign unused_inputs = ^{cand_if.now, cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
                            cfg_if.period_end, cfg_if.bucket, cfg_if.cfg.starve_bound[1:0],
                            therm_if.emergency_rise, therm_if.step, therm_if.step_change,
-                           therm_if.hot, therm_if.pd_req};
+                           therm_if.pd_req};
 
 endmodule

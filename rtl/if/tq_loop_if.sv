@@ -4,7 +4,8 @@ interface tq_loop_if;
 
   logic [FRAC_W-1:0] frac;  // applied fraction after the minimum and the ramp
   logic              safe;  // no usable power source, safe level applied
+  logic              update;  // the controller stepped this cycle
 
-  modport loop(output frac, output safe);
-  modport unit(input frac, input safe);
+  modport loop(output frac, output safe, output update);
+  modport unit(input frac, input safe, input update);
 endinterface

@@ -6,7 +6,6 @@ interface tq_therm_if;
   logic                                emergency_rise;
   logic [NUM_DIMMS-1:0][   STEP_W-1:0] step;
   logic [NUM_DIMMS-1:0]                step_change;
-  logic [NUM_DIMMS-1:0]                hot;  // refresh interval halves
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] pd_req;
 
   modport thermal(
@@ -14,7 +13,6 @@ interface tq_therm_if;
       output emergency_rise,
       output step,
       output step_change,
-      output hot,
       output pd_req
   );
   modport unit(
@@ -22,7 +20,6 @@ interface tq_therm_if;
       input emergency_rise,
       input step,
       input step_change,
-      input hot,
       input pd_req
   );
 endinterface

@@ -1,3 +1,4 @@
 rtl/lib/tq_sync.sv
 rtl/lib/tq_ram_1p.sv
 rtl/lib/tq_ram_2p.sv
+rtl/lib/tq_mult.sv

@@ -174,11 +174,11 @@ module tq_top
   assign therm_if.emergency_rise  = 1'b0;
   assign therm_if.step            = '0;
   assign therm_if.step_change     = '0;
-  assign therm_if.hot             = '0;
   assign therm_if.pd_req          = '0;
 
   assign loop_if.frac             = '1;
   assign loop_if.safe             = 1'b0;
+  assign loop_if.update           = 1'b0;
 
   assign stats_bus.ack            = stats_bus.req;
   assign stats_bus.rdata          = '0;

@@ -1,0 +1,3 @@
+package tq_pwr_env_pkg;
+  import tq_pkg::*;
+endpackage
