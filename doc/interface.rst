@@ -468,8 +468,8 @@ Concurrent events
        requested, and the new value waits for the next commit.
    * - Commit requested while one is pending
      - Ignored. CTRL.COMMIT still reads 1 until the pending commit completes.
-   * - Counter cleared by a write in the cycle it increments
-     - The counter reads 1 afterwards. No event is lost.
+   * - Counter written in the cycle it increments
+     - The counter holds the written value plus the increment. No event is lost.
    * - INT_STATUS bit written 1 in the cycle its cause fires
      - The bit stays set.
    * - Clamp flag written 1 in the commit cycle that sets it
@@ -603,23 +603,23 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x1F4,EW_BG1,SR,15:0,RW,60,Background energy per cycle of a rank in self-refresh
    0x1F8,PD_IDLE,CYCLES,15:0,RW,512,Idle cycles before a power-down request under a cap. Zero becomes 1
    0x5FC,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
-   0x800,THROTTLED_CYCLES,COUNT,31:0,WC,0,Cycles with at least one throttle leave-out
-   0x804,FORCED_PASSES,COUNT,31:0,WC,0,Passes forced by the starvation guard
-   0x808,UNRECOGNIZED,COUNT,31:0,WC,0,Passed commands of class UNKNOWN
-   0x80C,FALLBACK_EVENTS,COUNT,31:0,WC,0,Switches of the power source away from telemetry
-   0x810,EMERGENCY_EVENTS,COUNT,31:0,WC,0,Rising edges of the qualified emergency level
-   0x820,WITHHELD0..23,COUNT,31:0,WC,0,Throttle leave-outs; register index kind*8+subchannel*4+rank with kind 0 activate; 1 read; 2 write
-   0x880,PT_REJECT0..4,COUNT,31:0,WC,0,Power samples rejected or clamped; index 0 status; 1 range; 2 slew; 3 stuck; 4 stale
-   0x8A0,TT_REJECT0..4,COUNT,31:0,WC,0,Temperature samples rejected or clamped; same index
+   0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
+   0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
+   0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
+   0x80C,FALLBACK_EVENTS,COUNT,31:0,RW,0,Switches of the power source away from telemetry
+   0x810,EMERGENCY_EVENTS,COUNT,31:0,RW,0,Rising edges of the qualified emergency level
+   0x820,WITHHELD0..23,COUNT,31:0,RW,0,Throttle leave-outs; register index kind*8+subchannel*4+rank with kind 0 activate; 1 read; 2 write
+   0x880,PT_REJECT0..4,COUNT,31:0,RW,0,Power samples rejected or clamped; index 0 status; 1 range; 2 slew; 3 stuck; 4 stale
+   0x8A0,TT_REJECT0..4,COUNT,31:0,RW,0,Temperature samples rejected or clamped; same index
    0x8C0,EST_POWER,MW,15:0,RO,0,Estimated power of the last completed period
    0x8C4,TELEM_POWER,MW,15:0,RO,0,Smoothed telemetry power
    0x8C8,LOOP_FRAC,FRAC,15:0,RO,0xFFFF,Applied loop fraction
    0x8CC,TEMP_FILT,DIMM0,15:0,RO,0,Smoothed temperature of DIMM 0
    0x8CC,TEMP_FILT,DIMM1,31:16,RO,0,Smoothed temperature of DIMM 1
-   0xC00,LOG_STATUS,COUNT,6:0,RO,0,Entries in the event log (0 to 64)
-   0xC00,LOG_STATUS,OVERFLOW,8,RO,0,An event was dropped because the log was full
-   0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; writing also clears OVERFLOW
-   0xC08,LOG_DATA_LO,DATA,31:0,RO,0,Bits 31:0 of the selected entry
+   0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
+   0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
+   0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
+   0xC08,LOG_DATA_LO,DATA,31:0,RO,0,Bits 31:0 of the selected entry; 0 past the last entry
    0xC0C,LOG_DATA_HI,DATA,31:0,RO,0,Bits 63:32 of the selected entry
 
 Where a row names a range (for example RANK_ACT_LIMIT0..7) the registers follow at 4-byte steps, and
@@ -739,6 +739,151 @@ from reset and never restarts. A new BUCKET_LEN applies from the bucket that sta
 An estimation period is a whole number ``K = EST_PERIOD / W`` of windows and ends at the end of a
 window. When a commit lowers ``K`` below the number of windows already counted, the period ends at
 the next window end.
+
+Statistics and event log
+------------------------
+
+The statistics block (0x800 to 0xCFC) holds the event counters, the read-only readouts of the power
+and thermal units and the event log. Every counter is 32 bits wide and wraps.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Adds one for
+   * - THROTTLED_CYCLES
+     - every gate decision cycle in which some activate, read or write got outcome ``THROTTLE``
+   * - FORCED_PASSES
+     - every ``PASS_FORCED`` candidate, so up to four in one cycle
+   * - UNRECOGNIZED
+     - every passed candidate of class ``UNKNOWN``, up to four in one cycle
+   * - FALLBACK_EVENTS
+     - every switch of the power source away from telemetry (the FALLBACK cause)
+   * - EMERGENCY_EVENTS
+     - every rising edge of the qualified emergency level
+   * - WITHHELD\ *i*
+     - every cycle in which rank ``r`` of subchannel ``s`` had a candidate of kind ``k`` with outcome
+       ``THROTTLE``, with ``i = 8k + 4s + r`` (kind 0 activate, 1 read, 2 write)
+   * - PT_REJECT\ *j*, TT_REJECT\ *j*
+     - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
+       time-out, as the telemetry unit reports them
+
+A counter counts the events of a gate decision cycle at the end of that cycle. Software may write
+a counter. The write loads the bytes whose PSTRB bit is set, and an event in the cycle of the load
+is added to the loaded value, so no event is lost. Loading a value just below 2^32 is the way to
+test a wrap. When a counter rolls over from 0xFFFFFFFF to 0, INT_STATUS.COUNTER_WRAP is set.
+
+Access timing
+~~~~~~~~~~~~~
+
+An access to the block is forwarded to the statistics unit in its first access cycle (the first
+cycle with PSEL and PENABLE high) and PREADY rises in the fourth access cycle, so each access has
+three wait states. Call the first access cycle ``a``.
+
+- A read returns the counts of every decision cycle up to and including ``a``.
+- A write loads the counter at the end of cycle ``a + 1``, together with the events of that cycle.
+- A read of EST_POWER, TELEM_POWER, LOOP_FRAC or TEMP_FILT returns the unit's value in cycle
+  ``a + 1``.
+- A write to a read-only register of the block, or any access to an address of the block that
+  the register table does not list, gets PSLVERR and changes nothing. A read of such an address
+  returns 0.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+The statistics unit raises FALLBACK, EMERGENCY, TELEM_REJECT, THERM_STEP, REF_URGENT, STARVE,
+COUNTER_WRAP and LOG_OVERFLOW. Each sets its INT_STATUS bit two cycles after the event
+(``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cause
+     - Event
+   * - FALLBACK
+     - the telemetry unit's FALLBACK strobe
+   * - EMERGENCY
+     - a rising edge of the qualified emergency level
+   * - TELEM_REJECT
+     - any power or temperature rejection, clamp or stale time-out
+   * - THERM_STEP
+     - a thermal step of either DIMM changed
+   * - REF_URGENT
+     - some rank's urgent flag (``hint_urgent_o``) rose
+   * - STARVE
+     - a ``PASS_FORCED`` candidate
+   * - COUNTER_WRAP
+     - a counter rolled over
+   * - LOG_OVERFLOW
+     - an event was lost by the log
+
+Event log
+~~~~~~~~~
+
+The log holds up to 64 entries of 64 bits in arrival order. LOG_STATUS.COUNT gives the number of
+entries, LOG_INDEX selects one (0 is the oldest), and LOG_DATA_LO and LOG_DATA_HI read it. An index
+at or past COUNT reads 0. A write to LOG_STATUS with any byte strobe set empties the log and clears
+OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Time: the DRAM-clock time of slot 0 of the offer in stage C1 in the cycle the event reached
+       the statistics unit. Events of one cycle carry the same time.
+   * - 39:32
+     - Code (table below)
+   * - 47:40
+     - Argument
+   * - 63:48
+     - Value
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 35 35
+
+   * - Code
+     - Event
+     - Argument
+     - Value
+   * - 1
+     - Commit
+     - 0
+     - 0
+   * - 2
+     - Power source change (fallback or return)
+     - 0
+     - the new source (0 telemetry, 1 estimator, 2 none)
+   * - 3
+     - Emergency level change
+     - 0
+     - the new level
+   * - 4
+     - Thermal step change
+     - DIMM
+     - the new step
+   * - 5
+     - Rank became urgent
+     - ``4s + r``
+     - 1
+   * - 6
+     - Pass forced by the starvation guard
+     - ``4s + r``
+     - the command class (``cmd_class_e``)
+
+Several events can arrive in one cycle. Each source (commit, power source, emergency, each DIMM's
+step, each rank's urgent flag and each of the four PHY lanes' forced pass) keeps one pending event,
+and one pending event is written per cycle in round-robin order, so entries of one cycle may be
+written over several cycles and keep their time. A second event of a source that arrives before
+its pending one is written is lost, and sets OVERFLOW.
 
 Changes from the plan
 ---------------------

@@ -5,4 +5,5 @@ rtl/pkg/tq_pkg.sv
 -f rtl/tap/tap.f
 -f rtl/faw/faw.f
 -f rtl/gate/gate.f
+-f rtl/stats/stats.f
 rtl/top/tq_top.sv

@@ -91,18 +91,31 @@ def baseline(target, timeout, keep):
     return status == 0
 
 
+# Edits above a row move its line, so the old text is looked for at the row's line first and then
+# outward from it. A text that now occurs twice at the same distance is ambiguous and not applied.
+def locate(lines, number, old):
+    for distance in range(len(lines) + 1):
+        found = [index for index in {number - 1 - distance, number - 1 + distance}
+                 if 0 <= index < len(lines) and lines[index].strip() == old]
+        if len(found) == 1:
+            return found[0]
+        if len(found) > 1:
+            return None
+    return None
+
+
 def mutant(row, timeout, keep):
     folder = WORK / row["id"]
     copy_tree(folder)
     source = folder / row["file"]
-    number = int(row["line"])
     lines = source.read_text().splitlines(keepends=True) if source.exists() else []
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    index = locate(lines, int(row["line"]), row["old"])
+    if index is None:
         shutil.rmtree(folder)
         return "not-applied", 0.0
-    text = lines[number - 1]
+    text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
 
     status, output, seconds = run_target(folder, row["target"], timeout)
@@ -173,7 +186,7 @@ def main():
             elif status == "waived":
                 print(f"WAIVED: {label} survives {row['target']} ({waivers[row['id']]})")
             elif status == "not-applied":
-                print(f"FAIL: {label} not applied, the line no longer reads: {row['old']}")
+                print(f"FAIL: {label} not applied, no line of the file reads: {row['old']}")
             else:
                 print(f"FAIL: {label} {status} ({row['target']}, {log})")
 

@@ -763,7 +763,8 @@ task test_reg_stats();
   model.forget_dynamic();
   foreach (model.order[i]) begin
     bit [11:0] a = model.order[i];
-    if (model.is_stats(a) && model.desc[a].acc == ACC_WC && a != 12'h890 && a != 12'h8B0) begin
+    if (model.is_stats(a) && model.desc[a].acc == ACC_RW && model.desc[a].dynamic != 0 &&
+        a != 12'h890 && a != 12'h8B0) begin
       counters.push_back(a);
       model.set_stat(a, 0);
     end
@@ -781,9 +782,11 @@ task test_reg_stats();
   wr(REG_LOG_INDEX, 32'h3F, 4'hF, 3'b000);
   rd_check(REG_LOG_INDEX);
 
-  // Any write clears a counter
+  // A write loads the strobed bytes of a counter
   foreach (counters[i]) begin
-    wr(counters[i], $urandom());
+    wr(counters[i], $urandom(), 4'($urandom()));
+    rd_check(counters[i]);
+    wr(counters[i], 32'h0);
     rd_check(counters[i]);
   end
 
@@ -800,5 +803,13 @@ task test_reg_stats();
   rd_check(REG_UNRECOGNIZED);
   wr(REG_UNRECOGNIZED, 32'hFFFF_FFFF);
   rd_check(REG_UNRECOGNIZED);
+
+  // One more event wraps the counter and raises COUNTER_WRAP
+  arm_irq(32'h1 << INT_COUNTER_WRAP);
+  offer_unknown(1);
+  model.set_stat(REG_UNRECOGNIZED, 0);
+  rd_check(REG_UNRECOGNIZED);
+  check_irq(1'b1, "after UNRECOGNIZED wrapped");
+  arm_irq(32'h0);
   foreach (counters[i]) rd_check(counters[i]);
 endtask

@@ -6,3 +6,5 @@ rtl/chk/tq_gate_chk.sv
 rtl/chk/tq_gate_bind.sv
 rtl/chk/tq_csr_chk.sv
 rtl/chk/tq_csr_bind.sv
+rtl/chk/tq_stats_chk.sv
+rtl/chk/tq_stats_bind.sv

@@ -129,6 +129,21 @@ module tq_top
       .phy_slot    (phy_slot_o)
   );
 
+  // STATISTICS
+  tq_stats u_stats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if.unit),
+      .cand_if  (cand_if.unit),
+      .issue_if (issue_if.unit),
+      .ref_if   (ref_if.unit),
+      .telem_if (telem_if.unit),
+      .energy_if(energy_if.unit),
+      .therm_if (therm_if.unit),
+      .loop_if  (loop_if.unit),
+      .stats_bus(stats_bus.target)
+  );
+
   // UNITS NOT YET BUILT
   // Each interface below is held at the idle value of its unit: every throttle permits, no refresh
   // request, no emergency, no telemetry. The known-issues list names each one.
@@ -180,10 +195,6 @@ module tq_top
   assign loop_if.safe             = 1'b0;
   assign loop_if.update           = 1'b0;
 
-  assign stats_bus.ack            = stats_bus.req;
-  assign stats_bus.rdata          = '0;
-  assign stats_bus.error          = 1'b1;
-  assign stats_bus.irq_cause      = '0;
 
   assign hint_pullin_o            = ref_if.pullin;
   assign hint_urgent_o            = ref_if.urgent;
@@ -194,12 +205,10 @@ module tq_top
   // reader until the units above are built.
   logic unused_signals;
   assign unused_signals = ^{pwr_valid_i, pwr_sample_i, pwr_status_i, temp_valid_i, temp_dimm_i,
-                            temp_sample_i, temp_status_i, emergency_i, energy_if.est_valid,
-                            energy_if.est_mw, limit_if.rank_act_limit, limit_if.subch_act_limit,
+                            temp_sample_i, temp_status_i, emergency_i, limit_if.rank_act_limit, limit_if.subch_act_limit,
                             limit_if.chan_act_limit, limit_if.rd_rate, limit_if.wr_rate,
                             cfg_if.cfg, cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
                             cfg_if.period_end, cfg_if.bucket, issue_if.outcome, issue_if.stalled,
-                            issue_if.offered, issue_if.withheld, issue_if.charged,
-                            stats_bus.write, stats_bus.addr, stats_bus.wdata, stats_bus.strb};
+                            issue_if.offered, issue_if.charged};
 
 endmodule

@@ -274,24 +274,24 @@ class tq_reg_model;
     field(12'h5FC, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
 
     // Statistics block
-    field(12'h800, "THROTTLED_CYCLES", "COUNT", 31, 0, ACC_WC, 0, all);
-    field(12'h804, "FORCED_PASSES", "COUNT", 31, 0, ACC_WC, 0, all);
-    field(12'h808, "UNRECOGNIZED", "COUNT", 31, 0, ACC_WC, 0, all);
-    field(12'h80C, "FALLBACK_EVENTS", "COUNT", 31, 0, ACC_WC, 0, all);
-    field(12'h810, "EMERGENCY_EVENTS", "COUNT", 31, 0, ACC_WC, 0, all);
+    field(12'h800, "THROTTLED_CYCLES", "COUNT", 31, 0, ACC_RW, 0, all);
+    field(12'h804, "FORCED_PASSES", "COUNT", 31, 0, ACC_RW, 0, all);
+    field(12'h808, "UNRECOGNIZED", "COUNT", 31, 0, ACC_RW, 0, all);
+    field(12'h80C, "FALLBACK_EVENTS", "COUNT", 31, 0, ACC_RW, 0, all);
+    field(12'h810, "EMERGENCY_EVENTS", "COUNT", 31, 0, ACC_RW, 0, all);
     for (int i = 0; i < 24; i++)
-      field(12'h820 + 4 * i, $sformatf("WITHHELD%0d", i), "COUNT", 31, 0, ACC_WC, 0, all);
+      field(12'h820 + 4 * i, $sformatf("WITHHELD%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
     for (int i = 0; i < 5; i++)
-      field(12'h880 + 4 * i, $sformatf("PT_REJECT%0d", i), "COUNT", 31, 0, ACC_WC, 0, all);
+      field(12'h880 + 4 * i, $sformatf("PT_REJECT%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
     for (int i = 0; i < 5; i++)
-      field(12'h8A0 + 4 * i, $sformatf("TT_REJECT%0d", i), "COUNT", 31, 0, ACC_WC, 0, all);
+      field(12'h8A0 + 4 * i, $sformatf("TT_REJECT%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
     field(12'h8C0, "EST_POWER", "MW", 15, 0, ACC_RO, 0, all);
     field(12'h8C4, "TELEM_POWER", "MW", 15, 0, ACC_RO, 0, all);
     field(12'h8C8, "LOOP_FRAC", "FRAC", 15, 0, ACC_RO, 16'hFFFF, all);
     field(12'h8CC, "TEMP_FILT", "DIMM0", 15, 0, ACC_RO, 0, all);
     field(12'h8CC, "TEMP_FILT", "DIMM1", 31, 16, ACC_RO, 0, all);
-    field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_RO, 0, all);
-    field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_RO, 0, all);
+    field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_WC, 0, all);
+    field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_WC, 0, all);
     field(12'hC04, "LOG_INDEX", "INDEX", 5, 0, ACC_RW, 0);
     field(12'hC08, "LOG_DATA_LO", "DATA", 31, 0, ACC_RO, 0, all);
     field(12'hC0C, "LOG_DATA_HI", "DATA", 31, 0, ACC_RO, 0, all);
@@ -396,7 +396,8 @@ class tq_reg_model;
       ACC_WC: value[addr] &= ~bytes;
       default: ;
     endcase
-    if (addr == 12'hC04 && strb != 0) value[12'hC00][8] = 0;
+    // A write to LOG_STATUS with any strobe empties the whole log
+    if (addr == 12'hC00 && strb != 0) value[12'hC00] = 0;
     return 0;
   endfunction
 

@@ -1,0 +1,12 @@
+// Attaches tq_stats_chk to every tq_stats.
+bind tq_stats tq_stats_chk u_stats_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (stats_bus.req),
+    .ack         (stats_bus.ack),
+    .busy        (busy_q),
+    .irq_cause   (stats_bus.irq_cause),
+    .log_count   (log_count),
+    .log_overflow(log_overflow),
+    .log_drop    (log_drop)
+);

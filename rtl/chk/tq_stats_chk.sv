@@ -1,0 +1,54 @@
+// Register-bus handshake and event-log checks for tq_stats.
+module tq_stats_chk
+  import tq_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               req,
+    input logic               ack,
+    input logic               busy,
+    input logic [NUM_INT-1:0] irq_cause,
+    input logic [        6:0] log_count,
+    input logic               log_overflow,
+    input logic               log_drop
+);
+
+  localparam int unsigned LOG_DEPTH = 64;
+
+  // REGISTER BUS
+  a_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> !busy)
+  else $error("statistics request while one is open");
+
+  a_ack_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) req |=> !ack ##1 ack)
+  else $error("statistics request not acknowledged in the second cycle after it");
+
+  a_ack_single :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack)
+  else $error("acknowledge longer than one cycle");
+
+  a_ack_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> busy)
+  else $error("acknowledge without a request");
+
+  // INTERRUPT CAUSES
+  a_local_causes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !irq_cause[INT_CLAMP] && !irq_cause[INT_COMMIT_DONE])
+  else $error("statistics raised a cause that belongs to the register block");
+
+  // EVENT LOG
+  a_log_count :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= 7'(LOG_DEPTH))
+  else $error("event log holds more than its depth");
+
+  a_log_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) log_drop |=> log_overflow)
+  else $error("a lost event did not set OVERFLOW");
+
+  a_overflow_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) log_drop |=> irq_cause[INT_LOG_OVERFLOW])
+  else $error("a lost event did not raise LOG_OVERFLOW");
+
+endmodule

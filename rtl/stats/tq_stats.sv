@@ -1,0 +1,289 @@
+// Statistics counters, readouts and interrupt causes behind the register bus.
+module tq_stats
+  import tq_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          tq_cfg_if.unit      cfg_if,
+          tq_cand_if.unit     cand_if,
+          tq_issue_if.unit    issue_if,
+          tq_ref_if.unit      ref_if,
+          tq_telem_if.unit    telem_if,
+          tq_energy_if.unit   energy_if,
+          tq_therm_if.unit    therm_if,
+          tq_loop_if.unit     loop_if,
+          tq_regbus_if.target stats_bus
+);
+
+  // COUNTER MAP
+  localparam int unsigned NUM_WITHHELD = NUM_KINDS * NUM_RANKS_TOTAL;
+  localparam int unsigned C_THROTTLED = 0;
+  localparam int unsigned C_FORCED = 1;
+  localparam int unsigned C_UNRECOGNIZED = 2;
+  localparam int unsigned C_FALLBACK = 3;
+  localparam int unsigned C_EMERGENCY = 4;
+  localparam int unsigned C_WITHHELD0 = 5;
+  localparam int unsigned C_PT_REJECT0 = C_WITHHELD0 + NUM_WITHHELD;
+  localparam int unsigned C_TT_REJECT0 = C_PT_REJECT0 + NUM_REJECT;
+  localparam int unsigned NUM_COUNTERS = C_TT_REJECT0 + NUM_REJECT;
+  localparam int unsigned INC_W = 3;  // up to four lanes in one cycle
+
+  // Word offsets inside the statistics block, from REG_THROTTLED_CYCLES
+  localparam int unsigned WORD_W = 8;
+  localparam logic [WORD_W-1:0] W_WITHHELD0 = WORD_W'((REG_WITHHELD0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_PT_REJECT0 = WORD_W'((REG_PT_REJECT0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TT_REJECT0 = WORD_W'((REG_TT_REJECT0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_EST_POWER = WORD_W'((REG_EST_POWER - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TELEM_POWER = WORD_W'((REG_TELEM_POWER - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_LOOP_FRAC = WORD_W'((REG_LOOP_FRAC - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TEMP_FILT = WORD_W'((REG_TEMP_FILT - STATS_BASE) >> 2);
+
+  // EVENTS OF THIS CYCLE
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
+  logic [       INC_W-1:0]            forced_lanes;
+  logic [       INC_W-1:0]            unknown_lanes;
+
+  always_comb begin
+    forced_lanes  = '0;
+    unknown_lanes = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int l = 0; l < NUM_PASS; l++) begin
+        forced_lanes  += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].forced);
+        unknown_lanes += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].cls == CLS_UNKNOWN);
+      end
+    end
+
+    increment                 = '0;
+    increment[C_THROTTLED]    = INC_W'(|issue_if.withheld);
+    increment[C_FORCED]       = forced_lanes;
+    increment[C_UNRECOGNIZED] = unknown_lanes;
+    increment[C_FALLBACK]     = INC_W'(telem_if.fallback);
+    increment[C_EMERGENCY]    = INC_W'(therm_if.emergency_rise);
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          increment[C_WITHHELD0+k*NUM_RANKS_TOTAL+s*NUM_RANKS+r] =
+              INC_W'(issue_if.withheld[s][r][k]);
+        end
+      end
+    end
+    for (int j = 0; j < NUM_REJECT; j++) begin
+      increment[C_PT_REJECT0+j] = INC_W'(telem_if.pt_reject[j]);
+      increment[C_TT_REJECT0+j] = INC_W'(telem_if.tt_reject[j]);
+    end
+  end
+
+  // REQUEST STAGE
+  // A request is held for one cycle and answered from flops in the cycle after that.
+  logic                  busy_q;
+  logic                  ack_q;
+  logic                  write_q;
+  logic [APB_ADDR_W-1:0] addr_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [APB_STRB_W-1:0] strb_q;
+  logic                  serve;
+
+  assign serve = busy_q && !ack_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      ack_q  <= 1'b0;
+    end else begin
+      ack_q <= serve;
+      if (stats_bus.req) busy_q <= 1'b1;
+      else if (ack_q) busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stats_bus.req) begin
+      write_q <= stats_bus.write;
+      addr_q  <= stats_bus.addr;
+      wdata_q <= stats_bus.wdata;
+      strb_q  <= stats_bus.strb;
+    end
+  end
+
+  // DECODE
+  logic                    in_counters;
+  logic                    in_log;
+  logic [      WORD_W-1:0] word;
+  logic                    counter_hit;
+  logic [NUM_COUNTERS-1:0] counter_select;
+  logic                    readout_hit;
+  logic                    log_status_hit;
+  logic                    log_index_hit;
+  logic                    log_data_hit;
+  logic                    mapped;
+  logic                    writable;
+  logic [  APB_DATA_W-1:0] byte_mask;
+
+  assign in_counters = addr_q[APB_ADDR_W-1:8] == STATS_BASE[APB_ADDR_W-1:8];
+  assign in_log = addr_q[APB_ADDR_W-1:4] == REG_LOG_STATUS[APB_ADDR_W-1:4];
+  assign word = addr_q[WORD_W+1:2];
+
+  always_comb begin
+    counter_select = '0;
+    if (in_counters && addr_q[1:0] == 2'b00) begin
+      for (int j = 0; j < C_WITHHELD0; j++) counter_select[j] = word == WORD_W'(j);
+      for (int j = 0; j < NUM_WITHHELD; j++) begin
+        counter_select[C_WITHHELD0+j] = word == W_WITHHELD0 + WORD_W'(j);
+      end
+      for (int j = 0; j < NUM_REJECT; j++) begin
+        counter_select[C_PT_REJECT0+j] = word == W_PT_REJECT0 + WORD_W'(j);
+        counter_select[C_TT_REJECT0+j] = word == W_TT_REJECT0 + WORD_W'(j);
+      end
+    end
+  end
+
+  assign counter_hit = |counter_select;
+  assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
+                       (word >= W_EST_POWER && word <= W_TEMP_FILT);
+  assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
+  assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
+  assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
+                                   addr_q[3:0] == REG_LOG_DATA_HI[3:0]);
+  assign mapped = counter_hit || readout_hit || log_status_hit || log_index_hit || log_data_hit;
+  assign writable = counter_hit || log_status_hit || log_index_hit;
+
+  always_comb begin
+    for (int b = 0; b < APB_STRB_W; b++) byte_mask[b*8+:8] = {8{strb_q[b]}};
+  end
+
+  // COUNTERS
+  // A write loads the strobed bytes, and an event of the same cycle adds to the loaded value.
+  logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_q;
+  logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_d;
+  logic [NUM_COUNTERS-1:0]            wrap_d;
+  logic [NUM_COUNTERS-1:0]            wrapped_q;
+  logic                               load;
+
+  assign load = serve && write_q && writable;
+
+  always_comb begin
+    for (int j = 0; j < NUM_COUNTERS; j++) begin
+      logic [CNT_W-1:0] base;
+      base = (load && counter_select[j]) ? (count_q[j] & ~byte_mask) | (wdata_q & byte_mask) :
+                                           count_q[j];
+      {wrap_d[j], count_d[j]} = {1'b0, base} + (CNT_W + 1)'(increment[j]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q   <= '0;
+      wrapped_q <= '0;
+    end else begin
+      count_q   <= count_d;
+      wrapped_q <= wrap_d;
+    end
+  end
+
+  // EVENT LOG
+  logic [         5:0] log_index_q;
+  logic [         6:0] log_count;
+  logic                log_overflow;
+  logic [        63:0] log_entry;
+  logic                log_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) log_index_q <= '0;
+    else if (load && log_index_hit && strb_q[0]) log_index_q <= wdata_q[5:0];
+  end
+
+  tq_stats_log u_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (cand_if.now),
+      .commit    (cfg_if.commit),
+      .src_switch(telem_if.src_switch),
+      .pwr_src   (telem_if.pwr_src),
+      .emergency (therm_if.emergency),
+      .step      (therm_if.step),
+      .step_change(therm_if.step_change),
+      .urgent    (ref_if.urgent),
+      .lane      (issue_if.lane),
+      .clear     (load && log_status_hit && strb_q != '0),
+      .read      (stats_bus.req),
+      .index     (log_index_q),
+      .count     (log_count),
+      .overflow  (log_overflow),
+      .entry     (log_entry),
+      .drop      (log_drop)
+  );
+
+  // READ DATA
+  logic [APB_DATA_W-1:0] read_word;
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic                  error_q;
+
+  always_comb begin
+    read_word = '0;
+    for (int j = 0; j < NUM_COUNTERS; j++) begin
+      if (counter_select[j]) read_word = count_q[j];
+    end
+    if (readout_hit) begin
+      case (word)
+        W_EST_POWER:   read_word = APB_DATA_W'(energy_if.est_mw);
+        W_TELEM_POWER: read_word = APB_DATA_W'(telem_if.pwr_mw);
+        W_LOOP_FRAC:   read_word = APB_DATA_W'(loop_if.frac);
+        default:       read_word = {telem_if.temp[1], telem_if.temp[0]};
+      endcase
+    end
+    if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
+    if (log_index_hit) read_word = APB_DATA_W'(log_index_q);
+    if (log_data_hit) begin
+      read_word = addr_q[2] ? log_entry[63:32] : log_entry[31:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else if (serve) begin
+      error_q <= !mapped || (write_q && !writable);
+      rdata_q <= (!mapped || write_q) ? '0 : read_word;
+    end
+  end
+
+  assign stats_bus.ack   = ack_q;
+  assign stats_bus.rdata = rdata_q;
+  assign stats_bus.error = error_q;
+
+  // INTERRUPT CAUSES
+  logic [NUM_RANKS_TOTAL-1:0] urgent_q;
+  logic [        NUM_INT-1:0] cause_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_q <= '0;
+      cause_q  <= '0;
+    end else begin
+      urgent_q                  <= ref_if.urgent;
+      cause_q                   <= '0;
+      cause_q[INT_FALLBACK]     <= telem_if.fallback;
+      cause_q[INT_EMERGENCY]    <= therm_if.emergency_rise;
+      cause_q[INT_TELEM_REJECT] <= |{telem_if.pt_reject, telem_if.tt_reject};
+      cause_q[INT_THERM_STEP]   <= |therm_if.step_change;
+      cause_q[INT_REF_URGENT]   <= |(ref_if.urgent & ~urgent_q);
+      cause_q[INT_STARVE]       <= forced_lanes != '0;
+      cause_q[INT_COUNTER_WRAP] <= |wrapped_q;
+      cause_q[INT_LOG_OVERFLOW] <= log_drop;
+    end
+  end
+
+  assign stats_bus.irq_cause = cause_q;
+
+  // Candidates, most of the configuration and the other refresh outputs belong to other units
+  logic unused_inputs;
+  assign unused_inputs = ^{cand_if.cand, cfg_if.cfg, cfg_if.bucket_end, cfg_if.window_end,
+                           cfg_if.period_end, cfg_if.bucket, ref_if.col_exempt, ref_if.act_block,
+                           ref_if.pullin, ref_if.rfm_req, telem_if.pwr_valid, telem_if.temp_valid,
+                           telem_if.temp_raw, telem_if.temp_lost, energy_if.est_valid,
+                           therm_if.pd_req, loop_if.safe, loop_if.update, issue_if.outcome,
+                           issue_if.stalled, issue_if.offered, issue_if.charged,
+                           addr_q[APB_ADDR_W-1:WORD_W+2]};
+
+endmodule
