@@ -1,0 +1,3 @@
+rtl/ref/tq_ref_rank.sv
+rtl/ref/tq_ref_raa.sv
+rtl/ref/tq_ref_guard.sv
