@@ -1,0 +1,191 @@
+// Reference models of the activate budget and the read and write credits, from their specification.
+package budget_ref_pkg;
+  import tq_pkg::*;
+
+  localparam int NUM_ALL_RANKS = NUM_SUBCH * NUM_RANKS;
+  localparam int TOKEN = 256;
+
+  // One cycle of the issue bus as the models see it
+  typedef struct {
+    bit act[NUM_SUBCH][NUM_PASS];
+    int rank[NUM_SUBCH][NUM_PASS];
+    int reads[NUM_SUBCH];
+    int writes[NUM_SUBCH];
+    bit act_withheld[NUM_SUBCH];
+  } bus_t;
+
+  // ACTIVATE BUDGET
+  // The window is a list of buckets, oldest first, each holding its activates per rank.
+  class act_budget_ref;
+    typedef int counts_t[NUM_ALL_RANKS];
+
+    counts_t buckets                                        [        $];
+    bit      flag                                           [NUM_SUBCH];
+    longint  flag_since                                     [NUM_SUBCH];
+    longint  cycle;  // 1 in the first cycle with rst_n high
+
+    // Permits in force in the next cycle
+    bit      rank_ok                                        [NUM_SUBCH] [NUM_RANKS];
+    bit      min_share_ok                                   [NUM_SUBCH] [NUM_RANKS];
+    bit      emer_rank_ok                                   [NUM_SUBCH] [NUM_RANKS];
+    int      subch_allow                                    [NUM_SUBCH];
+    int      chan_allow                                     [NUM_SUBCH];
+    int      priority_subch;
+    int      headroom;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      counts_t empty;
+      foreach (empty[i]) empty[i] = 0;
+      buckets = {};
+      buckets.push_back(empty);
+      cycle = 0;
+      foreach (flag[s]) begin
+        flag[s] = 0;
+        flag_since[s] = 0;
+        subch_allow[s] = 0;
+        chan_allow[s] = 0;
+        foreach (rank_ok[s][r]) begin
+          rank_ok[s][r] = 0;
+          min_share_ok[s][r] = 0;
+          emer_rank_ok[s][r] = 0;
+        end
+      end
+      priority_subch = 0;
+      headroom = 0;
+    endfunction
+
+    function int rank_sum(int s, int r);
+      int total = 0;
+      foreach (buckets[b]) total += buckets[b][s*NUM_RANKS+r];
+      return total;
+    endfunction
+
+    function int subch_sum(int s);
+      int total = 0;
+      for (int r = 0; r < NUM_RANKS; r++) total += rank_sum(s, r);
+      return total;
+    endfunction
+
+    static function int clamp(int value, int low, int high);
+      return (value < low) ? low : (value > high) ? high : value;
+    endfunction
+
+    function void step(bus_t bus, bit bucket_end, int rank_limit[NUM_SUBCH][NUM_RANKS],
+                       int subch_limit[NUM_SUBCH], int chan_limit, int min_share, int emer_limit);
+      bit passed[NUM_SUBCH];
+      int chan_sum;
+      cycle++;
+
+      // Count this cycle's activates
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        passed[s] = 0;
+        for (int l = 0; l < NUM_PASS; l++) begin
+          if (bus.act[s][l]) begin
+            buckets[$][s*NUM_RANKS+bus.rank[s][l]]++;
+            passed[s] = 1;
+          end
+        end
+      end
+
+      // Withheld flags against the split in force this cycle
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        if (passed[s]) begin
+          flag[s] = 0;
+        end else if (bus.act_withheld[s] && chan_allow[s] < 2 && !flag[s]) begin
+          flag[s] = 1;
+          flag_since[s] = cycle;
+        end
+      end
+
+      // A bucket end opens an empty bucket and drops the oldest beyond 16
+      if (bucket_end) begin
+        counts_t empty;
+        foreach (empty[i]) empty[i] = 0;
+        buckets.push_back(empty);
+        while (buckets.size() > NUM_BUCKETS) void'(buckets.pop_front());
+      end
+
+      // Permits of the next cycle
+      chan_sum = 0;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          int sum = rank_sum(s, r);
+          rank_ok[s][r] = sum < rank_limit[s][r];
+          min_share_ok[s][r] = sum < min_share;
+          emer_rank_ok[s][r] = sum < emer_limit;
+        end
+        subch_allow[s] = clamp(subch_limit[s] - subch_sum(s), 0, 2);
+        chan_sum += subch_sum(s);
+      end
+      headroom = (chan_limit > chan_sum) ? chan_limit - chan_sum : 0;
+
+      if (flag[0] != flag[1]) priority_subch = flag[1] ? 1 : 0;
+      else if (flag[0] && flag_since[0] != flag_since[1])
+        priority_subch = (flag_since[0] < flag_since[1]) ? 0 : 1;
+      else priority_subch = int'((cycle + 1) % 2);
+
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        if (s == priority_subch) chan_allow[s] = (headroom >= 3) ? 2 : (headroom >= 1) ? 1 : 0;
+        else chan_allow[s] = (headroom >= 4) ? 2 : (headroom >= 2) ? 1 : 0;
+      end
+    endfunction
+  endclass
+
+  // CREDITS
+  // Index [subchannel][kind] with kind 0 read, 1 write, 2 emergency read, 3 emergency write.
+  class cas_limit_ref;
+    localparam int NUM_CREDITS = 4;
+    localparam int RESET_CREDIT = 64 * TOKEN;
+
+    int credit[NUM_SUBCH][NUM_CREDITS];
+    int allow[NUM_SUBCH][NUM_CREDITS];
+    int floor_hits;  // updates in which debt below the floor was forgotten
+
+    function new();
+      floor_hits = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (credit[s, k]) begin
+        credit[s][k] = RESET_CREDIT;
+        allow[s][k]  = 0;
+      end
+    endfunction
+
+    function void step(bus_t bus, int rd_rate[NUM_SUBCH], int wr_rate[NUM_SUBCH],
+                       int rd_depth[NUM_SUBCH], int wr_depth[NUM_SUBCH], int emer_rd_rate,
+                       int emer_wr_rate);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int k = 0; k < NUM_CREDITS; k++) begin
+          int passes;
+          int rate;
+          int depth;
+          int level;
+          passes = (k % 2 == 0) ? bus.reads[s] : bus.writes[s];
+          depth  = (k % 2 == 0) ? rd_depth[s] : wr_depth[s];
+          case (k)
+            0: rate = rd_rate[s];
+            1: rate = wr_rate[s];
+            2: rate = emer_rd_rate;
+            default: rate = emer_wr_rate;
+          endcase
+          level = credit[s][k] - TOKEN * passes;
+          if (level < -depth * TOKEN) begin
+            level = -depth * TOKEN;
+            floor_hits++;
+          end
+          level = level + rate;
+          if (level > depth * TOKEN) level = depth * TOKEN;
+          credit[s][k] = level;
+          allow[s][k]  = (level < 0) ? 0 : (level / TOKEN > 2) ? 2 : level / TOKEN;
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,823 @@
+// Unit testbench of tq_act_budget and tq_cas_limit against budget_ref_pkg, with a small gate model.
+module tb_budget;
+  import tq_pkg::*;
+  import budget_ref_pkg::*;
+
+  localparam int RANDOM_CYCLES = 60_000;
+  localparam int REPORT_LIMIT = 20;
+  localparam int FAIL_LIMIT = 200;
+
+  logic clk;
+  logic rst_n;
+
+  tq_cfg_if cfg_if ();
+  tq_issue_if issue_if ();
+  tq_limit_if limit_if ();
+  tq_budget_if budget_if ();
+  tq_cas_if cas_if ();
+
+  tq_act_budget u_budget (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if.unit),
+      .issue_if (issue_if.unit),
+      .limit_if (limit_if.unit),
+      .budget_if(budget_if.budget)
+  );
+
+  tq_cas_limit u_cas (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if.unit),
+      .issue_if(issue_if.unit),
+      .limit_if(limit_if.unit),
+      .cas_if  (cas_if.cas)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TESTBENCH STATE
+  typedef struct {
+    bit         valid;
+    cmd_class_e cls;
+    int         rank;
+    bit         exempt;   // read or write under a refresh exemption
+    bit         expired;  // the starvation guard would force it
+  } cand_s;
+
+  act_budget_ref act_model;
+  cas_limit_ref cas_model;
+  int unsigned seed;
+  longint cycle;
+  bit started;
+  bit emergency;
+  cand_s cand[NUM_SUBCH][NUM_CAND];
+  bus_t bus;
+
+  int unsigned checks;
+  int unsigned mismatches;
+  int unsigned checker_fires;
+  int unsigned tb_errors;
+  int unsigned acts_passed;
+  int unsigned acts_withheld;
+  int unsigned cols_passed;
+  int unsigned cols_withheld;
+  int unsigned forced_passes;
+  int unsigned min_share_passes;
+  int unsigned split_contested;
+  int unsigned resets;
+  int unsigned commits;
+  int unsigned headroom_seen[5];  // cycles by channel headroom 0, 1, 2, 3, 4 or more
+  int unsigned older_seen;  // both flags held, one older
+
+  // Timebase as tq_timebase builds it
+  int bucket_cycle;
+  longint bucket_count;
+  bit commit_pending;
+  cfg_t pending_cfg;
+
+  function automatic int below(int limit);
+    return int'($urandom_range(limit - 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic int checker_flags();
+    int flags;
+    flags = $countones(u_budget.u_act_budget_chk.allow_range);
+    flags += $countones(u_budget.u_act_budget_chk.subch_over);
+    flags += $countones(u_budget.u_act_budget_chk.split_over);
+    flags += $countones(u_budget.u_act_budget_chk.split_order);
+    flags += $countones(u_budget.u_act_budget_chk.subch_mismatch);
+    flags += $countones(u_budget.u_act_budget_chk.chan_mismatch);
+    flags += $countones(u_budget.u_act_budget_chk.sum_range);
+    flags += $countones(u_budget.u_act_budget_chk.rank_permit);
+    flags += $countones(u_budget.u_act_budget_chk.rank_twice);
+    flags += $countones(u_budget.u_act_budget_chk.act_unpermitted);
+    flags += $countones(u_cas.u_cas_limit_chk.allow_range);
+    flags += $countones(u_cas.u_cas_limit_chk.credit_range);
+    flags += $countones(u_cas.u_cas_limit_chk.allow_mismatch);
+    flags += $countones(u_cas.u_cas_limit_chk.not_transparent);
+    flags += $countones(u_cas.u_cas_limit_chk.col_unpermitted);
+    return flags;
+  endfunction
+
+  // CONFIGURATION
+  task automatic set_defaults();
+    cfg_if.cfg                = '0;
+    cfg_if.cfg.bucket_len     = BUCKET_LEN_W'(4);
+    cfg_if.cfg.min_share      = ACT_LIMIT_W'(1);
+    cfg_if.cfg.emer_act_limit = ACT_LIMIT_W'(16);
+    cfg_if.cfg.emer_rd_rate   = RATE_W'(64);
+    cfg_if.cfg.emer_wr_rate   = RATE_W'(64);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      cfg_if.cfg.rd_depth[s] = DEPTH_W'(64);
+      cfg_if.cfg.wr_depth[s] = DEPTH_W'(64);
+      limit_if.subch_act_limit[s] = ACT_LIMIT_W'(2048);
+      limit_if.rd_rate[s] = RATE_FULL;
+      limit_if.wr_rate[s] = RATE_FULL;
+      for (int r = 0; r < NUM_RANKS; r++) limit_if.rank_act_limit[s][r] = ACT_LIMIT_W'(1024);
+    end
+    limit_if.chan_act_limit = ACT_LIMIT_W'(4096);
+    commit_pending = 1'b0;
+    emergency = 1'b0;
+  endtask
+
+  // A commit lands at the next bucket end, as from tq_csr
+  task automatic request_commit(cfg_t next);
+    pending_cfg    = next;
+    commit_pending = 1'b1;
+  endtask
+
+  function automatic cfg_t random_cfg();
+    cfg_t next;
+    next = cfg_if.cfg;
+    next.bucket_len = BUCKET_LEN_W'(chance(80) ? 4 + below(13) : 4 + below(253));
+    next.min_share = ACT_LIMIT_W'(chance(50) ? 1 + below(4) : 1 + below(16));
+    next.emer_act_limit = ACT_LIMIT_W'(1 + below(24));
+    next.emer_rd_rate = RATE_W'(chance(20) ? 512 : 1 + below(512));
+    next.emer_wr_rate = RATE_W'(chance(20) ? 512 : 1 + below(512));
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      next.rd_depth[s] = DEPTH_W'(chance(70) ? 2 + below(8) : 2 + below(1022));
+      next.wr_depth[s] = DEPTH_W'(chance(70) ? 2 + below(8) : 2 + below(1022));
+    end
+    return next;
+  endfunction
+
+  // CANDIDATES
+  task automatic clear_cands();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) cand[s][c] = '{0, CLS_NONE, 0, 0, 0};
+    end
+  endtask
+
+  task automatic put_cand(int s, int c, cmd_class_e cls, int rank, bit exempt = 0, bit expired = 0);
+    cand[s][c] = '{1, cls, rank, exempt, expired};
+  endtask
+
+  // GATE MODEL
+  // Passes the first eligible candidates in order, two at most, with the permits in force.
+  task automatic decide();
+    issue_if.lane     = '0;
+    issue_if.withheld = '0;
+    issue_if.charged  = '0;
+    issue_if.stalled  = '0;
+    issue_if.offered  = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int passes = 0;
+      int acts = 0;
+      int reads = 0;
+      int writes = 0;
+      bit rank_act[NUM_RANKS] = '{default: 0};
+      bus.reads[s] = 0;
+      bus.writes[s] = 0;
+      bus.act_withheld[s] = 0;
+      for (int l = 0; l < NUM_PASS; l++) begin
+        bus.act[s][l]  = 0;
+        bus.rank[s][l] = 0;
+      end
+      for (int c = 0; c < NUM_CAND; c++) begin
+        bit permit;
+        bit exempt;
+        bit forced;
+        bit by_share;
+        int r;
+        int n;
+        cmd_kind_e kind;
+        if (!cand[s][c].valid || passes == NUM_PASS) continue;
+        r = cand[s][c].rank;
+        issue_if.offered[s][r] = 1'b1;
+        by_share = 0;
+        case (cand[s][c].cls)
+          CLS_ACT: begin
+            if (rank_act[r]) continue;
+            kind = KIND_ACT;
+            n = acts + 1;
+            by_share = budget_if.min_share_ok[s][r] && (!emergency || budget_if.emer_rank_ok[s][r]);
+            permit = (budget_if.min_share_ok[s][r] ||
+                      (budget_if.rank_ok[s][r] && int'(budget_if.subch_allow[s]) >= n &&
+                       int'(budget_if.chan_allow[s]) >= n)) &&
+                     (!emergency || budget_if.emer_rank_ok[s][r]);
+            exempt = 0;
+          end
+          CLS_RD: begin
+            kind = KIND_RD;
+            n = reads + 1;
+            permit = int'(cas_if.rd_allow[s]) >= n &&
+                     (!emergency || int'(cas_if.emer_rd_allow[s]) >= n);
+            exempt = cand[s][c].exempt;
+          end
+          CLS_WR: begin
+            kind = KIND_WR;
+            n = writes + 1;
+            permit = int'(cas_if.wr_allow[s]) >= n &&
+                     (!emergency || int'(cas_if.emer_wr_allow[s]) >= n);
+            exempt = cand[s][c].exempt;
+          end
+          default: begin
+            kind   = KIND_OTHER;
+            permit = 1;
+            exempt = 1;
+          end
+        endcase
+        forced = !exempt && !permit && cand[s][c].expired;
+        if (exempt || permit || forced) begin
+          issue_if.lane[s][passes].valid = 1'b1;
+          issue_if.lane[s][passes].cls = cand[s][c].cls;
+          issue_if.lane[s][passes].rank = RANK_W'(r);
+          issue_if.lane[s][passes].bg = BG_W'(below(NUM_BG));
+          issue_if.lane[s][passes].ba = BA_W'(below(BANKS_PER_BG));
+          issue_if.lane[s][passes].slot = SLOT_W'(below(NUM_SLOTS));
+          issue_if.lane[s][passes].exempt = exempt;
+          issue_if.lane[s][passes].forced = forced;
+          issue_if.lane[s][passes].index = CAND_W'(c);
+          if (kind != KIND_OTHER) issue_if.charged[s][r][kind] = 1'b1;
+          if (forced) forced_passes++;
+          case (kind)
+            KIND_ACT: begin
+              bus.act[s][passes] = 1;
+              bus.rank[s][passes] = r;
+              rank_act[r] = 1;
+              acts++;
+              acts_passed++;
+              if (by_share && !(budget_if.rank_ok[s][r] && int'(budget_if.subch_allow[s]) >= n &&
+                                int'(budget_if.chan_allow[s]) >= n)) begin
+                min_share_passes++;
+              end
+            end
+            KIND_RD: begin
+              reads++;
+              cols_passed++;
+            end
+            KIND_WR: begin
+              writes++;
+              cols_passed++;
+            end
+            default: ;
+          endcase
+          passes++;
+        end else begin
+          issue_if.withheld[s][r][kind] = 1'b1;
+          issue_if.stalled[s][r] = 1'b1;
+          if (kind == KIND_ACT) begin
+            bus.act_withheld[s] = 1;
+            acts_withheld++;
+          end else begin
+            cols_withheld++;
+          end
+        end
+      end
+      bus.reads[s]  = reads;
+      bus.writes[s] = writes;
+    end
+  endtask
+
+  // COMPARE
+  task automatic mismatch(string name, int expected, int seen);
+    mismatches++;
+    if (mismatches <= REPORT_LIMIT) begin
+      $display("[%0d] %s expected %0d seen %0d", cycle, name, expected, seen);
+    end
+  endtask
+
+  task automatic compare();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        checks += 3;
+        if (budget_if.rank_ok[s][r] !== act_model.rank_ok[s][r])
+          mismatch($sformatf("rank_ok[%0d][%0d]", s, r), act_model.rank_ok[s][r],
+                   budget_if.rank_ok[s][r]);
+        if (budget_if.min_share_ok[s][r] !== act_model.min_share_ok[s][r])
+          mismatch($sformatf("min_share_ok[%0d][%0d]", s, r), act_model.min_share_ok[s][r],
+                   budget_if.min_share_ok[s][r]);
+        if (budget_if.emer_rank_ok[s][r] !== act_model.emer_rank_ok[s][r])
+          mismatch($sformatf("emer_rank_ok[%0d][%0d]", s, r), act_model.emer_rank_ok[s][r],
+                   budget_if.emer_rank_ok[s][r]);
+      end
+      checks += 6;
+      if (int'(budget_if.subch_allow[s]) != act_model.subch_allow[s])
+        mismatch($sformatf("subch_allow[%0d]", s), act_model.subch_allow[s],
+                 budget_if.subch_allow[s]);
+      if (int'(budget_if.chan_allow[s]) != act_model.chan_allow[s])
+        mismatch($sformatf("chan_allow[%0d]", s), act_model.chan_allow[s], budget_if.chan_allow[s]);
+      if (int'(cas_if.rd_allow[s]) != cas_model.allow[s][0])
+        mismatch($sformatf("rd_allow[%0d]", s), cas_model.allow[s][0], cas_if.rd_allow[s]);
+      if (int'(cas_if.wr_allow[s]) != cas_model.allow[s][1])
+        mismatch($sformatf("wr_allow[%0d]", s), cas_model.allow[s][1], cas_if.wr_allow[s]);
+      if (int'(cas_if.emer_rd_allow[s]) != cas_model.allow[s][2])
+        mismatch($sformatf("emer_rd_allow[%0d]", s), cas_model.allow[s][2],
+                 cas_if.emer_rd_allow[s]);
+      if (int'(cas_if.emer_wr_allow[s]) != cas_model.allow[s][3])
+        mismatch($sformatf("emer_wr_allow[%0d]", s), cas_model.allow[s][3],
+                 cas_if.emer_wr_allow[s]);
+    end
+  endtask
+
+  // A value worked out by hand from the specification
+  task automatic expect_value(string label, int seen, int expected);
+    checks++;
+    if (seen != expected) begin
+      tb_errors++;
+      $display("[%0d] %s: expected %0d seen %0d", cycle, label, expected, seen);
+    end
+  endtask
+
+  // CYCLE
+  // Inputs are driven after the falling edge. The outputs in force are compared, the models take
+  // the cycle's bus, and the rising edge closes it.
+  task automatic tick();
+    bit in_reset;
+    int rank_limit[NUM_SUBCH][NUM_RANKS];
+    int subch_limit[NUM_SUBCH];
+    int rd_rate[NUM_SUBCH];
+    int wr_rate[NUM_SUBCH];
+    int rd_depth[NUM_SUBCH];
+    int wr_depth[NUM_SUBCH];
+
+    cfg_if.bucket_end = rst_n && (bucket_cycle == int'(cfg_if.cfg.bucket_len) - 1);
+    cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
+    cfg_if.bucket     = 4'(bucket_count % NUM_BUCKETS);
+    cfg_if.commit     = cfg_if.bucket_end && commit_pending;
+    decide();
+    #1;
+    in_reset = !rst_n;
+    if (started) begin
+      compare();
+      checker_fires += checker_flags();
+    end
+    if (mismatches + checker_fires + tb_errors > FAIL_LIMIT) finish_run();
+
+    if (in_reset) begin
+      act_model.reset();
+      cas_model.reset();
+    end else begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        subch_limit[s] = int'(limit_if.subch_act_limit[s]);
+        rd_rate[s] = int'(limit_if.rd_rate[s]);
+        wr_rate[s] = int'(limit_if.wr_rate[s]);
+        rd_depth[s] = int'(cfg_if.cfg.rd_depth[s]);
+        wr_depth[s] = int'(cfg_if.cfg.wr_depth[s]);
+        for (int r = 0; r < NUM_RANKS; r++) rank_limit[s][r] = int'(limit_if.rank_act_limit[s][r]);
+      end
+      act_model.step(bus, cfg_if.bucket_end, rank_limit, subch_limit, int'(limit_if.chan_act_limit),
+                     int'(cfg_if.cfg.min_share), int'(cfg_if.cfg.emer_act_limit));
+      cas_model.step(bus, rd_rate, wr_rate, rd_depth, wr_depth, int'(cfg_if.cfg.emer_rd_rate),
+                     int'(cfg_if.cfg.emer_wr_rate));
+      if (bus.act_withheld[0] && bus.act_withheld[1]) split_contested++;
+      headroom_seen[(act_model.headroom>4)?4 : act_model.headroom]++;
+      if (act_model.flag[0] && act_model.flag[1] &&
+          act_model.flag_since[0] != act_model.flag_since[1]) begin
+        older_seen++;
+      end
+    end
+
+    @(negedge clk);
+    started = 1'b1;
+    cycle++;
+    if (in_reset) begin
+      bucket_cycle = 0;
+      bucket_count = 0;
+    end else if (cfg_if.bucket_end) begin
+      bucket_cycle = 0;
+      bucket_count++;
+      if (commit_pending) begin
+        cfg_if.cfg = pending_cfg;
+        commit_pending = 1'b0;
+        commits++;
+      end
+    end else begin
+      bucket_cycle++;
+    end
+    clear_cands();
+  endtask
+
+  task automatic quiet(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  // Runs until the start of the given cycle of the given bucket
+  task automatic run_to(longint bucket, int offset);
+    while (!(bucket_count == bucket && bucket_cycle == offset)) tick();
+  endtask
+
+  // RESET
+  // Reset cycles carry traffic on the bus, which the reset must override.
+  task automatic reset_block(int cycles);
+    rst_n = 1'b0;
+    resets++;
+    repeat (cycles) begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        put_cand(s, 0, CLS_ACT, below(NUM_RANKS), 0, 1);
+        put_cand(s, 1, CLS_RD, below(NUM_RANKS), 1, 0);
+      end
+      tick();
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // DIRECTED: WINDOW ROLL-OVER
+  // Three activates in bucket 1 close a limit of 3 until bucket 1 drops at the end of bucket 16.
+  task automatic case_rollover();
+    set_defaults();
+    limit_if.rank_act_limit[0][0] = ACT_LIMIT_W'(3);
+    reset_block(2);
+    run_to(1, 0);
+    for (int i = 0; i < 3; i++) begin
+      put_cand(0, 0, CLS_ACT, 0, 0, 1);
+      tick();
+    end
+    expect_value("rollover: rank_ok after three", budget_if.rank_ok[0][0], 0);
+    run_to(16, 3);
+    expect_value("rollover: rank_ok in the last cycle of bucket 16", budget_if.rank_ok[0][0], 0);
+    tick();
+    expect_value("rollover: rank_ok in the first cycle of bucket 17", budget_if.rank_ok[0][0], 1);
+  endtask
+
+  // DIRECTED: LIMIT LOWERED TO 1 MID-WINDOW
+  task automatic case_limit_one();
+    set_defaults();
+    cfg_if.cfg.bucket_len = BUCKET_LEN_W'(8);
+    reset_block(3);
+    run_to(2, 1);
+    for (int i = 0; i < 5; i++) begin
+      put_cand(1, 0, CLS_ACT, 2, 0, 1);
+      tick();
+    end
+    run_to(5, 4);
+    expect_value("limit one: rank_ok before", budget_if.rank_ok[1][2], 1);
+    expect_value("limit one: subch_allow before", budget_if.subch_allow[1], 2);
+    limit_if.rank_act_limit[1][2] = ACT_LIMIT_W'(1);
+    limit_if.subch_act_limit[1]   = ACT_LIMIT_W'(1);
+    tick();
+    expect_value("limit one: rank_ok after", budget_if.rank_ok[1][2], 0);
+    expect_value("limit one: subch_allow after", budget_if.subch_allow[1], 0);
+    run_to(17, 7);
+    expect_value("limit one: rank_ok before the drop", budget_if.rank_ok[1][2], 0);
+    tick();
+    expect_value("limit one: rank_ok after the drop", budget_if.rank_ok[1][2], 1);
+    expect_value("limit one: subch_allow after the drop", budget_if.subch_allow[1], 1);
+    set_defaults();
+  endtask
+
+  // DIRECTED: LAST UNIT OF CHANNEL HEADROOM
+  // Every bucket end frees one unit. Subchannel 0 asks every cycle and subchannel 1 every 4
+  // cycles, at each of the four phases. A replay of subchannel 1 loses the split when subchannel 0
+  // takes a unit in the same cycle. It must never lose twice in a row, and must pass at least one
+  // replay in four.
+  task automatic case_split_replay(int phase);
+    int b_offers;
+    int b_passes;
+    int a_passes;
+    int lost_run;
+    int worst_run;
+    bit a_had_unit;
+    set_defaults();
+    reset_block(2);
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      run_to(b, 1);
+      put_cand(b % 2, 0, CLS_ACT, 0, 0, 1);
+      tick();
+    end
+    run_to(NUM_BUCKETS, 0);
+    limit_if.chan_act_limit = ACT_LIMIT_W'(NUM_BUCKETS - 1);
+    b_offers = 0;
+    b_passes = 0;
+    a_passes = 0;
+    lost_run = 0;
+    worst_run = 0;
+    for (int i = 0; i < 60 * 4; i++) begin
+      put_cand(0, 0, CLS_ACT, 0);
+      if (i % 4 == phase) put_cand(1, 0, CLS_ACT, 0);
+      a_had_unit = budget_if.chan_allow[0] != '0;
+      tick();
+      if (issue_if.lane[0][0].valid) a_passes++;
+      if (i % 4 == phase && i >= 8) begin
+        b_offers++;
+        if (issue_if.lane[1][0].valid) begin
+          b_passes++;
+          lost_run = 0;
+        end else if (issue_if.lane[0][0].valid && a_had_unit) begin
+          lost_run++;
+          if (lost_run > worst_run) worst_run = lost_run;
+        end
+      end
+    end
+    $display("split replay phase %0d: subchannel 1 passed %0d of %0d, subchannel 0 passed %0d",
+             phase, b_passes, b_offers, a_passes);
+    expect_value($sformatf("split replay phase %0d: losses in a row at most 1", phase),
+                 (worst_run <= 1) ? 1 : 0, 1);
+    expect_value($sformatf("split replay phase %0d: a quarter of the replays pass", phase),
+                 (4 * b_passes >= b_offers) ? 1 : 0, 1);
+    expect_value($sformatf("split replay phase %0d: subchannel 0 served", phase),
+                 (a_passes > 0) ? 1 : 0, 1);
+  endtask
+
+  // DIRECTED: MINIMUM SHARE WITH NO HEADROOM
+  task automatic case_min_share();
+    int passes;
+    set_defaults();
+    cfg_if.cfg.bucket_len = BUCKET_LEN_W'(256);
+    cfg_if.cfg.min_share = ACT_LIMIT_W'(4);
+    limit_if.chan_act_limit = ACT_LIMIT_W'(1);
+    limit_if.subch_act_limit[1] = ACT_LIMIT_W'(1);
+    reset_block(2);
+    quiet(2);
+    put_cand(0, 0, CLS_ACT, 3, 0, 1);
+    tick();
+    passes = 0;
+    for (int i = 0; i < 20; i++) begin
+      expect_value("min share: chan_allow", budget_if.chan_allow[1], 0);
+      put_cand(1, 0, CLS_ACT, 1);
+      tick();
+      if (issue_if.lane[1][0].valid) passes++;
+    end
+    expect_value("min share: activates passed", passes, 4);
+    expect_value("min share: min_share_ok at the end", budget_if.min_share_ok[1][1], 0);
+  endtask
+
+  // DIRECTED: EMERGENCY PERMITS
+  task automatic case_emergency();
+    int acts;
+    int reads;
+    int writes;
+    set_defaults();
+    cfg_if.cfg.bucket_len = BUCKET_LEN_W'(256);
+    cfg_if.cfg.emer_act_limit = ACT_LIMIT_W'(3);
+    cfg_if.cfg.rd_depth[1] = DEPTH_W'(2);
+    cfg_if.cfg.wr_depth[1] = DEPTH_W'(2);
+    reset_block(2);
+    quiet(2);
+    emergency = 1'b1;
+    acts = 0;
+    reads = 0;
+    writes = 0;
+    for (int i = 0; i < 400; i++) begin
+      put_cand(0, 0, CLS_ACT, 2);
+      put_cand(1, 0, CLS_RD, 0);
+      put_cand(1, 1, CLS_RD, 1);
+      tick();
+      if (issue_if.lane[0][0].valid) acts++;
+      reads += int'(issue_if.lane[1][0].valid) + int'(issue_if.lane[1][1].valid);
+    end
+    expect_value("emergency: activates under EMER_ACT_LIMIT 3", acts, 3);
+    // A full credit of 2 commands and then 64/256 of a read per cycle
+    expect_value("emergency: reads within 2 of 102", (reads >= 100 && reads <= 104) ? 1 : 0, 1);
+    $display("emergency: %0d reads in 400 cycles at EMER_COL_RATE 64", reads);
+    emergency = 1'b0;
+    for (int i = 0; i < 100; i++) begin
+      put_cand(1, 0, CLS_WR, 0);
+      put_cand(1, 1, CLS_WR, 1);
+      tick();
+      writes += int'(issue_if.lane[1][0].valid) + int'(issue_if.lane[1][1].valid);
+    end
+    expect_value("emergency off: writes at full rate", writes, 200);
+    expect_value("emergency off: emer_wr_allow after the writes", cas_if.emer_wr_allow[1], 0);
+  endtask
+
+  // DIRECTED: CREDIT FLOOR
+  // Two exempt reads a cycle at rate 1 and depth 2 hold the credit at -511. From there it takes
+  // 767 more updates to reach 256.
+  task automatic case_credit_floor();
+    set_defaults();
+    cfg_if.cfg.rd_depth[0] = DEPTH_W'(2);
+    limit_if.rd_rate[0] = RATE_W'(1);
+    reset_block(2);
+    for (int i = 0; i < 100; i++) begin
+      put_cand(0, 0, CLS_RD, 0, 1);
+      put_cand(0, 1, CLS_RD, 1, 1);
+      tick();
+    end
+    for (int i = 1; i < 767; i++) tick();
+    expect_value("credit floor: rd_allow 767 cycles after", cas_if.rd_allow[0], 0);
+    tick();
+    expect_value("credit floor: rd_allow 768 cycles after", cas_if.rd_allow[0], 1);
+  endtask
+
+  // DIRECTED: FULL RATE IS TRANSPARENT
+  task automatic case_transparent();
+    cfg_t next;
+    set_defaults();
+    reset_block(2);
+    for (int i = 0; i < 4000; i++) begin
+      if (i % 300 == 0) begin
+        next = cfg_if.cfg;
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          next.rd_depth[s] = DEPTH_W'(chance(50) ? 2 : 2 + below(1022));
+          next.wr_depth[s] = DEPTH_W'(chance(50) ? 2 : 2 + below(1022));
+        end
+        request_commit(next);
+      end
+      if (i > 2) begin
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          expect_value("transparent: rd_allow", cas_if.rd_allow[s], 2);
+          expect_value("transparent: wr_allow", cas_if.wr_allow[s], 2);
+        end
+      end
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int c = 0; c < NUM_CAND; c++) begin
+          put_cand(s, c, chance(50) ? CLS_RD : CLS_WR, below(NUM_RANKS), chance(20));
+        end
+      end
+      tick();
+    end
+  endtask
+
+  // RANDOM TRAFFIC
+  int act_weight;
+  int rd_weight;
+  int wr_weight;
+  int exempt_percent;
+  int expired_percent;
+  int rank_span;
+  int load_percent;
+
+  task automatic random_limits(bit tight);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        limit_if.rank_act_limit[s][r] = ACT_LIMIT_W'(tight ? 1 + below(40) : 1 + below(2000));
+      end
+      limit_if.subch_act_limit[s] = ACT_LIMIT_W'(tight ? 1 + below(80) : 1 + below(4000));
+      limit_if.rd_rate[s] = RATE_W'(chance(20) ? 512 : below(513));
+      limit_if.wr_rate[s] = RATE_W'(chance(20) ? 512 : below(513));
+    end
+    limit_if.chan_act_limit = ACT_LIMIT_W'(tight ? 1 + below(120) : 1 + below(8000));
+  endtask
+
+  task automatic random_phase(bit debt);
+    bit tight;
+    tight = chance(70);
+    random_limits(tight);
+    act_weight      = 1 + below(6);
+    rd_weight       = below(4);
+    wr_weight       = below(4);
+    exempt_percent  = chance(30) ? 0 : below(30);
+    expired_percent = chance(50) ? 0 : below(10);
+    rank_span       = chance(30) ? 1 + below(2) : NUM_RANKS;
+    load_percent    = 30 + below(71);
+    emergency       = chance(25);
+    if (chance(50)) request_commit(random_cfg());
+
+    // Exempt reads and writes against low rates and shallow buckets drive the credits into debt
+    if (debt) begin
+      cfg_t next;
+      next = random_cfg();
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        next.rd_depth[s] = DEPTH_W'(2 + below(8));
+        next.wr_depth[s] = DEPTH_W'(2 + below(8));
+      end
+      request_commit(next);
+      load_percent   = 80;
+      act_weight     = 1;
+      exempt_percent = 60 + below(40);
+      rd_weight      = 2 + below(3);
+      wr_weight      = 2 + below(3);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        limit_if.rd_rate[s] = RATE_W'(below(33));
+        limit_if.wr_rate[s] = RATE_W'(below(33));
+      end
+    end
+  endtask
+
+  task automatic random_cycle();
+    // Limits move between commits, as the ramp and the loops move them
+    if (chance(1)) begin
+      int s = below(NUM_SUBCH);
+      int r = below(NUM_RANKS);
+      case (below(
+          5
+      ))
+        0: limit_if.rank_act_limit[s][r] = ACT_LIMIT_W'(chance(30) ? 1 : 1 + below(60));
+        1: limit_if.subch_act_limit[s] = ACT_LIMIT_W'(chance(30) ? 1 : 1 + below(100));
+        2: limit_if.chan_act_limit = ACT_LIMIT_W'(chance(30) ? 1 : 1 + below(150));
+        3: limit_if.rd_rate[s] = RATE_W'(below(513));
+        default: limit_if.wr_rate[s] = RATE_W'(below(513));
+      endcase
+    end
+    if (chance(1)) emergency = !emergency;
+
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        int pick;
+        cmd_class_e cls;
+        if (!chance(load_percent)) continue;
+        pick = below(act_weight + rd_weight + wr_weight + 1);
+        if (pick < act_weight) cls = CLS_ACT;
+        else if (pick < act_weight + rd_weight) cls = CLS_RD;
+        else if (pick < act_weight + rd_weight + wr_weight) cls = CLS_WR;
+        else cls = CLS_PRE_PB;
+        put_cand(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent));
+      end
+    end
+    tick();
+  endtask
+
+  task automatic random_run(int cycles);
+    int phase_left;
+    phase_left = 0;
+    for (int i = 0; i < cycles; i++) begin
+      if (phase_left == 0) begin
+        random_phase(i == 0 || chance(20));
+        phase_left = 200 + below(1500);
+      end
+      phase_left--;
+      if (chance(1) && below(20) == 0) reset_block(1 + below(4));
+      else random_cycle();
+    end
+  endtask
+
+  // Every random run must reach each headroom of the split, an older flag and a credit floor
+  task automatic check_reach();
+    for (int h = 0; h < 5; h++) begin
+      expect_value($sformatf("random run reached headroom %0d", h), (headroom_seen[h] > 0) ? 1 : 0,
+                   1);
+    end
+    expect_value("random run reached an older flag", (older_seen > 0) ? 1 : 0, 1);
+    expect_value("random run reached a credit floor", (cas_model.floor_hits > 0) ? 1 : 0, 1);
+  endtask
+
+  // SUMMARY
+  task automatic finish_run();
+    string stats;
+    stats = $sformatf("seed=%0d cycles=%0d resets=%0d commits=%0d", seed, cycle, resets, commits);
+    stats = {
+      stats,
+      $sformatf(
+          " acts=%0d/%0d withheld cols=%0d/%0d withheld forced=%0d share=%0d split=%0d",
+          acts_passed,
+          acts_withheld,
+          cols_passed,
+          cols_withheld,
+          forced_passes,
+          min_share_passes,
+          split_contested
+      )
+    };
+    if (mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0) begin
+      $display("tb_budget %s checks=%0d mismatches=0 PASS", stats, checks);
+      $finish;
+    end else begin
+      $display("tb_budget %s checks=%0d mismatches=%0d checker=%0d directed=%0d FAIL", stats,
+               checks, mismatches, checker_fires, tb_errors);
+      $fatal(1, "tb_budget failed");
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    act_model         = new();
+    cas_model         = new();
+    cycle             = 0;
+    started           = 1'b0;
+    checks            = 0;
+    mismatches        = 0;
+    checker_fires     = 0;
+    tb_errors         = 0;
+    acts_passed       = 0;
+    acts_withheld     = 0;
+    cols_passed       = 0;
+    cols_withheld     = 0;
+    forced_passes     = 0;
+    min_share_passes  = 0;
+    split_contested   = 0;
+    resets            = 0;
+    commits           = 0;
+    bucket_cycle      = 0;
+    bucket_count      = 0;
+
+    cfg_if.commit     = 1'b0;
+    cfg_if.bucket_end = 1'b0;
+    cfg_if.window_end = 1'b0;
+    cfg_if.period_end = 1'b0;
+    cfg_if.bucket     = '0;
+    issue_if.outcome  = '{default: OUT_NONE};
+    set_defaults();
+    clear_cands();
+    rst_n = 1'b0;
+    @(negedge clk);
+
+    case_rollover();
+    case_limit_one();
+    for (int phase = 0; phase < 4; phase++) case_split_replay(phase);
+    case_min_share();
+    case_emergency();
+    case_credit_floor();
+    case_transparent();
+    set_defaults();
+    reset_block(2);
+    headroom_seen = '{default: 0};
+    older_seen = 0;
+    cas_model.floor_hits = 0;
+    random_run(RANDOM_CYCLES);
+    check_reach();
+    $display("headroom 0..4: %0d %0d %0d %0d %0d, older flag %0d, credit floor %0d",
+             headroom_seen[0], headroom_seen[1], headroom_seen[2], headroom_seen[3],
+             headroom_seen[4], older_seen, cas_model.floor_hits);
+    finish_run();
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+BUDGET_BUILD    := $(BUILD)/unit_budget
+BUDGET_RTL      := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f -f rtl/cas/cas.f
+BUDGET_CHK      := rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv \
+                   rtl/chk/tq_cas_limit_chk.sv rtl/chk/tq_cas_limit_bind.sv
+BUDGET_TB       := dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
+BUDGET_SEEDS    := 1 2 3
+
+# Assertion errors are counted by the testbench, so every run goes on to its summary line
+BUDGET_RUN_ARGS  = +verilator+error+limit+1000 +verilator+coverage+file+$(BUDGET_BUILD)/coverage_$(1).dat
+
+UNIT_TESTS += test_budget
+.PHONY: test_budget lint_budget
+
+test_budget:
+	mkdir -p $(BUDGET_BUILD)
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_budget -Mdir $(BUDGET_BUILD) -o sim \
+	  $(BUDGET_RTL) $(BUDGET_CHK) $(BUDGET_TB)
+	@status=0; \
+	for seed in $(BUDGET_SEEDS); do \
+	  scripts/run_test.sh $(TEST_LOGS) test_budget_seed$$seed $(BUDGET_BUILD)/sim +seed=$$seed \
+	    $(call BUDGET_RUN_ARGS,$$seed) || status=1; \
+	done; \
+	exit $$status
+
+lint_budget:
+	$(VERILATOR) --lint-only -Wall --top-module tq_act_budget dv/unit/budget/lint.vlt \
+	  rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f rtl/chk/tq_act_budget_chk.sv \
+	  rtl/chk/tq_act_budget_bind.sv
+	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_act_budget rtl/pkg/tq_pkg.sv \
+	  rtl/if/*.sv -f rtl/budget/budget.f rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv
+	$(VERILATOR) --lint-only -Wall --top-module tq_cas_limit dv/unit/budget/lint.vlt \
+	  rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/cas/cas.f rtl/chk/tq_cas_limit_chk.sv \
+	  rtl/chk/tq_cas_limit_bind.sv
+	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_cas_limit rtl/pkg/tq_pkg.sv \
+	  rtl/if/*.sv -f rtl/cas/cas.f rtl/chk/tq_cas_limit_chk.sv rtl/chk/tq_cas_limit_bind.sv

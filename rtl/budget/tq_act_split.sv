@@ -1,0 +1,102 @@
+// Split of the channel activate headroom between the two subchannels.
+module tq_act_split
+  import tq_pkg::*;
+#(
+    parameter int unsigned MAX_ADD = 4,
+    parameter int unsigned ADD_W   = 3,
+    parameter int unsigned SUM_W   = 15
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic [ACT_LIMIT_W-1:0]              chan_limit,
+    input  logic [      MAX_ADD:0][  SUM_W-1:0] sum_next,
+    input  logic [      ADD_W-1:0]              add,
+    input  logic [  NUM_SUBCH-1:0]              act_withheld,
+    input  logic [  NUM_SUBCH-1:0]              act_passed,
+    output logic [  NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow,
+    output logic [  NUM_SUBCH-1:0]              flag
+);
+
+  localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
+  localparam int unsigned HEAD_W = 3;  // headroom clamped to 0..4
+  localparam logic [HEAD_W-1:0] HEAD_MAX = HEAD_W'(2 * NUM_PASS);
+  localparam logic [ALLOW_W-1:0] ALLOW_MAX = ALLOW_W'(NUM_PASS);
+
+  function automatic logic [HEAD_W-1:0] headroom(input logic [ACT_LIMIT_W-1:0] limit,
+                                                 input logic [SUM_W-1:0] sum);
+    logic signed [DIFF_W-1:0] diff;
+    diff = signed'(DIFF_W'(limit)) - signed'(DIFF_W'(sum));
+    if (diff <= 0) return '0;
+    if (diff >= signed'(DIFF_W'(HEAD_MAX))) return HEAD_MAX;
+    return diff[HEAD_W-1:0];
+  endfunction
+
+  // SHARES PER OUTCOME
+  // Index [add][priority subchannel][subchannel]
+  logic [MAX_ADD:0][NUM_SUBCH-1:0][NUM_SUBCH-1:0][ALLOW_W-1:0] share;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= MAX_ADD; k++) begin
+      logic [ HEAD_W-1:0] head;
+      logic [ALLOW_W-1:0] lead_share;
+      logic [ALLOW_W-1:0] other_share;
+      head = headroom(chan_limit, sum_next[k]);
+      lead_share = (head >= HEAD_W'(3)) ? ALLOW_MAX : (head >= HEAD_W'(1)) ? ALLOW_W'(1) : '0;
+      other_share = (head >= HEAD_W'(4)) ? ALLOW_MAX : (head >= HEAD_W'(2)) ? ALLOW_W'(1) : '0;
+      for (int unsigned p = 0; p < NUM_SUBCH; p++) begin
+        for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+          share[k][p][s] = (p == s) ? lead_share : other_share;
+        end
+      end
+    end
+  end
+
+  // WITHHELD FLAGS
+  // A pass clears the flag even when another activate of the subchannel is withheld in the same
+  // cycle, to avoid one subchannel keeping the last unit while it has two activates queued.
+  logic [NUM_SUBCH-1:0]              flag_q;
+  logic [NUM_SUBCH-1:0]              older_q;
+  logic [NUM_SUBCH-1:0]              flag_next;
+  logic [NUM_SUBCH-1:0]              older_next;
+  logic                              turn_q;  // tie priority, toggles every cycle
+  logic [NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      if (act_passed[s]) flag_next[s] = 1'b0;
+      else if (act_withheld[s] && chan_allow_q[s] < ALLOW_MAX) flag_next[s] = 1'b1;
+      else flag_next[s] = flag_q[s];
+    end
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      older_next[s] = flag_next[s] && (!flag_next[NUM_SUBCH-1-s] || older_q[s]);
+    end
+  end
+
+  // PRIORITY
+  logic priority_subch;
+
+  always_comb begin
+    if (flag_next[0] != flag_next[1]) priority_subch = flag_next[1];
+    else if (older_next[0]) priority_subch = 1'b0;
+    else if (older_next[1]) priority_subch = 1'b1;
+    else priority_subch = turn_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_q       <= '0;
+      older_q      <= '0;
+      turn_q       <= 1'b0;
+      chan_allow_q <= '0;
+    end else begin
+      flag_q       <= flag_next;
+      older_q      <= older_next;
+      turn_q       <= !turn_q;
+      chan_allow_q <= share[add][priority_subch];
+    end
+  end
+
+  assign chan_allow = chan_allow_q;
+  assign flag       = flag_q;
+
+endmodule

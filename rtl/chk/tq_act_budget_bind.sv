@@ -1,0 +1,24 @@
+// Binds the activate budget checker into every tq_act_budget.
+bind tq_act_budget tq_act_budget_chk #(
+    .RANK_SUM_W (RANK_SUM_W),
+    .SUBCH_SUM_W(SUBCH_SUM_W),
+    .CHAN_SUM_W (CHAN_SUM_W)
+) u_act_budget_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lane        (issue_if.lane),
+    .rank_limit  (limit_if.rank_act_limit),
+    .subch_limit (limit_if.subch_act_limit),
+    .chan_limit  (limit_if.chan_act_limit),
+    .min_share   (cfg_if.cfg.min_share),
+    .emer_limit  (cfg_if.cfg.emer_act_limit),
+    .rank_sum    (rank_sum),
+    .subch_sum   (subch_sum),
+    .chan_sum    (chan_sum),
+    .flag        (split_flag),
+    .rank_ok     (budget_if.rank_ok),
+    .min_share_ok(budget_if.min_share_ok),
+    .emer_rank_ok(budget_if.emer_rank_ok),
+    .subch_allow (budget_if.subch_allow),
+    .chan_allow  (budget_if.chan_allow)
+);

@@ -1,0 +1,163 @@
+// Bound checks of tq_act_budget on its sums, permit ranges, headroom split and honoured permits.
+module tq_act_budget_chk
+  import tq_pkg::*;
+#(
+    parameter int unsigned RANK_SUM_W  = 13,
+    parameter int unsigned SUBCH_SUM_W = 14,
+    parameter int unsigned CHAN_SUM_W  = 15
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input issue_t [  NUM_SUBCH-1:0][   NUM_PASS-1:0]                  lane,
+    input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_limit,
+    input logic   [  NUM_SUBCH-1:0][ACT_LIMIT_W-1:0]                  subch_limit,
+    input logic   [ACT_LIMIT_W-1:0]                                   chan_limit,
+    input logic   [ACT_LIMIT_W-1:0]                                   min_share,
+    input logic   [ACT_LIMIT_W-1:0]                                   emer_limit,
+    input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0][ RANK_SUM_W-1:0] rank_sum,
+    input logic   [  NUM_SUBCH-1:0][SUBCH_SUM_W-1:0]                  subch_sum,
+    input logic   [ CHAN_SUM_W-1:0]                                   chan_sum,
+    input logic   [  NUM_SUBCH-1:0]                                   flag,
+    input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  rank_ok,
+    input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  min_share_ok,
+    input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  emer_rank_ok,
+    input logic   [  NUM_SUBCH-1:0][    ALLOW_W-1:0]                  subch_allow,
+    input logic   [  NUM_SUBCH-1:0][    ALLOW_W-1:0]                  chan_allow
+);
+
+  localparam int MAX_RANK_SUM = NUM_BUCKETS * 256;
+  localparam int ALLOW_MAX = NUM_PASS;
+
+  // LIMITS OF THE PREVIOUS CYCLE
+  // The permits in force were computed from these.
+  logic live_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_limit_q;
+  logic [NUM_SUBCH-1:0][ACT_LIMIT_W-1:0] subch_limit_q;
+  logic [ACT_LIMIT_W-1:0] chan_limit_q;
+  logic [ACT_LIMIT_W-1:0] min_share_q;
+  logic [ACT_LIMIT_W-1:0] emer_limit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+    rank_limit_q  <= rank_limit;
+    subch_limit_q <= subch_limit;
+    chan_limit_q  <= chan_limit;
+    min_share_q   <= min_share;
+    emer_limit_q  <= emer_limit;
+  end
+
+  // VIOLATIONS
+  logic [NUM_SUBCH-1:0]                allow_range;
+  logic [NUM_SUBCH-1:0]                subch_over;
+  logic                                split_over;
+  logic                                split_order;
+  logic [NUM_SUBCH-1:0]                subch_mismatch;
+  logic                                chan_mismatch;
+  logic                                sum_range;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_permit;
+  logic [NUM_SUBCH-1:0]                rank_twice;
+  logic [NUM_SUBCH-1:0][ NUM_PASS-1:0] act_unpermitted;
+
+  always_comb begin
+    int total;
+    int chan_head;
+    total = 0;
+    chan_head = int'(chan_limit_q) - int'(chan_sum);
+    if (chan_head < 0) chan_head = 0;
+    split_over  = live_q && (int'(chan_allow[0]) + int'(chan_allow[1]) > chan_head);
+    split_order = live_q && (flag[0] != flag[1]) && (chan_allow[flag[1]] < chan_allow[!flag[1]]);
+    sum_range   = 1'b0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int ranks_total;
+      int subch_head;
+      int acts;
+      ranks_total = 0;
+      allow_range[s] = (int'(subch_allow[s]) > ALLOW_MAX) || (int'(chan_allow[s]) > ALLOW_MAX);
+      subch_head = int'(subch_limit_q[s]) - int'(subch_sum[s]);
+      if (subch_head < 0) subch_head = 0;
+      subch_over[s] = live_q && (int'(subch_allow[s]) > subch_head);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        ranks_total += int'(rank_sum[s][r]);
+        if (int'(rank_sum[s][r]) > MAX_RANK_SUM) sum_range = 1'b1;
+        rank_permit[s][r] = live_q && (
+            (rank_ok[s][r] != (ACT_LIMIT_W'(rank_sum[s][r]) < rank_limit_q[s][r])) ||
+            (min_share_ok[s][r] != (ACT_LIMIT_W'(rank_sum[s][r]) < min_share_q)) ||
+            (emer_rank_ok[s][r] != (ACT_LIMIT_W'(rank_sum[s][r]) < emer_limit_q)));
+      end
+      subch_mismatch[s] = int'(subch_sum[s]) != ranks_total;
+      total += int'(subch_sum[s]);
+
+      // Activates the budget did not permit must be exempt, forced or within the minimum share
+      rank_twice[s] = lane[s][0].valid && lane[s][1].valid && lane[s][0].cls == CLS_ACT &&
+                      lane[s][1].cls == CLS_ACT && lane[s][0].rank == lane[s][1].rank;
+      acts = 0;
+      for (int l = 0; l < NUM_PASS; l++) begin
+        act_unpermitted[s][l] = 1'b0;
+        if (lane[s][l].valid && lane[s][l].cls == CLS_ACT) begin
+          acts++;
+          act_unpermitted[s][l] = live_q && !lane[s][l].exempt && !lane[s][l].forced &&
+              !min_share_ok[s][lane[s][l].rank] &&
+              !(rank_ok[s][lane[s][l].rank] && int'(subch_allow[s]) >= acts &&
+                int'(chan_allow[s]) >= acts);
+        end
+      end
+    end
+    chan_mismatch = int'(chan_sum) != total;
+  end
+
+  // ASSERTIONS
+  a_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !sum_range)
+  else $error("rank window sum above %0d", MAX_RANK_SUM);
+
+  a_chan_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) !chan_mismatch)
+  else $error("channel sum %0d is not the sum of the subchannel sums", chan_sum);
+
+  a_split_headroom :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_over)
+  else
+    $error(
+        "chan_allow %0d + %0d above headroom, limit %0d sum %0d",
+        chan_allow[0],
+        chan_allow[1],
+        chan_limit_q,
+        chan_sum
+    );
+
+  a_split_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_order)
+  else $error("flagged subchannel %0d got the smaller share", flag[1]);
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
+    a_allow_range :
+    assert property (@(posedge clk) disable iff (!rst_n) !allow_range[s])
+    else $error("subchannel %0d allow above %0d", s, ALLOW_MAX);
+
+    a_subch_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n) !subch_over[s])
+    else $error("subch_allow[%0d] %0d above headroom", s, subch_allow[s]);
+
+    a_subch_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) !subch_mismatch[s])
+    else $error("subchannel %0d sum is not the sum of its rank sums", s);
+
+    a_one_act_per_rank :
+    assert property (@(posedge clk) disable iff (!rst_n) !rank_twice[s])
+    else $error("two activates to one rank of subchannel %0d in one cycle", s);
+
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+      a_rank_permits :
+      assert property (@(posedge clk) disable iff (!rst_n) !rank_permit[s][r])
+      else $error("rank %0d.%0d permits do not match its sum %0d", s, r, rank_sum[s][r]);
+    end
+
+    for (genvar l = 0; l < NUM_PASS; l++) begin : g_lane
+      a_act_permitted :
+      assert property (@(posedge clk) disable iff (!rst_n) !act_unpermitted[s][l])
+      else $error("activate on lane %0d.%0d passed without a budget permit", s, l);
+    end
+  end
+
+endmodule
