@@ -1,0 +1,329 @@
+package tb_cap_loop_pkg;
+  import tq_pkg::*;
+
+  localparam int NUM_LIMITS = 15;
+  localparam int SUBCH_BASE = 8;
+  localparam int CHAN_INDEX = 10;
+  localparam int RD_BASE = 11;
+  localparam int WR_BASE = 13;
+  localparam longint FULL = 64'hFFFF000;
+
+  typedef longint limits_t[NUM_LIMITS];
+
+  function automatic longint min2(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic longint ceil_div(longint q, longint d);
+    return (q + d - 1) / d;
+  endfunction
+
+  // Reference model of tq_cap_loop, written from its specification section
+  class loop_ref;
+    // COMBINER STATE
+    longint target[NUM_LIMITS];
+    longint power_value[NUM_LIMITS];
+    bit     power_used;
+    longint limit[NUM_LIMITS];
+    longint applied;
+    real    applied_real;
+    longint issued_frac;
+    longint issued_len;
+    longint buf_rank, buf_subch, buf_chan, buf_rate;
+
+    // MULTIPLIER PIPELINE, INDEX 1 ANSWERS THIS CYCLE
+    bit     pipe_valid[2];
+    longint pipe_a[2];
+    longint pipe_b[2];
+    int     pipe_kind[2];  // 0 KP, 1 KI, 2 scale
+    longint pipe_frac[2];
+
+    // CONTROLLER STATE
+    int       phase;
+    bit       pending;
+    pwr_src_e step_source;
+    longint   measured;
+    longint   setpoint;
+    longint   setpoint_next;
+    bit       error_neg;
+    longint   error_mag;
+    longint   prop;
+    longint   integ;
+    longint   out;
+    longint   prop_last;
+    real      prop_real, integ_real, out_real, prop_last_real;
+    bit       safe, finished, update;
+
+    // EVENTS SEEN, FOR THE SUMMARY
+    int unsigned scale_waits;  // scale multiply held back by the controller
+    int unsigned ramp_holds;  // fraction ramp stopped because the power cap held no limit
+    int unsigned dropped_steps;  // step in progress dropped by a source switch
+    int unsigned deferred_steps;  // step started from a pending estimator pulse
+
+    function new();
+      longint w;
+      w = 64 * 16;
+      for (int i = 0; i < NUM_LIMITS; i++) begin
+        limit[i]  = reset_ceiling(i, w);
+        target[i] = limit[i];
+        power_value[i] = 0;
+      end
+      power_used = 0;
+      applied = FULL;
+      applied_real = real'(FULL) / 4096.0;
+      issued_frac = 'hFFFF;
+      issued_len = 64;
+      buf_rank = w;
+      buf_subch = 2 * w;
+      buf_chan = 4 * w;
+      buf_rate = 512;
+      for (int k = 0; k < 2; k++) pipe_valid[k] = 0;
+      phase = 0;
+      pending = 0;
+      step_source = SRC_NONE;
+      setpoint = 20000;
+      out = FULL;
+      out_real = real'(FULL) / 4096.0;
+      prop_last = 0;
+      prop_last_real = 0.0;
+      safe = 0;
+      finished = 0;
+      update = 0;
+    endfunction
+
+    static function longint reset_ceiling(int i, longint w);
+      if (i < SUBCH_BASE) return w;
+      if (i < CHAN_INDEX) return 2 * w;
+      if (i == CHAN_INDEX) return 4 * w;
+      return 512;
+    endfunction
+
+    function longint ceiling_of(int i, cfg_t cfg);
+      longint w;
+      w = longint'(cfg.bucket_len) * 16;
+      return reset_ceiling(i, w);
+    endfunction
+
+    function longint emer_of(int i, cfg_t cfg);
+      if (i < SUBCH_BASE) return longint'(cfg.emer_act_limit);
+      if (i < CHAN_INDEX) return 4 * longint'(cfg.emer_act_limit);
+      if (i == CHAN_INDEX) return 8 * longint'(cfg.emer_act_limit);
+      if (i < WR_BASE) return longint'(cfg.emer_rd_rate);
+      return longint'(cfg.emer_wr_rate);
+    endfunction
+
+    function longint step_of(int i, cfg_t cfg);
+      return (i < RD_BASE) ? longint'(cfg.ramp_act) : longint'(cfg.ramp_rate);
+    endfunction
+
+    // One clock edge: the inputs are the values of the cycle that ends
+    function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
+                        pwr_src_e src, longint pwr_mw, bit src_switch, bit est_valid,
+                        longint est_mw);
+      bit power_on, no_source, start, finish, pi_issue, scale_issue, hold;
+      longint request, applied_next, frac, product;
+      real request_real, applied_next_real, product_real;
+      longint t_next[NUM_LIMITS], v_next[NUM_LIMITS], l_next[NUM_LIMITS];
+      longint therm_act[2], therm_rd, therm_wr;
+      bit therm_on[2];
+      int phase_now;
+
+      phase_now = phase;
+      power_on  = cfg.mode[MODE_PWRCAP];
+      no_source = src == SRC_NONE;
+      start = power_on && (src_switch || ((est_valid || pending) && phase == 0));
+      finish = power_on && phase == 6 && !start;
+      if (!power_on) begin
+        request = FULL;
+        request_real = real'(FULL) / 4096.0;
+      end else if (no_source) begin
+        request = longint'(cfg.safe_frac) * 4096;
+        request_real = real'(cfg.safe_frac);
+      end else begin
+        request = out;
+        request_real = out_real;
+      end
+      pi_issue = (phase == 2 || phase == 3) && step_source != SRC_NONE && power_on && !src_switch;
+
+      // APPLIED FRACTION
+      hold = !power_on;
+      for (int i = 0; i < NUM_LIMITS; i++) begin
+        if (power_used && target[i] == power_value[i] &&
+            (!emergency || power_value[i] <= emer_of(i, cfg)))
+          hold = 1;
+      end
+      if (request <= applied) applied_next = request;
+      else if (bucket_end && hold)
+        applied_next = min2(request, applied + (longint'(cfg.ramp_rate) << 19));
+      else applied_next = applied;
+      if (request_real <= applied_real) applied_next_real = request_real;
+      else if (bucket_end && hold)
+        applied_next_real = (applied_real + real'(cfg.ramp_rate) * 128.0 < request_real) ?
+            applied_real + real'(cfg.ramp_rate) * 128.0 : request_real;
+      else applied_next_real = applied_real;
+
+      // SCALE ISSUE
+      frac = applied >> 12;
+      scale_issue = (frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && !pi_issue;
+
+      if ((frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && pi_issue)
+        scale_waits++;
+      if (request > applied && bucket_end && !hold) ramp_holds++;
+      if (start && phase != 0) dropped_steps++;
+      if (start && pending && !src_switch && !est_valid) deferred_steps++;
+
+      // TARGETS
+      for (int d = 0; d < 2; d++) begin
+        int k;
+        k = therm_step[d] > 4 ? 4 : int'(therm_step[d]);
+        therm_on[d] = cfg.mode[MODE_THERMAL] && k != 0;
+        therm_act[d] = therm_on[d] ? longint'(cfg.therm_act_limit[k-1]) : 1 << 30;
+      end
+      therm_rd = 1 << 30;
+      therm_wr = 1 << 30;
+      for (int d = 0; d < 2; d++) begin
+        int k;
+        k = therm_step[d] > 4 ? 4 : int'(therm_step[d]);
+        if (therm_on[d]) begin
+          therm_rd = min2(therm_rd, longint'(cfg.therm_rd_rate[k-1]));
+          therm_wr = min2(therm_wr, longint'(cfg.therm_wr_rate[k-1]));
+        end
+      end
+      for (int i = 0; i < NUM_LIMITS; i++) t_next[i] = ceiling_of(i, cfg);
+      for (int s = 0; s < 2; s++) begin
+        for (int r = 0; r < 4; r++) begin
+          int i;
+          i = s * 4 + r;
+          v_next[i] = buf_rank;
+          if (cfg.mode[MODE_BUDGET]) t_next[i] = min2(t_next[i], longint'(cfg.rank_act_limit[s][r]));
+          t_next[i] = min2(t_next[i], therm_act[r/2]);
+        end
+        v_next[SUBCH_BASE+s] = buf_subch;
+        v_next[RD_BASE+s] = buf_rate;
+        v_next[WR_BASE+s] = buf_rate;
+        if (cfg.mode[MODE_BUDGET])
+          t_next[SUBCH_BASE+s] = min2(t_next[SUBCH_BASE+s], longint'(cfg.subch_act_limit[s]));
+        if (cfg.mode[MODE_BWCAP]) begin
+          t_next[RD_BASE+s] = min2(t_next[RD_BASE+s], longint'(cfg.rd_rate[s]));
+          t_next[WR_BASE+s] = min2(t_next[WR_BASE+s], longint'(cfg.wr_rate[s]));
+        end
+        t_next[RD_BASE+s] = min2(t_next[RD_BASE+s], therm_rd);
+        t_next[WR_BASE+s] = min2(t_next[WR_BASE+s], therm_wr);
+      end
+      v_next[CHAN_INDEX] = buf_chan;
+      if (cfg.mode[MODE_BUDGET])
+        t_next[CHAN_INDEX] = min2(t_next[CHAN_INDEX], longint'(cfg.chan_act_limit));
+      if (power_on) for (int i = 0; i < NUM_LIMITS; i++) t_next[i] = min2(t_next[i], v_next[i]);
+
+      // RAMPED LIMITS
+      for (int i = 0; i < NUM_LIMITS; i++) begin
+        longint n;
+        if (target[i] <= limit[i]) n = target[i];
+        else if (bucket_end) n = min2(target[i], limit[i] + step_of(i, cfg));
+        else n = limit[i];
+        n = min2(n, ceiling_of(i, cfg));
+        if (emergency) n = min2(n, emer_of(i, cfg));
+        l_next[i] = n;
+      end
+
+      // MULTIPLIER ANSWER
+      product = pipe_a[1] * pipe_b[1];
+      product_real = real'(product);
+      if (pipe_valid[1] && pipe_kind[1] == 2) begin
+        buf_rank  = max2(1, ceil_div(product, 1 << 16));
+        buf_subch = max2(1, ceil_div(product, 1 << 15));
+        buf_chan  = max2(1, ceil_div(product, 1 << 14));
+        buf_rate  = max2(1, ceil_div(pipe_frac[1], 128));
+      end
+
+      // CONTROLLER
+      if (phase == 1) begin
+        longint e;
+        e = setpoint_next - measured;
+        error_neg = e < 0;
+        error_mag = e < 0 ? -e : e;
+      end
+      if (phase == 4) begin
+        prop = error_neg ? -product : product;
+        prop_real = (error_neg ? -product_real : product_real) / 4096.0;
+      end
+      if (phase == 5) begin
+        integ = applied - prop_last + (error_neg ? -product : product);
+        integ_real = applied_real - prop_last_real +
+            (error_neg ? -product_real : product_real) / 4096.0;
+      end
+      if (!power_on || no_source) begin
+        out = applied_next;
+        out_real = applied_next_real;
+        prop_last = 0;
+        prop_last_real = 0.0;
+      end else if (finish && step_source != SRC_NONE) begin
+        out = max2(longint'(cfg.frac_min) * 4096, min2(longint'(cfg.frac_max) * 4096,
+                                                      integ + prop));
+        out_real = integ_real + prop_real;
+        if (out_real < real'(cfg.frac_min)) out_real = real'(cfg.frac_min);
+        if (out_real > real'(cfg.frac_max)) out_real = real'(cfg.frac_max);
+        prop_last = prop;
+        prop_last_real = prop_real;
+      end
+      if (start) begin
+        longint sp, goal, step;
+        goal = longint'(cfg.pwr_limit);
+        step = longint'(cfg.setpoint_step);
+        step_source = src;
+        measured = (src == SRC_TELEM) ? pwr_mw : est_mw;
+        sp = setpoint;
+        if (sp < goal) sp = min2(goal, sp + step);
+        else if (sp > goal) sp = max2(goal, sp - step);
+        setpoint_next = sp;
+      end
+      if (!power_on) setpoint = longint'(cfg.pwr_limit);
+      else if (finish) setpoint = setpoint_next;
+
+      update = power_on && finished;
+      finished = finish;
+      safe = power_on && no_source;
+      pending = power_on && !start && (pending || est_valid);
+      if (!power_on) phase = 0;
+      else if (start) phase = 1;
+      else if (phase == 6) phase = 0;
+      else if (phase != 0) phase++;
+
+      // MULTIPLIER ISSUE
+      pipe_valid[1] = pipe_valid[0];
+      pipe_a[1] = pipe_a[0];
+      pipe_b[1] = pipe_b[0];
+      pipe_kind[1] = pipe_kind[0];
+      pipe_frac[1] = pipe_frac[0];
+      pipe_valid[0] = pi_issue || scale_issue;
+      if (pi_issue) begin
+        pipe_kind[0] = (phase_now == 2) ? 0 : 1;
+        pipe_a[0] = (phase_now == 2) ? longint'(cfg.kp) : longint'(cfg.ki);
+        pipe_b[0] = error_mag;
+        pipe_frac[0] = 0;
+      end else if (scale_issue) begin
+        pipe_kind[0] = 2;
+        pipe_a[0] = frac;
+        pipe_b[0] = longint'(cfg.bucket_len) * 16;
+        pipe_frac[0] = frac;
+        issued_frac = frac;
+        issued_len = longint'(cfg.bucket_len);
+      end
+
+      // REGISTER UPDATES
+      applied = applied_next;
+      applied_real = applied_next_real;
+      power_used = power_on;
+      for (int i = 0; i < NUM_LIMITS; i++) begin
+        target[i] = t_next[i];
+        power_value[i] = v_next[i];
+        limit[i] = l_next[i];
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,4 @@
+rtl/loop/tq_cap_pkg.sv
+rtl/loop/tq_cap_pi.sv
+rtl/loop/tq_cap_combine.sv
+rtl/loop/tq_cap_loop.sv

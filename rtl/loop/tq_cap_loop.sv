@@ -1,0 +1,101 @@
+// Power loop unit: PI controller and limit combiner on one shared multiplier.
+module tq_cap_loop
+  import tq_pkg::*;
+  import tq_cap_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    tq_cfg_if.unit cfg_if,
+    tq_telem_if.unit telem_if,
+    tq_energy_if.unit energy_if,
+    tq_therm_if.unit therm_if,
+    tq_limit_if.loop limit_if,
+    tq_loop_if.loop loop_if
+);
+
+  // CONTROLLER
+  logic      [  FINE_W-1:0] request;
+  logic      [  FINE_W-1:0] applied;
+  logic      [  FINE_W-1:0] applied_next;
+  logic                     pi_valid;
+  logic      [MULT_A_W-1:0] pi_a;
+  logic      [MULT_B_W-1:0] pi_b;
+  mult_tag_t                pi_tag;
+  logic      [  PROD_W-1:0] product;
+  mult_tag_t                product_tag;
+  logic                     product_valid;
+
+  tq_cap_pi u_pi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if),
+      .telem_if    (telem_if),
+      .energy_if   (energy_if),
+      .applied     (applied),
+      .applied_next(applied_next),
+      .request     (request),
+      .safe        (loop_if.safe),
+      .update      (loop_if.update),
+      .mult_valid  (pi_valid),
+      .mult_a      (pi_a),
+      .mult_b      (pi_b),
+      .mult_tag    (pi_tag),
+      .mult_product(product)
+  );
+
+  // COMBINER
+  logic                     scale_valid;
+  logic      [MULT_A_W-1:0] scale_a;
+  logic      [MULT_B_W-1:0] scale_b;
+  mult_tag_t                scale_tag;
+
+  tq_cap_combine u_combine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if),
+      .therm_if    (therm_if),
+      .limit_if    (limit_if),
+      .request     (request),
+      .applied     (applied),
+      .applied_next(applied_next),
+      .pi_issue    (pi_valid),
+      .scale_valid (scale_valid),
+      .scale_a     (scale_a),
+      .scale_b     (scale_b),
+      .scale_tag   (scale_tag),
+      .mult_valid  (product_valid),
+      .mult_product(product),
+      .mult_tag    (product_tag)
+  );
+
+  // SHARED MULTIPLIER
+  // The controller has priority; the combiner retries in the next free cycle.
+  logic                     mult_valid;
+  logic      [MULT_A_W-1:0] mult_a;
+  logic      [MULT_B_W-1:0] mult_b;
+  mult_tag_t                mult_tag;
+
+  assign mult_valid = pi_valid || scale_valid;
+  assign mult_a     = pi_valid ? pi_a : scale_a;
+  assign mult_b     = pi_valid ? pi_b : scale_b;
+  assign mult_tag   = pi_valid ? pi_tag : scale_tag;
+
+  tq_mult #(
+      .A_W  (MULT_A_W),
+      .B_W  (MULT_B_W),
+      .TAG_W(TAG_W)
+  ) u_mult (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mult_valid),
+      .a        (mult_a),
+      .b        (mult_b),
+      .in_tag   (mult_tag),
+      .out_valid(product_valid),
+      .product  (product),
+      .out_tag  (product_tag)
+  );
+
+  assign loop_if.frac = applied[FINE_W-1:GUARD_W];
+
+endmodule

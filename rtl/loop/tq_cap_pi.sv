@@ -1,0 +1,199 @@
+// PI power controller, stepped once per estimation period on the selected power source.
+module tq_cap_pi
+  import tq_pkg::*;
+  import tq_cap_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+           tq_cfg_if.unit                   cfg_if,
+           tq_telem_if.unit                 telem_if,
+           tq_energy_if.unit                energy_if,
+    input  logic             [  FINE_W-1:0] applied,
+    input  logic             [  FINE_W-1:0] applied_next,
+    output logic             [  FINE_W-1:0] request,
+    output logic                            safe,
+    output logic                            update,
+    output logic                            mult_valid,
+    output logic             [MULT_A_W-1:0] mult_a,
+    output logic             [MULT_B_W-1:0] mult_b,
+    output mult_tag_t                       mult_tag,
+    input  logic             [  PROD_W-1:0] mult_product
+);
+
+  localparam int unsigned ERROR_W = MW_W + 1;
+  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned SUM_W = TERM_W + 3;
+
+  typedef enum logic [2:0] {
+    PH_IDLE     = 3'd0,
+    PH_ERROR    = 3'd1,
+    PH_ISSUE_KP = 3'd2,
+    PH_ISSUE_KI = 3'd3,
+    PH_TAKE_KP  = 3'd4,
+    PH_TAKE_KI  = 3'd5,
+    PH_OUTPUT   = 3'd6
+  } phase_e;
+
+  logic power_on;
+  logic no_source;
+
+  assign power_on  = cfg_if.cfg.mode[MODE_PWRCAP];
+  assign no_source = telem_if.pwr_src == SRC_NONE;
+
+  // STEP START
+  // A source switch drops the step in progress, so the new source is used at once.
+  phase_e phase_q;
+  logic   pending_q;
+  logic   start;
+  logic   finish;
+
+  assign start  = power_on && (telem_if.src_switch ||
+                               ((energy_if.est_valid || pending_q) && phase_q == PH_IDLE));
+  assign finish = power_on && phase_q == PH_OUTPUT && !start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q   <= PH_IDLE;
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= power_on && !start && (pending_q || energy_if.est_valid);
+      if (!power_on) phase_q <= PH_IDLE;
+      else if (start) phase_q <= PH_ERROR;
+      else if (phase_q == PH_OUTPUT) phase_q <= PH_IDLE;
+      else if (phase_q != PH_IDLE) phase_q <= phase_e'(phase_q + 1'b1);
+    end
+  end
+
+  // SETPOINT RAMP
+  logic [MW_W-1:0] setpoint_q;
+  logic [MW_W-1:0] setpoint_moved;
+  logic [  MW_W:0] setpoint_up;
+  logic [MW_W-1:0] limit_mw;
+  logic [MW_W-1:0] step_mw;
+
+  assign limit_mw = cfg_if.cfg.pwr_limit;
+  assign step_mw  = cfg_if.cfg.setpoint_step;
+
+  always_comb begin
+    setpoint_up = {1'b0, setpoint_q} + {1'b0, step_mw};
+    if (setpoint_q < limit_mw)
+      setpoint_moved = (setpoint_up > {1'b0, limit_mw}) ? limit_mw : setpoint_up[MW_W-1:0];
+    else if (setpoint_q - limit_mw > step_mw) setpoint_moved = setpoint_q - step_mw;
+    else setpoint_moved = limit_mw;
+  end
+
+  // SAMPLE AT START
+  pwr_src_e            step_source_q;
+  logic     [MW_W-1:0] measured_q;
+  logic     [MW_W-1:0] setpoint_next_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_source_q <= SRC_NONE;
+    else if (start) step_source_q <= telem_if.pwr_src;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      measured_q      <= (telem_if.pwr_src == SRC_TELEM) ? telem_if.pwr_mw : energy_if.est_mw;
+      setpoint_next_q <= setpoint_moved;
+    end
+  end
+
+  // ERROR
+  logic [ERROR_W-1:0] error;
+  logic [   MW_W-1:0] error_mag_q;
+  logic               error_neg_q;
+
+  assign error = {1'b0, setpoint_next_q} - {1'b0, measured_q};
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_ERROR) begin
+      error_neg_q <= error[ERROR_W-1];
+      error_mag_q <= error[ERROR_W-1] ? MW_W'(-error) : error[MW_W-1:0];
+    end
+  end
+
+  // GAIN MULTIPLIES
+  assign mult_valid = (phase_q == PH_ISSUE_KP || phase_q == PH_ISSUE_KI) &&
+                      step_source_q != SRC_NONE && power_on && !telem_if.src_switch;
+  assign mult_a = (phase_q == PH_ISSUE_KP) ? cfg_if.cfg.kp : cfg_if.cfg.ki;
+  assign mult_b = error_mag_q;
+  assign mult_tag = '{kind: (phase_q == PH_ISSUE_KP) ? TAG_KP : TAG_KI, frac: '0};
+
+  // PROPORTIONAL AND INTEGRAL TERMS
+  logic signed [TERM_W-1:0] term;
+  logic signed [TERM_W-1:0] prop_q;
+  logic signed [TERM_W-1:0] prop_last_q;
+  logic signed [ SUM_W-1:0] integ_q;
+  logic signed [ SUM_W-1:0] sum;
+  logic signed [ SUM_W-1:0] floor_fine;
+  logic signed [ SUM_W-1:0] ceil_fine;
+  logic        [FINE_W-1:0] output_fine;
+  logic        [FINE_W-1:0] output_q;
+
+  assign term = error_neg_q ? -$signed({1'b0, mult_product}) : $signed({1'b0, mult_product});
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_TAKE_KP) prop_q <= term;
+    if (phase_q == PH_TAKE_KI)
+      integ_q <= $signed(SUM_W'(applied)) - SUM_W'(prop_last_q) + SUM_W'(term);
+  end
+
+  // OUTPUT SATURATION
+  assign sum        = integ_q + SUM_W'(prop_q);
+  assign floor_fine = $signed(SUM_W'({cfg_if.cfg.frac_min, GUARD_W'(0)}));
+  assign ceil_fine  = $signed(SUM_W'({cfg_if.cfg.frac_max, GUARD_W'(0)}));
+
+  always_comb begin
+    if (sum < floor_fine) output_fine = FINE_W'(floor_fine);
+    else if (sum > ceil_fine) output_fine = FINE_W'(ceil_fine);
+    else output_fine = FINE_W'(sum);
+  end
+
+  // CONTROLLER STATE
+  // Outside a running loop the output follows the applied fraction, so entry is bumpless.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      output_q    <= FINE_FULL;
+      prop_last_q <= '0;
+      setpoint_q  <= tq_csr_pkg::CFG_RESET.pwr_limit;
+    end else begin
+      if (!power_on || no_source) begin
+        output_q    <= applied_next;
+        prop_last_q <= '0;
+      end else if (finish && step_source_q != SRC_NONE) begin
+        output_q    <= output_fine;
+        prop_last_q <= prop_q;
+      end
+      if (!power_on) setpoint_q <= cfg_if.cfg.pwr_limit;
+      else if (finish) setpoint_q <= setpoint_next_q;
+    end
+  end
+
+  // REQUEST, SAFE LEVEL AND UPDATE PULSE
+  logic safe_q;
+  logic finished_q;
+  logic update_q;
+
+  always_comb begin
+    if (!power_on) request = FINE_FULL;
+    else if (no_source) request = {cfg_if.cfg.safe_frac, GUARD_W'(0)};
+    else request = output_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      safe_q     <= 1'b0;
+      finished_q <= 1'b0;
+      update_q   <= 1'b0;
+    end else begin
+      safe_q     <= power_on && no_source;
+      finished_q <= finish;
+      update_q   <= power_on && finished_q;
+    end
+  end
+
+  assign safe   = safe_q;
+  assign update = update_q;
+
+endmodule
