@@ -1,0 +1,173 @@
+// Long stimulus through both filter configurations, logged for fir_check.py.
+module tb_fir;
+  import tq_pkg::*;
+
+  localparam int SAMPLES = 20000;  // per stream
+  localparam int DRAIN_CYCLES = 20;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  logic                             pwr_in_valid;
+  logic [     MW_W-1:0]             pwr_in_value;
+  logic                             pwr_out_valid;
+  logic [     MW_W-1:0]             pwr_out_value;
+
+  logic                             temp_in_valid;
+  logic                             temp_in_dimm;
+  logic [   TEMP_W-1:0]             temp_in_value;
+  logic [NUM_DIMMS-1:0]             temp_out_valid;
+  logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_out_value;
+
+  tq_fir_filter #(
+      .NUM_STREAMS(1),
+      .DATA_W     (MW_W),
+      .SIGNED     (1'b0)
+  ) u_pwr_filter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pwr_in_valid),
+      .in_stream(1'b0),
+      .in_value (pwr_in_value),
+      .out_valid(pwr_out_valid),
+      .out_value(pwr_out_value)
+  );
+
+  tq_fir_filter #(
+      .NUM_STREAMS(NUM_DIMMS),
+      .DATA_W     (TEMP_W),
+      .SIGNED     (1'b1)
+  ) u_temp_filter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (temp_in_valid),
+      .in_stream(temp_in_dimm),
+      .in_value (temp_in_value),
+      .out_valid(temp_out_valid),
+      .out_value(temp_out_value)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int          log_file;
+  int          sent     [3];  // power, DIMM 0, DIMM 1
+  int          received [3];
+  int          level    [3];
+  int          unknown;
+
+  function automatic bit chance(int per_mille);
+    return int'($urandom_range(999)) < per_mille;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom_range(32'(high - low)));
+  endfunction
+
+  function automatic int as_temp(logic [TEMP_W-1:0] value);
+    logic signed [TEMP_W-1:0] signed_value;
+    signed_value = value;
+    return int'(signed_value);
+  endfunction
+
+  // STIMULUS
+  // Steps, noise and full-scale values, with stretches that swing between the two extremes
+  function automatic int next_value(int stream, int low, int high);
+    int value;
+    int phase;
+    phase = (sent[stream] / 500) % 4;
+    if (chance(20)) level[stream] = pick(low, high);
+    case (phase)
+      0: value = level[stream] + pick(-200, 200);
+      1: value = chance(500) ? low : high;
+      2: value = level[stream] + pick(-20000, 20000);
+      default: value = chance(100) ? (chance(500) ? low : high) : level[stream] + pick(-3, 3);
+    endcase
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // LOGGING
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pwr_out_valid) begin
+        $fdisplay(log_file, "out 2 %0d", pwr_out_value);
+        received[0]++;
+        if ($isunknown(pwr_out_value)) unknown++;
+      end
+      for (int d = 0; d < NUM_DIMMS; d++) begin
+        if (temp_out_valid[d]) begin
+          $fdisplay(log_file, "out %0d %0d", d, as_temp(temp_out_value[d]));
+          received[d+1]++;
+          if ($isunknown(temp_out_value[d])) unknown++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    string path;
+    int cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("log=%s", path)) $fatal(1, "tb_fir needs +log=<file>");
+    void'($urandom(seed));
+    log_file = $fopen(path, "w");
+    if (log_file == 0) $fatal(1, "cannot open %s", path);
+    foreach (sent[s]) begin
+      sent[s] = 0;
+      received[s] = 0;
+    end
+    level[0] = 20000;
+    level[1] = 600;
+    level[2] = 700;
+    unknown = 0;
+    cycles = 0;
+
+    pwr_in_valid = 1'b0;
+    pwr_in_value = '0;
+    temp_in_valid = 1'b0;
+    temp_in_dimm = 1'b0;
+    temp_in_value = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (sent[0] < SAMPLES || sent[1] < SAMPLES || sent[2] < SAMPLES) begin
+      int rate;
+      int dimm;
+      rate = ((cycles / 3000) % 2 == 0) ? 1000 : 300;
+      pwr_in_valid = sent[0] < SAMPLES && chance(rate);
+      if (pwr_in_valid) begin
+        pwr_in_value = MW_W'(next_value(0, 0, 65535));
+        $fdisplay(log_file, "in 2 %0d", pwr_in_value);
+        sent[0]++;
+      end
+      dimm = int'($urandom_range(1));
+      if (sent[dimm+1] >= SAMPLES) dimm = 1 - dimm;
+      temp_in_valid = sent[dimm+1] < SAMPLES && chance(rate);
+      temp_in_dimm  = 1'(dimm);
+      if (temp_in_valid) begin
+        temp_in_value = TEMP_W'(next_value(dimm + 1, -32768, 32767));
+        $fdisplay(log_file, "in %0d %0d", dimm, as_temp(temp_in_value));
+        sent[dimm+1]++;
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    pwr_in_valid  = 1'b0;
+    temp_in_valid = 1'b0;
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    $fclose(log_file);
+
+    if (received[0] != sent[0] || received[1] != sent[1] || received[2] != sent[2] || unknown != 0)
+    begin
+      $display("tb_fir sent %0d/%0d/%0d received %0d/%0d/%0d unknown %0d FAIL", sent[0], sent[1],
+               sent[2], received[0], received[1], received[2], unknown);
+      $fatal(1, "tb_fir failed");
+    end
+    $display("tb_fir seed=%0d cycles=%0d samples %0d/%0d/%0d logged", seed, cycles, sent[0],
+             sent[1], sent[2]);
+    $finish;
+  end
+
+endmodule
