@@ -32,6 +32,8 @@ all: lint elab test
 -include syn/flow.mk
 -include dv/model/model.mk
 -include dv/tb_reg/reg.mk
+-include dv/formal/formal.mk
+-include dv/cov/coverage.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@test -n "$(strip $^)" || { echo "FAIL: test (no unit or top-level test is defined)"; exit 1; }

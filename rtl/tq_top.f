@@ -5,5 +5,12 @@ rtl/pkg/tq_pkg.sv
 -f rtl/tap/tap.f
 -f rtl/faw/faw.f
 -f rtl/gate/gate.f
+-f rtl/ref/ref.f
+-f rtl/budget/budget.f
+-f rtl/cas/cas.f
+-f rtl/loop/loop.f
+-f rtl/telem/telem.f
+-f rtl/energy/energy.f
+-f rtl/thermal/thermal.f
 -f rtl/stats/stats.f
 rtl/top/tq_top.sv

@@ -22,3 +22,12 @@ test_reg: build_reg
 	  done; \
 	done; \
 	exit $$fail
+
+# The statistics part alone, the target of the statistics unit's mutant rows
+.PHONY: test_reg_stats
+test_reg_stats: build_reg
+	@fail=0; \
+	for s in $(REG_SEEDS); do \
+	  scripts/run_test.sh $(TEST_LOGS) reg_stats_only_$$s $(REG_DIR)/sim +test=reg_stats +seed=$$s || fail=1; \
+	done; \
+	exit $$fail

@@ -8,3 +8,17 @@ rtl/chk/tq_csr_chk.sv
 rtl/chk/tq_csr_bind.sv
 rtl/chk/tq_stats_chk.sv
 rtl/chk/tq_stats_bind.sv
+rtl/chk/tq_ref_guard_chk.sv
+rtl/chk/tq_ref_guard_bind.sv
+rtl/chk/tq_act_budget_chk.sv
+rtl/chk/tq_act_budget_bind.sv
+rtl/chk/tq_cas_limit_chk.sv
+rtl/chk/tq_cas_limit_bind.sv
+rtl/chk/tq_cap_loop_chk.sv
+rtl/chk/tq_cap_loop_bind.sv
+rtl/chk/tq_telem_chk.sv
+rtl/chk/tq_telem_bind.sv
+rtl/chk/tq_energy_est_chk.sv
+rtl/chk/tq_energy_est_bind.sv
+rtl/chk/tq_thermal_chk.sv
+rtl/chk/tq_thermal_bind.sv

@@ -144,71 +144,83 @@ module tq_top
       .stats_bus(stats_bus.target)
   );
 
-  // UNITS NOT YET BUILT
-  // Each interface below is held at the idle value of its unit: every throttle permits, no refresh
-  // request, no emergency, no telemetry. The known-issues list names each one.
-  assign budget_if.rank_ok        = '1;
-  assign budget_if.min_share_ok   = '1;
-  assign budget_if.subch_allow    = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
-  assign budget_if.chan_allow     = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
-  assign budget_if.emer_rank_ok   = '1;
+  // PERMIT UNITS
+  tq_ref_guard u_ref_guard (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if.unit),
+      .issue_if(issue_if.unit),
+      .telem_if(telem_if.unit),
+      .ref_if  (ref_if.ref_guard)
+  );
 
-  assign cas_if.rd_allow          = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
-  assign cas_if.wr_allow          = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
-  assign cas_if.emer_rd_allow     = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
-  assign cas_if.emer_wr_allow     = {NUM_SUBCH{ALLOW_W'(NUM_PASS)}};
+  tq_act_budget u_act_budget (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if.unit),
+      .issue_if (issue_if.unit),
+      .limit_if (limit_if.unit),
+      .budget_if(budget_if.budget)
+  );
 
-  assign ref_if.col_exempt        = '0;
-  assign ref_if.act_block         = '0;
-  assign ref_if.pullin            = '0;
-  assign ref_if.urgent            = '0;
-  assign ref_if.rfm_req           = '0;
+  tq_cas_limit u_cas_limit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if.unit),
+      .issue_if(issue_if.unit),
+      .limit_if(limit_if.unit),
+      .cas_if  (cas_if.cas)
+  );
 
-  assign limit_if.rank_act_limit  = cfg_if.cfg.rank_act_limit;
-  assign limit_if.subch_act_limit = cfg_if.cfg.subch_act_limit;
-  assign limit_if.chan_act_limit  = cfg_if.cfg.chan_act_limit;
-  assign limit_if.rd_rate         = cfg_if.cfg.rd_rate;
-  assign limit_if.wr_rate         = cfg_if.cfg.wr_rate;
+  // POWER AND THERMAL
+  tq_cap_loop u_cap_loop (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if.unit),
+      .telem_if (telem_if.unit),
+      .energy_if(energy_if.unit),
+      .therm_if (therm_if.unit),
+      .limit_if (limit_if.loop),
+      .loop_if  (loop_if.loop)
+  );
 
-  assign telem_if.pwr_valid       = 1'b0;
-  assign telem_if.pwr_mw          = '0;
-  assign telem_if.pwr_src         = SRC_NONE;
-  assign telem_if.src_switch      = 1'b0;
-  assign telem_if.temp_valid      = '0;
-  assign telem_if.temp            = '0;
-  assign telem_if.temp_raw        = '0;
-  assign telem_if.temp_lost       = '1;
-  assign telem_if.pt_reject       = '0;
-  assign telem_if.tt_reject       = '0;
-  assign telem_if.fallback        = 1'b0;
+  tq_telem u_telem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_if     (cfg_if.unit),
+      .energy_if  (energy_if.unit),
+      .pwr_valid  (pwr_valid_i),
+      .pwr_sample (pwr_sample_i),
+      .pwr_status (pwr_status_i),
+      .temp_valid (temp_valid_i),
+      .temp_dimm  (temp_dimm_i),
+      .temp_sample(temp_sample_i),
+      .temp_status(temp_status_i),
+      .telem_if   (telem_if.telem)
+  );
 
-  assign energy_if.est_valid      = 1'b0;
-  assign energy_if.est_mw         = '0;
+  tq_energy_est u_energy_est (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if.unit),
+      .issue_if (issue_if.unit),
+      .energy_if(energy_if.energy)
+  );
 
-  assign therm_if.emergency       = 1'b0;
-  assign therm_if.emergency_rise  = 1'b0;
-  assign therm_if.step            = '0;
-  assign therm_if.step_change     = '0;
-  assign therm_if.pd_req          = '0;
+  tq_thermal u_thermal (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if.unit),
+      .telem_if    (telem_if.unit),
+      .issue_if    (issue_if.unit),
+      .emergency_in(emergency_i),
+      .therm_if    (therm_if.thermal)
+  );
 
-  assign loop_if.frac             = '1;
-  assign loop_if.safe             = 1'b0;
-  assign loop_if.update           = 1'b0;
-
-
+  // HINT PORTS
   assign hint_pullin_o            = ref_if.pullin;
   assign hint_urgent_o            = ref_if.urgent;
   assign hint_rfm_o               = ref_if.rfm_req;
   assign hint_powerdown_o         = therm_if.pd_req;
-
-  // Telemetry, the emergency input, most of the configuration and the issue bus summaries have no
-  // reader until the units above are built.
-  logic unused_signals;
-  assign unused_signals = ^{pwr_valid_i, pwr_sample_i, pwr_status_i, temp_valid_i, temp_dimm_i,
-                            temp_sample_i, temp_status_i, emergency_i, limit_if.rank_act_limit, limit_if.subch_act_limit,
-                            limit_if.chan_act_limit, limit_if.rd_rate, limit_if.wr_rate,
-                            cfg_if.cfg, cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
-                            cfg_if.period_end, cfg_if.bucket, issue_if.outcome, issue_if.stalled,
-                            issue_if.offered, issue_if.charged};
 
 endmodule
