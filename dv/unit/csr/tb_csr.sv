@@ -93,7 +93,6 @@ module tb_csr;
     telem_if.fallback       = 1'b0;
     therm_if.emergency_rise = 1'b0;
     therm_if.step_change    = '0;
-    therm_if.hot            = '0;
     therm_if.pd_req         = '0;
     loop_if.frac            = '1;
   end

@@ -544,7 +544,6 @@ module tb_gate;
     therm_if.emergency_rise = 1'b0;
     therm_if.step           = '0;
     therm_if.step_change    = '0;
-    therm_if.hot            = '0;
     therm_if.pd_req         = '0;
     ref_if.pullin           = '0;
     ref_if.urgent           = '0;
