@@ -18,13 +18,32 @@ TOP_SEEDS_self_refresh_exit := 1
 TOP_SEEDS_decode_classes    := 1
 TOP_SEEDS_transparency      := 1 2 3
 TOP_SEEDS_throughput        := 1
+TOP_SEEDS_act_limits        := 1 2
+TOP_SEEDS_min_share         := 1 2
+TOP_SEEDS_split_r4          := 1 2
+TOP_SEEDS_zero_budget       := 1 2
+TOP_SEEDS_bw_cap            := 1 2
+TOP_SEEDS_mode_change       := 1
+TOP_SEEDS_starve            := 1 2
+TOP_SEEDS_transparency_modes := 1 2
 
 TOP_NAMES := path_random faw_boundary width_hold_replay reset_mid_traffic self_refresh_exit \
-             decode_classes transparency throughput
+             decode_classes transparency throughput act_limits min_share split_r4 zero_budget \
+             bw_cap mode_change starve transparency_modes
 TOP_TARGETS := $(addprefix test_top_,$(TOP_NAMES))
 TOP_TESTS += $(TOP_TARGETS) test_top_delayed
 
-TOP_RUN_ARGS = +case_index=$(TOP_DIR)/cases.txt +verilator+rand+reset+2
+# Units that the top still ties to their idle values, read from its tie-off lines; the reference
+# model gives open permits for them
+TOP_IDLE_budget   := budget_if.rank_ok
+TOP_IDLE_cas      := cas_if.rd_allow
+TOP_IDLE_ref      := ref_if.act_block
+TOP_IDLE_combiner := limit_if.rank_act_limit
+TOP_IDLE_thermal  := therm_if.emergency
+TOP_IDLE_ARGS = $(foreach u,budget cas ref combiner thermal,\
+                  $(if $(shell grep -E '^\s*assign\s+$(TOP_IDLE_$(u))\s*=' rtl/top/tq_top.sv),+idle_$(u)))
+
+TOP_RUN_ARGS = +case_index=$(TOP_DIR)/cases.txt +verilator+rand+reset+2 $(strip $(TOP_IDLE_ARGS))
 
 .PHONY: $(TOP_TARGETS) test_top_delayed top_sim top_cov
 

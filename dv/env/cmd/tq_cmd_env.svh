@@ -3,6 +3,7 @@
 // there, and inputs driven there are taken at the next rising edge.
 class tq_cmd_env;
   virtual tq_cmd_if vif;
+  virtual tq_pwr_if pvif;
   tq_cmd_cfg cfg;
   tq_sched sched[NUM_SUBCH];
   tq_cmd_player player;
@@ -26,6 +27,20 @@ class tq_cmd_env;
   int max_report = 20;
   bit stop;
   event tick;
+
+  // commit found through COMMIT_DONE on irq_o
+  tq_active_cfg commit_next;
+  bit commit_armed;
+  longint commit_cycle = -1;
+  bit irq_prev;
+
+  // wait of every activate, read and write from its first offer, and from its first throttle
+  // leave-out, to its pass; latest pass to each bank
+  longint max_wait[3], max_throttle_wait[3];
+  longint over_bound;
+  int starve_bound = 1024;
+  longint bank_pass[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  longint inexact_cycles;
 
   // statistics
   longint n_passed[NUM_SUBCH];
@@ -52,6 +67,11 @@ class tq_cmd_env;
     e2e = new();
     obl = new();
     cov = new();
+    foreach (max_wait[k]) begin
+      max_wait[k] = 0;
+      max_throttle_wait[k] = 0;
+    end
+    foreach (bank_pass[s, r, b]) bank_pass[s][r][b] = -1;
     foreach (n_passed[s]) begin
       n_passed[s] = 0;
       n_full[s] = 0;
@@ -72,12 +92,29 @@ class tq_cmd_env;
   endfunction
 
   task run();
+    fork
+      sample_pin();
+    join_none
     forever begin
       @(negedge vif.clk);
       step();
       ->tick;
     end
   endtask
+
+  // The emergency pin as the block samples it, at the edge that ends each cycle
+  task sample_pin();
+    forever begin
+      @(posedge vif.clk);
+      if (pvif != null) model.limit.pin(cycle - 1, pvif.emergency === 1'b1);
+    end
+  endtask
+
+  // The next commit, with its sanitized set; the step that sees irq_o rise hands it to the model
+  function void expect_commit(tq_active_cfg next);
+    commit_next = next.copy();
+    commit_armed = 1'b1;
+  endfunction
 
   task wait_cycles(int n);
     repeat (n) @(tick);
@@ -114,7 +151,7 @@ class tq_cmd_env;
 
   function void step();
     tq_outputs out = new();
-    tq_pred p, np;
+    tq_pred p;
     tq_offer o, old;
     bit rst = !low.exists(cycle);
     bit first_low = !rst && rst_prev;
@@ -128,14 +165,25 @@ class tq_cmd_env;
       if (vif.irq !== 1'b0) err("irq_o raised after a reset cycle");
       if (vif.pready !== 1'b0) err("PREADY raised after a reset cycle");
     end
-    p = model.get(cycle);
-    if (p != null) sb.compare(cycle, p, out, first_low);
+    if (commit_armed && vif.irq === 1'b1 && !irq_prev) begin
+      commit_cycle = cycle - 1;
+      commit_armed = 1'b0;
+      model.commit(commit_cycle, commit_next);
+    end
+    irq_prev = vif.irq === 1'b1;
+    model.exact = cfg.exact;
+    model.hints(cycle, vif.hint_urgent, vif.hint_pullin, vif.hint_rfm);
+    p = model.get(cycle, out);
+    if (p != null && cfg.exact) sb.compare(cycle, p, out, first_low);
+    else if (p != null) inexact_cycles++;
     else if (cycle > LATENCY) missing++;
     old = offers.exists(cycle - LATENCY) ? offers[cycle - LATENCY] : null;
     e2e.check(cycle, old, out);
     dram.receive(cycle, out);
     player.check(cycle, p);
     observe(out, old, p);
+    if (old != null && p != null && p.seen()) sample_offer(old, p);
+    waits(old, out, p);
 
     // NEXT OFFER
     o = new(cycle);
@@ -159,7 +207,11 @@ class tq_cmd_env;
     drive(o);
     offers[cycle] = o;
     offers.delete(cycle - 8);
-    np = model.offer(o);
+    void'(model.offer(o));
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int j = 0; j < NUM_CAND; j++)
+        if (o.valid[s][j] && o.cmd[s][j] != null && o.cmd[s][j].first_offer < 0 && rst)
+          o.cmd[s][j].first_offer = cycle;
 
     // RESET BOOKKEEPING
     if (first_low) begin
@@ -174,7 +226,6 @@ class tq_cmd_env;
       if (resets > 1)
         cov.cg_reset.sample(reset_in_flight, int'(cycle - reset_start), o.count(0) + o.count(1));
     end
-    if (rst && np != null) sample_offer(o, np);
 
     // WATCHDOG AND BUDGET
     if (out.accept != '0) last_accept = cycle;
@@ -190,6 +241,38 @@ class tq_cmd_env;
 
     rst_prev = rst;
     cycle++;
+  endfunction
+
+  // Longest waits by kind, from the first offer and from the first throttle leave-out that came
+  // after the latest pass to the bank. A bank expires at most STARVE_BOUND cycles after that leave-out,
+  // so a later offer of the command must not get THROTTLE again.
+  function void waits(tq_offer old, tq_outputs out, tq_pred p);
+    if (old == null) return;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int j = 0; j < NUM_CAND; j++) begin
+        tq_cmd c = old.cmd[s][j];
+        int k;
+        if (!old.valid[s][j] || c == null || c.first_offer < 0 || tq_exempt_class(c.cls)) continue;
+        k = c.cls == CLS_ACT ? 0 : c.cls == CLS_RD ? 1 : 2;
+        if (p != null && (c.first_throttle >= 0 || p.outcome[s][j] == OUT_THROTTLE))
+          c.trace = {c.trace, $sformatf(" %0d:%0d:%s", old.cycle, j, tq_out_name(p.outcome[s][j]))};
+        if (out.accept[s][j] !== 1'b1) begin
+          if (p == null || p.outcome[s][j] != OUT_THROTTLE) continue;
+          if (c.first_throttle < 0 || bank_pass[s][c.rank][c.bank()] > c.first_throttle) c.first_throttle = old.cycle;
+          else if (old.cycle - c.first_throttle >= starve_bound) begin
+            over_bound++;
+            if (over_bound <= 10)
+              $display("STARVE cycle=%0d sub=%0d %s throttled %0d cycles after its first throttle leave-out in cycle %0d, bound %0d, offers (cycle:position:outcome)%s",
+                       old.cycle, s, c.image(), old.cycle - c.first_throttle, c.first_throttle, starve_bound, c.trace);
+          end
+          continue;
+        end
+        bank_pass[s][c.rank][c.bank()] = old.cycle;
+        if (old.cycle - c.first_offer > max_wait[k]) max_wait[k] = old.cycle - c.first_offer;
+        if (c.first_throttle >= 0 && old.cycle - c.first_throttle > max_throttle_wait[k])
+          max_throttle_wait[k] = old.cycle - c.first_throttle;
+      end
+    end
   endfunction
 
   // COVERAGE AND STATISTICS
@@ -325,9 +408,15 @@ class tq_cmd_env;
     end
     if (e2e.accepted != e2e.on_phy) err($sformatf("%0d accepted but %0d on the PHY", e2e.accepted, e2e.on_phy));
     if (missing > 0) err($sformatf("%0d cycles had no prediction", missing));
-    if (sb.compared == 0) err("nothing was compared");
-    $display("SUMMARY %s seed=%0d cycles=%0d compared=%0d mismatches=%0d delayed=%0d", name, cfg.seed,
-             cycle, sb.compared, sb.mismatches, sb.delayed);
+    if (sb.compared == 0 && inexact_cycles == 0) err("nothing was compared");
+    if (cfg.exact)
+      $display("SUMMARY %s seed=%0d cycles=%0d compared=%0d mismatches=%0d delayed=%0d throttled=%0d", name,
+               cfg.seed, cycle, sb.compared, sb.mismatches, sb.delayed, sb.throttled);
+    else
+      $display("SUMMARY %s seed=%0d cycles=%0d compared=%0d not_compared=%0d mismatches=%0d delayed=unchecked",
+               name, cfg.seed, cycle, sb.compared, inexact_cycles, sb.mismatches);
+    $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d", name, model.hint_checked,
+             model.hint_errors, model.commit_errors);
     $display("SUMMARY %s offers_checked_for_obligations=%0d one_cycle_ca1_not_carried=%0d", name, obl.checked,
              sb.ca1_changed);
     $display("SUMMARY %s offered=%0d accepted=%0d phy=%0d left_out=%0d replays=%0d max_offers=%0d rule5=%0d resets=%0d zero_in_first_reset_cycle=%0d",
@@ -341,9 +430,11 @@ class tq_cmd_env;
              dram.count[0][CLS_SRE] + dram.count[1][CLS_SRE], dram.count[0][CLS_PDE] + dram.count[1][CLS_PDE],
              dram.count[0][CLS_MODE] + dram.count[1][CLS_MODE],
              dram.count[0][CLS_UNKNOWN] + dram.count[1][CLS_UNKNOWN], dram.max_debt);
-    $display("SUMMARY %s errors: scoreboard=%0d e2e=%0d dram=%0d sched=%0d obligations=%0d case=%0d env=%0d",
-             name, sb.mismatches, e2e.errors, dram.errors, sched_err, obl.errors, player.errors, errors);
-    total = int'(sb.mismatches + e2e.errors + dram.errors + sched_err + obl.errors + player.errors + errors);
+    $display("SUMMARY %s errors: scoreboard=%0d e2e=%0d dram=%0d sched=%0d obligations=%0d case=%0d hints=%0d commits=%0d env=%0d",
+             name, sb.mismatches, e2e.errors, dram.errors, sched_err, obl.errors, player.errors,
+             model.hint_errors, model.commit_errors, errors);
+    total = int'(sb.mismatches + e2e.errors + dram.errors + sched_err + obl.errors + player.errors +
+                 model.hint_errors + model.commit_errors + errors);
     return total;
   endfunction
 endclass

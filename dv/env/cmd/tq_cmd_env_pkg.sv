@@ -2,6 +2,12 @@ package tq_cmd_env_pkg;
   import tq_pkg::*;
 
   `include "tq_cmd_types.svh"
+  `include "tq_timebase_model.svh"
+  `include "tq_limit_model.svh"
+  `include "tq_budget_model.svh"
+  `include "tq_cas_model.svh"
+  typedef class tq_permits;
+  `include "tq_ref_guard_model.svh"
   `include "tq_cmd_ref_model.svh"
   `include "tq_dram_model.svh"
   `include "tq_sched_model.svh"

@@ -62,6 +62,7 @@ class tq_pred;
   outcome_e outcome[NUM_SUBCH][NUM_CAND];
   bit free_pass[NUM_SUBCH][NUM_CAND];  // passed with every throttle removed
   bit hold_renewed[NUM_SUBCH][NUM_CAND];
+  bit binding[NUM_SUBCH];              // a throttle withheld or the guard forced a candidate
 
   function new();
     out.clear();
@@ -70,6 +71,7 @@ class tq_pred;
       free_pass[s][j] = 1'b0;
       hold_renewed[s][j] = 1'b0;
     end
+    foreach (binding[s]) binding[s] = 1'b0;
   endfunction
 
   function bit seen();
@@ -78,14 +80,39 @@ class tq_pred;
 endclass
 
 // REFERENCE MODEL OF THE COMMAND PATH
+// The model runs one cycle behind the block. The decision of cycle d is formed in the step of
+// cycle d + 1, after that step has seen irq_o, so a commit found through COMMIT_DONE can still act
+// on the cycle it completed in.
 class tq_cmd_ref_model;
-  // active TIMING
-  int tfaw = 32, trrd_s = 8, trrd_l = 13;
-  int starve_bound = 1024;
+  tq_active_cfg cfg = new();           // on the active registers in the current cycle
+  tq_active_cfg commits[longint];      // replaces cfg after the keyed cycle
+  tq_timebase_model tb = new();
+  tq_budget_model budget = new();
+  tq_cas_model cas = new();
+  tq_limit_model limit = new();
+  tq_ref_guard_model refg = new();
+
+  // units the top still holds at their idle values
+  bit budget_idle, cas_idle, ref_idle;
+
+  // with exact off the block's own accepts steer the model state, and only the checks that do not
+  // depend on throttle decisions stay on
+  bit exact = 1'b1;
 
   tq_permits perm[NUM_SUBCH];
+  tq_offer offers[longint];
 
-  bit in_reset = 1'b1;
+  // hints as seen in each cycle
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] seen_urgent[longint], seen_pullin[longint], seen_rfm[longint];
+  longint hint_checked, hint_errors, commit_errors;
+  longint n_throttle[NUM_SUBCH][3], n_forced[NUM_SUBCH][3];
+
+  // throttled activates judged against the minimum share with the window counted on the PHY
+  longint share_checked, share_errors;
+  int share_before;
+  int max_report = 20;
+
+  longint n_cycle;       // cycle number since reset, 1 first with rst_n high, 0 in reset
   int offer_n;
 
   // holds: offer number of the latest leave-out over each bank
@@ -104,25 +131,49 @@ class tq_cmd_ref_model;
   int age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   longint epoch_count;
 
-  tq_pred pred[longint];
+  // activates on the PHY per bucket since reset, reads and writes per decision cycle, and those
+  // that passed only by the refresh exemption or the starvation guard
+  int bucket_acts[NUM_SUBCH][NUM_RANKS][longint];
+  int col_pass[NUM_SUBCH][2][longint];
+  int col_exempt[NUM_SUBCH][2][longint];
+  longint cur_cycle;
+  longint bucket_start[longint];
 
   function new();
     foreach (perm[s]) perm[s] = new();
+    budget_idle = $test$plusargs("idle_budget");
+    cas_idle = $test$plusargs("idle_cas");
+    ref_idle = $test$plusargs("idle_ref");
+    limit.combiner_idle = $test$plusargs("idle_combiner");
+    limit.thermal_idle = $test$plusargs("idle_thermal");
     reset_state();
-    in_reset = 1'b1;
   endfunction
 
   function void set_timing(int faw, int rrd_s, int rrd_l);
-    tfaw = faw;
-    trrd_s = rrd_s;
-    trrd_l = rrd_l;
+    cfg.tfaw = faw;
+    cfg.trrd_s = rrd_s;
+    cfg.trrd_l = rrd_l;
+  endfunction
+
+  // A commit that completed at the end of cycle c
+  function void commit(longint c, tq_active_cfg next);
+    commits[c] = next.copy();
   endfunction
 
   // Registers return to their reset values, TIMING among them
   function void reset_state();
-    set_timing(32, 8, 13);
+    cfg = new();
     offer_n = 0;
+    n_cycle = 0;
     epoch_count = 0;
+    tb.reset();
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int r = 0; r < NUM_RANKS; r++) bucket_acts[s][r].delete();
+    bucket_start.delete();
+    budget.reset();
+    cas.reset();
+    limit.reset(cfg);
+    refg.reset();
     foreach (hold_n[s, r, b]) begin
       hold_n[s][r][b] = -100;
       hold_by_held[s][r][b] = 1'b0;
@@ -221,44 +272,134 @@ class tq_cmd_ref_model;
     end
   endfunction
 
-  // One offer, made in cycle o.cycle; its prediction is for cycle o.cycle + 3
+  // OFFERS AND HINTS AS DRIVEN AND SEEN
   function tq_pred offer(tq_offer o);
-    tq_pred p;
-    if (!o.rst_n) begin
-      for (int k = 1; k <= LATENCY; k++) begin
-        if (pred.exists(o.cycle + k)) begin
-          pred[o.cycle + k].out.clear();
-          pred[o.cycle + k].lost = 1'b1;
-          foreach (pred[o.cycle + k].free_pass[s, j]) pred[o.cycle + k].free_pass[s][j] = 1'b0;
-        end else begin
-          p = new();
-          p.offer_cycle = o.cycle + k - LATENCY;
-          pred[o.cycle + k] = p;
+    offers[o.cycle] = o;
+    offers.delete(o.cycle - 16);
+    return null;
+  endfunction
+
+  function void hints(longint cycle, logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent,
+                      logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] pullin,
+                      logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rfm);
+    seen_urgent[cycle] = urgent;
+    seen_pullin[cycle] = pullin;
+    seen_rfm[cycle] = rfm;
+    seen_urgent.delete(cycle - 8);
+    seen_pullin.delete(cycle - 8);
+    seen_rfm.delete(cycle - 8);
+  endfunction
+
+  function bit high(longint c);
+    return offers.exists(c) && offers[c].rst_n;
+  endfunction
+
+  // PREDICTION FOR CYCLE c, THE DECISION OF CYCLE c - 1
+  // got holds the outputs seen in cycle c; they steer the state only with exact off.
+  function tq_pred get(longint c, tq_outputs got = null);
+    longint d = c - 1;
+    tq_offer o = offers.exists(d - 2) ? offers[d - 2] : null;
+    tq_pred p = new();
+    p.offer_cycle = d - 2;
+    p.offer_n = 0;
+    if (c <= LATENCY) return null;
+
+    if (!high(d)) begin
+      reset_state();
+      if (o != null && o.rst_n) p.lost = 1'b1;
+      return p;
+    end
+
+    n_cycle++;
+    cur_cycle = d;
+    check_hints(d);
+    fill_permits();
+    if (o != null && o.rst_n && high(d - 1) && n_cycle >= 3) begin
+      offer_n++;
+      p.offer_n = offer_n;
+      decide_offer(o, p, got);
+    end else if (o != null && o.rst_n) begin
+      p.lost = 1'b1;
+    end
+    if (got != null) record(got);
+    end_cycle(d);
+    return p;
+  endfunction
+
+  function void fill_permits();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      perm[s].open_all();
+      if (!budget_idle) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          perm[s].rank_ok[r] = budget.rank_ok[s][r];
+          perm[s].min_share_ok[r] = budget.min_share_ok[s][r];
+          perm[s].emer_rank_ok[r] = budget.emer_rank_ok[s][r];
+        end
+        perm[s].subch_allow = budget.subch_allow[s];
+        perm[s].chan_allow = budget.chan_allow[s];
+      end
+      if (!cas_idle) begin
+        perm[s].rd_allow = cas.allow[s][0][0];
+        perm[s].wr_allow = cas.allow[s][1][0];
+        perm[s].emer_rd_allow = cas.allow[s][0][1];
+        perm[s].emer_wr_allow = cas.allow[s][1][1];
+      end
+      perm[s].emergency = limit.emergency;
+      if (!ref_idle) refg.fill(s, perm[s]);
+    end
+  endfunction
+
+  function void check_hints(longint d);
+    if (ref_idle || n_cycle < 2 || !seen_urgent.exists(d)) return;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        bit u = refg.urgent(s, r), q = refg.pullin_req(s, r), f = refg.rfm_req(s, r);
+        hint_checked++;
+        if (seen_urgent[d][s][r] !== u || seen_rfm[d][s][r] !== f || (exact && seen_pullin[d][s][r] !== q)) begin
+          hint_errors++;
+          if (hint_errors <= max_report)
+            $display("HINT MISMATCH cycle=%0d sub=%0d rank=%0d expected urgent=%b pullin=%b rfm=%b seen %b/%b/%b",
+                     d, s, r, u, q, f, seen_urgent[d][s][r], seen_pullin[d][s][r], seen_rfm[d][s][r]);
         end
       end
-      in_reset = 1'b1;
-      return pred[o.cycle + LATENCY];
     end
-    if (in_reset) begin
-      reset_state();
-      in_reset = 1'b0;
-    end
-    offer_n++;
-    tick_epoch();
+  endfunction
 
-    p = new();
-    p.offer_cycle = o.cycle;
-    p.offer_n = offer_n;
+  function void decide_offer(tq_offer o, tq_pred p, tq_outputs got);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       outcome_e res[NUM_CAND], free[NUM_CAND];
       bit ren[NUM_CAND], ren_free[NUM_CAND];
       int lane = 0;
       decide(s, o, 1'b1, res, ren);
       decide(s, o, 1'b0, free, ren_free);
+      if (!exact && got != null) begin
+        for (int j = 0; j < NUM_CAND; j++) begin
+          if (res[j] == OUT_NONE) continue;
+          if (got.accept[s][j] === 1'b1 && !(res[j] inside {OUT_PASS, OUT_PASS_FORCED})) res[j] = OUT_PASS;
+          else if (got.accept[s][j] !== 1'b1 && res[j] inside {OUT_PASS, OUT_PASS_FORCED}) res[j] = OUT_THROTTLE;
+        end
+      end
       for (int j = 0; j < NUM_CAND; j++) begin
         p.outcome[s][j] = res[j];
         p.hold_renewed[s][j] = ren[j];
         p.free_pass[s][j] = free[j] inside {OUT_PASS, OUT_PASS_FORCED};
+        if (res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED}) begin
+          cmd_class_e cls = tq_decode(o.ca0[s][j]);
+          int k = cls == CLS_ACT ? 0 : cls == CLS_RD ? 1 : 2;
+          p.binding[s] = 1'b1;
+          if (res[j] == OUT_THROTTLE) n_throttle[s][k]++;
+          else n_forced[s][k]++;
+          if (k == 0 && res[j] == OUT_THROTTLE && !perm[s].emergency && n_cycle > NUM_BUCKETS * tb.len) begin
+            int held = window_acts(s, int'(o.cs[s][j]), tb.bucket);
+            share_checked++;
+            if (held < share_before) begin
+              share_errors++;
+              if (share_errors <= max_report)
+                $display("SHARE ERROR cycle=%0d sub=%0d rank=%0d: activate throttled with %0d activates in the window, share %0d",
+                         cur_cycle, s, o.cs[s][j], held, share_before);
+            end
+          end
+        end
         if (res[j] inside {OUT_PASS, OUT_PASS_FORCED}) begin
           p.out.accept[s][j] = 1'b1;
           p.out.valid[s][lane] = 1'b1;
@@ -271,35 +412,47 @@ class tq_cmd_ref_model;
       end
       update(s, o, res);
     end
-    pred[o.cycle + LATENCY] = p;
-    return p;
   endfunction
 
+  // Holds, tracker, starvation ages and the issue bus as the state units see it
   function void update(int s, tq_offer o, outcome_e res[NUM_CAND]);
+    int next_age[NUM_RANKS][NUM_BANKS];
+    foreach (next_age[r, b]) next_age[r][b] = age[s][r][b];
     for (int j = 0; j < NUM_CAND; j++) begin
       cmd_class_e cls;
-      int rank, bg, bank;
+      int rank, bg, ba, bank;
       logic [NUM_BANKS-1:0] scope;
       if (res[j] == OUT_NONE) continue;
       cls = tq_decode(o.ca0[s][j]);
       rank = int'(o.cs[s][j]);
       scope = tq_scope(cls, o.ca0[s][j]);
       bg = int'(o.ca0[s][j][CA_BG_LSB+:BG_W]);
-      bank = 4 * bg + int'(o.ca0[s][j][CA_BA_LSB+:BA_W]);
+      ba = int'(o.ca0[s][j][CA_BA_LSB+:BA_W]);
+      bank = 4 * bg + ba;
       if (res[j] inside {OUT_PASS, OUT_PASS_FORCED}) begin
-        if (!tq_exempt_class(cls)) age[s][rank][bank] = 0;
+        if (!ref_idle) refg.passed(s, cls, rank, bg, ba);
         if (cls == CLS_ACT) begin
           longint t = 8 * longint'(offer_n - 1) + longint'(o.slot[s][j]);
+          budget.passed(s, rank);
           for (int k = 0; k < 3; k++) begin
             faw_t[s][rank][k] = faw_t[s][rank][k+1];
             faw_v[s][rank][k] = faw_v[s][rank][k+1];
           end
           faw_t[s][rank][3] = t;
-          faw_v[s][rank][3] = tfaw;
+          faw_v[s][rank][3] = cfg.tfaw;
           last_t[s][rank] = t;
-          last_v[s][rank] = trrd_s;
+          last_v[s][rank] = cfg.trrd_s;
           bg_t[s][rank][bg] = t;
-          bg_v[s][rank][bg] = trrd_l;
+          bg_v[s][rank][bg] = cfg.trrd_l;
+        end
+        if (cls inside {CLS_RD, CLS_WR}) begin
+          int k = cls == CLS_RD ? 0 : 1;
+          cas_passes[s][k]++;
+          col_pass[s][k][cur_cycle] = cas_passes[s][k];
+          if (res[j] == OUT_PASS_FORCED || perm[s].ref_request[rank]) begin
+            if (!col_exempt[s][k].exists(cur_cycle)) col_exempt[s][k][cur_cycle] = 0;
+            col_exempt[s][k][cur_cycle]++;
+          end
         end
       end else begin
         for (int b = 0; b < NUM_BANKS; b++) begin
@@ -308,26 +461,137 @@ class tq_cmd_ref_model;
             hold_by_held[s][rank][b] = res[j] == OUT_HELD;
           end
         end
-        if (res[j] == OUT_THROTTLE && age[s][rank][bank] == 0) age[s][rank][bank] = 1;
+        if (res[j] == OUT_THROTTLE) begin
+          if (age[s][rank][bank] == 0) next_age[rank][bank] = 1;
+          if (!ref_idle) refg.stalled(s, rank);
+          if (cls == CLS_ACT) budget.held_back(s);
+        end
       end
     end
+    // a pass wins over a throttle of the same bank
+    for (int j = 0; j < NUM_CAND; j++) begin
+      cmd_class_e cls;
+      if (!(res[j] inside {OUT_PASS, OUT_PASS_FORCED})) continue;
+      cls = tq_decode(o.ca0[s][j]);
+      if (!tq_exempt_class(cls))
+        next_age[int'(o.cs[s][j])][4 * int'(o.ca0[s][j][CA_BG_LSB+:BG_W]) + int'(o.ca0[s][j][CA_BA_LSB+:BA_W])] = 0;
+    end
+    foreach (next_age[r, b]) new_age[s][r][b] = next_age[r][b];
+    aged[s] = 1'b1;
   endfunction
 
-  function void tick_epoch();
-    int e = starve_bound >> 2;
+  int cas_passes[NUM_SUBCH][2];
+  int new_age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  bit aged[NUM_SUBCH];
+
+  // END OF CYCLE d
+  function void end_cycle(longint d);
+    int e = cfg.starve_bound >> 2;
+    bit tick;
+    bit bucket_end = tb.bucket_end();
     if (e < 1) e = 1;
-    epoch_count++;
-    if (epoch_count % e == 0) begin
-      foreach (age[s, r, b]) if (age[s][r][b] inside {[1:3]}) age[s][r][b]++;
+
+    // starvation ticks in cycles k*E, an age set in the same cycle stays at 1
+    tick = epoch_count + 1 >= e;
+    epoch_count = tick ? 0 : epoch_count + 1;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      foreach (age[s][r, b]) begin
+        int a = aged[s] ? new_age[s][r][b] : age[s][r][b];
+        if (tick && age[s][r][b] inside {[1:3]} && a == age[s][r][b]) a++;
+        age[s][r][b] = a;
+      end
+      aged[s] = 1'b0;
     end
+
+    // budgets and credits from the limits of this cycle
+    budget.end_cycle(n_cycle, tb.index(), bucket_end, limit.rank_limit, limit.subch_limit,
+                     limit.chan_limit, cfg.min_share, cfg.emer_act);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int rate[2], emer[2], depth[2];
+      rate = '{limit.rd_rate[s], limit.wr_rate[s]};
+      emer = '{cfg.emer_rd_rate, cfg.emer_wr_rate};
+      depth = '{cfg.rd_depth[s], cfg.wr_depth[s]};
+      cas.update(s, cas_passes[s], rate, emer, depth);
+      cas_passes[s] = '{0, 0};
+    end
+
+    share_before = cfg.min_share;
+
+    // refresh guard with the configuration of this cycle
+    refg.trefi = cfg.trefi;
+    refg.postpone = cfg.postpone;
+    refg.pullin = cfg.pullin;
+    refg.exempt_timeout = cfg.exempt_timeout;
+    refg.raaimt = cfg.raaimt;
+    refg.raammt = cfg.raammt;
+    refg.ref_dec = cfg.ref_dec;
+    if (!ref_idle) refg.end_cycle();
+
+    limit.end_cycle(d, cfg, bucket_end);
+
+    // commit at a bucket end, then the timebase with the length of the next bucket
+    if (commits.exists(d)) begin
+      if (!bucket_end) begin
+        commit_errors++;
+        $display("COMMIT ERROR cycle=%0d: COMMIT_DONE seen after cycle %0d, which is not a bucket end (bucket %0d, %0d of %0d cycles)",
+                 d + 1, d, tb.bucket, tb.pos + 1, tb.len);
+      end
+      cfg = commits[d];
+      commits.delete(d);
+    end
+    if (bucket_end) bucket_start[tb.bucket + 1] = d + 1;
+    if (tb.bucket == 0 && tb.pos == 0) bucket_start[0] = d;
+    tb.advance(cfg.bucket_len);
+    limit.publish(cfg);
   endfunction
 
-  function tq_pred get(longint cycle);
-    tq_pred p = null;
-    if (pred.exists(cycle)) begin
-      p = pred[cycle];
-      pred.delete(cycle);
-    end
-    return p;
+  // MEASUREMENTS
+  function void clear_columns();
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int k = 0; k < 2; k++) begin
+        col_pass[s][k].delete();
+        col_exempt[s][k].delete();
+      end
+  endfunction
+
+  function int col_at(int s, int k, longint cycle);
+    return col_pass[s][k].exists(cycle) ? col_pass[s][k][cycle] : 0;
+  endfunction
+
+  function int col_exempt_at(int s, int k, longint cycle);
+    return col_exempt[s][k].exists(cycle) ? col_exempt[s][k][cycle] : 0;
+  endfunction
+
+  // Bucket since reset that holds the cycle
+  function longint bucket_of(longint cycle);
+    longint k = -1;
+    foreach (bucket_start[b]) if (bucket_start[b] <= cycle) k = b;
+    return k;
+  endfunction
+
+  function int acts_in(int s, int r, longint k);
+    return bucket_acts[s][r].exists(k) ? bucket_acts[s][r][k] : 0;
+  endfunction
+
+  // Activates in the window that ends with bucket k; r < 0 sums the subchannel, s < 0 the channel
+  function int window_acts(int s, int r, longint k);
+    int n = 0;
+    for (longint b = k - NUM_BUCKETS + 1; b <= k; b++)
+      for (int ss = 0; ss < NUM_SUBCH; ss++)
+        for (int rr = 0; rr < NUM_RANKS; rr++)
+          if ((s < 0 || s == ss) && (r < 0 || r == rr)) n += acts_in(ss, rr, b);
+    return n;
+  endfunction
+
+  // ACTIVATES SEEN ON THE PHY, DECIDED IN THE CYCLE BEING CLOSED
+  function void record(tq_outputs got);
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int i = 0; i < NUM_PASS; i++)
+        if (got.valid[s][i] === 1'b1 && tq_decode(got.ca0[s][i]) == CLS_ACT) begin
+          int r = int'(got.cs[s][i]);
+          longint k = tb.bucket;
+          if (!bucket_acts[s][r].exists(k)) bucket_acts[s][r][k] = 0;
+          bucket_acts[s][r][k]++;
+        end
   endfunction
 endclass

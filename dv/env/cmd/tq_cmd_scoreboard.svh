@@ -1,7 +1,8 @@
 // CYCLE-EXACT COMPARISON OF RESPONSES AND PHY LANES
 class tq_cmd_scoreboard;
   longint compared, mismatches, zero_first_reset;
-  longint delayed;          // commands a gate with no throttles would have passed
+  longint delayed;          // commands a gate with no throttles would have passed, no limit binding
+  longint throttled;        // the same where the model has a limit binding in that offer
   longint ca1_changed;      // one-cycle commands whose second word was not carried through
   int max_report = 20;
 
@@ -44,7 +45,10 @@ class tq_cmd_scoreboard;
     end
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int j = 0; j < NUM_CAND; j++)
-        if (p.free_pass[s][j] && got.accept[s][j] !== 1'b1) delayed++;
+        if (p.free_pass[s][j] && got.accept[s][j] !== 1'b1) begin
+          if (p.binding[s]) throttled++;
+          else delayed++;
+        end
       for (int i = 0; i < NUM_PASS; i++)
         if (p.out.valid[s][i] && got.valid[s][i] && !tq_two_cycle(p.out.ca0[s][i]) &&
             p.out.ca1[s][i] !== got.ca1[s][i])

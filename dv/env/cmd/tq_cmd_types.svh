@@ -122,6 +122,9 @@ class tq_cmd;
   tq_cmd_state_e state = ST_NEW;
   int slot, pos;
   longint offer_cycle;
+  longint first_offer = -1;
+  longint first_throttle = -1;
+  string trace;  // offers and outcomes since the first throttle leave-out
   int offers;
   tq_req req;
   bit directed;
@@ -268,6 +271,10 @@ endclass
 // TEST CONFIGURATION
 class tq_cmd_cfg;
   int unsigned seed = 1;
+
+  // compare responses, PHY lanes and the pull-in hint with the reference model every cycle; off
+  // for runs whose permits follow the power loop
+  bit exact = 1'b1;
 
   // run length in cycles
   longint traffic_cycles = 20000;

@@ -22,8 +22,17 @@ class tq_dram_model;
   longint ps_t  [NUM_SUBCH][NUM_RANKS];
   longint busy  [NUM_SUBCH][NUM_RANKS];
   int     debt  [NUM_SUBCH][NUM_RANKS][BANKS_PER_BG];
-  int     max_debt;
+  int     max_debt, min_debt;
   longint next_ref[NUM_SUBCH][NUM_RANKS];  // cycle of the next tREFI boundary
+
+  // own rolling activate counts
+  int     raa   [NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  int     raaimt = 32, raammt = 96, ref_dec = 32;
+  int     max_raa;
+
+  // Temperature of each DIMM as the refresh rate sees it. It starts hot because the block treats
+  // a DIMM with no temperature sample as hot.
+  static bit dimm_hot[NUM_DIMMS] = '{default: 1'b1};
 
   // CA and data bus
   longint ca_free[NUM_SUBCH];
@@ -44,6 +53,7 @@ class tq_dram_model;
       t_rd[s][r][b] = T_PAST;
       t_wr[s][r][b] = T_PAST;
       t_ref[s][r][b] = T_PAST;
+      raa[s][r][b] = 0;
     end
     foreach (ps[s, r]) begin
       for (int k = 0; k < 4; k++) faw[s][r][k] = T_PAST;
@@ -60,7 +70,10 @@ class tq_dram_model;
       col_last[s] = T_PAST;
     end
     foreach (count[s, k]) count[s][k] = 0;
+    foreach (left_n[s, r, b]) left_n[s][r][b] = -100;
     max_debt = 0;
+    max_raa = 0;
+    min_debt = 0;
   endfunction
 
   function void err(int s, int r, longint t, string msg);
@@ -70,6 +83,10 @@ class tq_dram_model;
   endfunction
 
   // REFRESH DEBT
+  function int interval(int r);
+    return dimm_hot[r / RANKS_PER_DIMM] ? cfg.trefi_cycles >> 1 : cfg.trefi_cycles;
+  endfunction
+
   function void refresh_boundaries(longint upto_cycle);
     foreach (next_ref[s, r]) begin
       while (next_ref[s][r] <= upto_cycle) begin
@@ -83,13 +100,14 @@ class tq_dram_model;
                             debt[s][r][a], a));
           end
         end
-        next_ref[s][r] += cfg.trefi_cycles;
+        next_ref[s][r] += interval(r);
       end
     end
   endfunction
 
   function void refreshed(int s, int r, longint t, int a);
     debt[s][r][a]--;
+    if (debt[s][r][a] < min_debt) min_debt = debt[s][r][a];
     if (debt[s][r][a] < -cfg.dram_pullin)
       err(s, r, t, $sformatf("refresh pulled in beyond the limit (debt %0d)", debt[s][r][a]));
   endfunction
@@ -182,6 +200,11 @@ class tq_dram_model;
                                  t - act_bg[s][r][bg], bg));
         if (t < faw[s][r][0] + tm.tFAW)
           err(s, r, t, $sformatf("tFAW: fifth ACT %0d after the fourth-latest", t - faw[s][r][0]));
+        if (raa[s][r][b] >= raammt)
+          err(s, r, t, $sformatf("ACT to bank %0d with its RAA count %0d at or above RAAMMT %0d", b,
+                                 raa[s][r][b], raammt));
+        if (raa[s][r][b] < (1 << RAA_W) - 1) raa[s][r][b]++;
+        if (raa[s][r][b] > max_raa) max_raa = raa[s][r][b];
         for (int k = 0; k < 3; k++) faw[s][r][k] = faw[s][r][k+1];
         faw[s][r][3] = t;
         act_last[s][r] = t;
@@ -219,6 +242,10 @@ class tq_dram_model;
         if (all) busy[s][r] = t + tm.tRFC;
         if (cls == CLS_REF_AB) for (int a = 0; a < BANKS_PER_BG; a++) refreshed(s, r, t, a);
         if (cls == CLS_REF_SB) refreshed(s, r, t, ba);
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          int by = cls inside {CLS_RFM_AB, CLS_RFM_SB} ? raaimt : ref_dec;
+          if (scope[k]) raa[s][r][k] = raa[s][r][k] > by ? raa[s][r][k] - by : 0;
+        end
       end
       CLS_MODE: begin
         void'(closed_for(s, r, ALL_BANKS, t, "MODE"));
@@ -231,6 +258,55 @@ class tq_dram_model;
       end
       default: ;  // NOP and reserved encodings do nothing
     endcase
+  endfunction
+
+  // EXEMPT COMMANDS NEVER WITHHELD
+  // Fed with every offer in order, with its responses and its number since the last release (0 for
+  // an offer the gate never saw). A left-out exempt candidate must be explained by the reset
+  // window, a hold, an earlier overlapping leave-out or the width.
+  int left_n[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  longint exempt_offered, exempt_explained;
+
+  function void exempt_check(longint cycle, tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept,
+                             int offer_n);
+    if (offer_n == 1) foreach (left_n[s, r, b]) left_n[s][r][b] = -100;
+    if (offer_n < 1) return;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int passes = 0;
+      logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
+      logic [NUM_BANKS-1:0] arm[NUM_RANKS];
+      foreach (left_scope[r]) begin
+        left_scope[r] = '0;
+        arm[r] = '0;
+      end
+      for (int j = 0; j < NUM_CAND; j++) begin
+        cmd_class_e cls;
+        logic [NUM_BANKS-1:0] scope;
+        int r;
+        bit held = 1'b0, order, width;
+        if (!o.valid[s][j]) continue;
+        cls = tq_decode(o.ca0[s][j]);
+        scope = tq_scope(cls, o.ca0[s][j]);
+        r = int'(o.cs[s][j]);
+        for (int b = 0; b < NUM_BANKS; b++)
+          if (scope[b] && left_n[s][r][b] >= offer_n - 3 && left_n[s][r][b] < offer_n) held = 1'b1;
+        order = (left_scope[r] & scope) != '0;
+        width = passes >= NUM_PASS;
+        if (accept[s][j]) passes++;
+        else begin
+          left_scope[r] |= scope;
+          arm[r] |= scope;
+        end
+        if (!tq_exempt_class(cls)) continue;
+        exempt_offered++;
+        if (accept[s][j]) continue;
+        if (offer_n <= 3 || held || order || width) exempt_explained++;
+        else err(s, r, 8 * longint'(o.cycle) + longint'(o.slot[s][j]),
+                 $sformatf("%s candidate %0d of offer %0d withheld with no hold, order or width reason",
+                           cls.name(), j, offer_n));
+      end
+      foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_n[s][r][b] = offer_n;
+    end
   endfunction
 
   // Hook for the energy estimate: every command that reached the DRAM

@@ -1,3 +1,5 @@
+`include "tq_ref_guard_model.svh"
+
 // BANK AND RANK STATE OF ONE SUBCHANNEL AS THE SCHEDULER SEES IT
 class tq_sched_state;
   bit         open  [NUM_RANKS][NUM_BANKS];
@@ -232,8 +234,23 @@ class tq_sched;
   bit enabled = 1'b0;
   bit park = 1'b0;
 
+  // Hint sources. A mirror of the guard answers when no test has connected the ports.
+  static virtual tq_cmd_if hint_vif;
+  tq_ref_guard_model guard = new();
+  longint guard_release = -1000;
+  bit raa_aware = 1'b1;        // keep activates away from banks the mirror shows at RAAMMT
+  bit follow_pullin = 1'b1;
+  bit follow_powerdown = 1'b1;
+  bit ignore_guard = 1'b0;     // broken scheduler: no refresh, no refresh management, no rule 5
+  bit pd_by_hint[NUM_RANKS];
+  int guard_refsb = 0;         // percent of guard-driven refreshes sent as same-bank refresh
+  int guard_delay = 0;         // cycles after a release before the hints are heeded
+  int guard_rfmsb = 0;         // percent of requested refresh management sent as same-bank
+  int refsb_next[NUM_RANKS];
+
   // statistics
   longint n_offered, n_accepted, n_left, n_replayed, n_rule5;
+  longint n_urgent_ref, n_pullin_ref, n_hint_rfm, n_hint_pd, n_given_back, n_ref_refused;
   int max_offers;
 
   function new(int sub, tq_cmd_cfg cfg);
@@ -246,6 +263,8 @@ class tq_sched;
       acts_since_rfm[r] = 0;
       pd_until[r] = 0;
       sr_until[r] = 0;
+      pd_by_hint[r] = 1'b0;
+      refsb_next[r] = 0;
     end
     foreach (last_row[r, b]) last_row[r][b] = $urandom_range(16'hFFFF);
   endfunction
@@ -253,6 +272,71 @@ class tq_sched;
   function void err(string msg);
     errors++;
     if (errors <= 20) $display("SCHED ERROR sub=%0d: %s", sub, msg);
+  endfunction
+
+  // HINTS
+  function bit hint_urgent(int r);
+    if (hint_vif != null) return hint_vif.hint_urgent[sub][r] === 1'b1;
+    return guard.urgent(sub, r);
+  endfunction
+
+  function bit hint_pullin(int r);
+    if (hint_vif != null) return hint_vif.hint_pullin[sub][r] === 1'b1;
+    return guard.pullin_req(sub, r);
+  endfunction
+
+  function bit hint_rfm(int r);
+    if (hint_vif != null) return hint_vif.hint_rfm[sub][r] === 1'b1;
+    return guard.rfm_req(sub, r);
+  endfunction
+
+  function bit hint_pd(int r);
+    if (hint_vif != null) return hint_vif.hint_powerdown[sub][r] === 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int ref_interval(int r);
+    return tq_dram_model::dimm_hot[r / RANKS_PER_DIMM] ? cfg.trefi_cycles >> 1 : cfg.trefi_cycles;
+  endfunction
+
+  // An all-bank refresh now keeps every bank address within the pull-in limit
+  function bit ref_room(int r, longint cycle);
+    for (int a = 0; a < BANKS_PER_BG; a++) if (owed(r, a, cycle) - 1 < -cfg.dram_pullin) return 0;
+    return 1;
+  endfunction
+
+  function bit has_rfm(int r);
+    foreach (plan[i]) if (plan[i].rank == r && plan[i].cls inside {CLS_RFM_AB, CLS_RFM_SB}) return 1;
+    return 0;
+  endfunction
+
+  function bit raa_blocked(tq_cmd x);
+    return x.cls == CLS_ACT && guard.raa[sub][x.rank][x.bank()] >= guard.raammt;
+  endfunction
+
+  // Bank address whose banks hold the highest counts in the mirror
+  function int rfm_address(int r);
+    int best = 0, top = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (guard.raa[sub][r][b] > top) begin
+        top = guard.raa[sub][r][b];
+        best = b % BANKS_PER_BG;
+      end
+    end
+    return best;
+  endfunction
+
+  // Mirror of the guard, one cycle behind the ports: passes of the previous decision are applied
+  // here, and a reset of the block is seen one cycle after its release.
+  function void guard_advance();
+    foreach (guard.hot[d]) guard.hot[d] = tq_dram_model::dimm_hot[d];
+    if (release_cycle != guard_release) begin
+      guard_release = release_cycle;
+      guard.reset();
+      foreach (guard.hot[d]) guard.hot[d] = tq_dram_model::dimm_hot[d];
+    end else begin
+      guard.end_cycle();
+    end
   endfunction
 
   // REQUESTS
@@ -337,7 +421,7 @@ class tq_sched;
   // Debt including boundaries not yet settled and refreshes not yet accepted
   function int owed(int r, int a, longint cycle);
     int d = debt[r][a] - planned_refresh(r, a);
-    for (longint b = next_ref[r]; b <= cycle; b += cfg.trefi_cycles) d++;
+    for (longint b = next_ref[r]; b <= cycle; b += ref_interval(r)) d++;
     return d;
   endfunction
 
@@ -360,6 +444,11 @@ class tq_sched;
     bit urgent = d >= cfg.sched_postpone - (cfg.ref_lazy ? 0 : 1);
     bit idle = queued_rank(r) == 0 && planned_rank(r) == 0;
     bit parking = park && !traffic_on;
+    bit heed = !ignore_guard && cycle >= release_cycle + guard_delay;
+    bit g_urgent = heed && hint_urgent(r);
+    bit g_pullin = heed && follow_pullin && hint_pullin(r);
+    bit g_rfm = heed && hint_rfm(r);
+    bit room = ref_room(r, cycle);
     drain_e drain = DR_NONE;
     bit all = 1'b1;
     int ba = 0;
@@ -371,8 +460,13 @@ class tq_sched;
       return;
     end
     if (plan_st.pstate[r] == PS_PD) begin
-      if (cycle >= pd_until[r] || d >= 1 || parking || (queued_rank(r) > 0 && $urandom_range(99) < 20))
+      bit leave;
+      if (pd_by_hint[r]) leave = queued_rank(r) > 0 || d >= 1 || g_urgent || g_rfm || parking;
+      else leave = cycle >= pd_until[r] || d >= 1 || parking || (queued_rank(r) > 0 && $urandom_range(99) < 20);
+      if (leave) begin
         void'(add(OP_NOP, r));
+        pd_by_hint[r] = 1'b0;
+      end
       return;
     end
     if (parking && idle && !plan_st.closed(r, ALL_BANKS)) begin
@@ -381,20 +475,41 @@ class tq_sched;
     end
 
     // maintenance that needs banks closed
-    if (d >= 1 && (urgent || (!cfg.ref_lazy && (idle || $urandom_range(999) < 10 * cfg.p_ref_early)))) begin
+    // A refresh the guard asks for goes out all-bank by default, because that pays its debt at once.
+    if ((g_urgent || g_pullin) && !has_refresh(r) && room) begin
+      drain = DR_REF;
+      if ($urandom_range(99) < guard_refsb) begin
+        all = 1'b0;
+        ba = refsb_next[r];
+        refsb_next[r] = (refsb_next[r] + 1) % BANKS_PER_BG;
+      end
+      if (g_urgent) n_urgent_ref++;
+      else n_pullin_ref++;
+    end else if (!ignore_guard && d >= 1 &&
+                 (urgent || (!cfg.ref_lazy && (idle || $urandom_range(999) < 10 * cfg.p_ref_early)))) begin
       drain = DR_REF;
       all = $urandom_range(99) >= cfg.p_refsb;
       ba = worst;
-    end else if (cfg.rfm_after > 0 && acts_since_rfm[r] >= cfg.rfm_after) begin
+    end else if (g_rfm && !has_rfm(r) && !has_refresh(r)) begin
+      drain = DR_RFM;
+      all = $urandom_range(99) >= guard_rfmsb;
+      ba = rfm_address(r);
+      n_hint_rfm++;
+    end else if (!ignore_guard && cfg.rfm_after > 0 && acts_since_rfm[r] >= cfg.rfm_after) begin
       drain = DR_RFM;
       all = $urandom_range(99) >= cfg.p_rfmsb;
       ba = $urandom_range(BANKS_PER_BG - 1);
     end else if ($urandom_range(999) < cfg.p_mode && !parking) begin
       drain = DR_MODE;
     end
+    if (g_urgent && !room && !has_refresh(r)) n_ref_refused++;
 
-    if (drain == DR_REF || has_refresh(r)) begin
-      if (urgent || $urandom_range(99) < cfg.p_rule5) rule5(r);
+    // rule 5, with unoffered activates too while the guard asks
+    if (!ignore_guard) begin
+      bit wanted = g_urgent || (g_rfm && (drain == DR_RFM || has_rfm(r)));
+      if (drain == DR_REF || has_refresh(r) || drain == DR_RFM || has_rfm(r)) begin
+        if (urgent || wanted || $urandom_range(99) < cfg.p_rule5) rule5(r, raa_aware && (g_urgent || g_rfm));
+      end
     end
 
     // close the banks, then the maintenance command
@@ -432,6 +547,12 @@ class tq_sched;
 
     // power-down and self-refresh of an idle rank
     if (idle && !parking && plan_st.closed(r, ALL_BANKS) && d <= 0) begin
+      if (follow_powerdown && hint_pd(r) && !g_urgent && !g_rfm) begin
+        void'(add(OP_PDE, r));
+        pd_by_hint[r] = 1'b1;
+        n_hint_pd++;
+        return;
+      end
       if ($urandom_range(999) < 10 * cfg.p_sr) begin
         void'(add(OP_SRE, r));
         sr_until[r] = cycle + $urandom_range(cfg.sr_max, cfg.sr_min);
@@ -468,32 +589,42 @@ class tq_sched;
   endfunction
 
   // Rule 5: a left-out activate goes back to the queue, with the commands behind it that were
-  // never offered, so the refresh can be offered first.
-  function void rule5(int r);
-    for (int i = 0; i < plan.size(); i++) begin
-      tq_cmd a = plan[i];
-      bit ok = 1'b1;
-      int b;
-      tq_cmd back[$];
-      if (a.rank != r || a.op != OP_ACT || a.state != ST_LEFT) continue;
-      b = a.bank();
-      foreach (plan[k]) begin
-        if (plan[k] == a || !plan[k].overlaps(a)) continue;
-        if (plan[k].state == ST_FLIGHT) ok = 1'b0;
-        if (k > i && plan[k].scope == a.scope && plan[k].state != ST_NEW) ok = 1'b0;
-      end
-      if (!ok) continue;
-      for (int k = plan.size() - 1; k >= i; k--) begin
-        if (plan[k] == a || (plan[k].overlaps(a) && plan[k].scope == a.scope)) begin
-          if (plan[k].req != null) rq[r][b].push_front(plan[k].req);
-          plan.delete(k);
+  // never offered, so the refresh can be offered first. With with_new set, activates never offered
+  // go back too.
+  function void rule5(int r, bit with_new = 1'b0);
+    bit again = 1'b1;
+    while (again) begin
+      again = 1'b0;
+      for (int i = 0; i < plan.size(); i++) begin
+        tq_cmd a = plan[i];
+        bit ok = 1'b1;
+        int b;
+        if (a.rank != r || a.op != OP_ACT) continue;
+        if (!(a.state == ST_LEFT || (with_new && a.state == ST_NEW))) continue;
+        b = a.bank();
+        foreach (plan[k]) begin
+          if (plan[k] == a || !plan[k].overlaps(a)) continue;
+          if (plan[k].state == ST_FLIGHT) ok = 1'b0;
+          if (k > i && plan[k].scope == a.scope && plan[k].state != ST_NEW) ok = 1'b0;
         end
+        if (!ok) continue;
+        for (int k = plan.size() - 1; k >= i; k--) begin
+          if (plan[k] == a || (plan[k].overlaps(a) && plan[k].scope == a.scope)) begin
+            if (plan[k].req != null) rq[r][b].push_front(plan[k].req);
+            plan.delete(k);
+          end
+        end
+        acts_since_rfm[r]--;
+        if (a.state == ST_LEFT) begin
+          returned.push_back(a);
+          n_rule5++;
+        end else begin
+          n_given_back++;
+        end
+        rebuild_plan_state();
+        again = with_new;
+        break;
       end
-      acts_since_rfm[r]--;
-      returned.push_back(a);
-      n_rule5++;
-      rebuild_plan_state();
-      return;
     end
   endfunction
 
@@ -578,6 +709,7 @@ class tq_sched;
       bit clash = 1'b0;
       int slot;
       if (!(x.state inside {ST_NEW, ST_LEFT})) continue;
+      if (raa_aware && !ignore_guard && raa_blocked(x)) continue;
       foreach (pick[k]) if (pick[k].overlaps(x)) clash = 1'b1;
       if (clash || !order_ok(i)) continue;
       slot = place(x, cycle, ca, col, act);
@@ -632,6 +764,7 @@ class tq_sched;
   function void learn(longint cycle, logic [NUM_CAND-1:0] accept);
     longint oc = cycle - LATENCY;
     tq_cmd fl[$];
+    guard_advance();
     if (sent.exists(oc)) begin
       fl = sent[oc];
       fl.sort(x) with (x.slot);
@@ -657,6 +790,7 @@ class tq_sched;
       end
     end
     done_st.apply(x, t, tm);
+    guard.passed(sub, x.cls, x.rank, x.bg, x.ba);
     n_accepted++;
     if (x.cls == CLS_REF_AB) for (int a = 0; a < BANKS_PER_BG; a++) debt[x.rank][a]--;
     if (x.cls == CLS_REF_SB) debt[x.rank][x.ba]--;
@@ -666,6 +800,7 @@ class tq_sched;
   function void commit_external(tq_cmd x, longint t);
     done_st.apply(x, t, tm);
     plan_st.apply_plan(x);
+    guard.passed(sub, x.cls, x.rank, x.bg, x.ba);
     if (x.cls == CLS_REF_AB) for (int a = 0; a < BANKS_PER_BG; a++) debt[x.rank][a]--;
     if (x.cls == CLS_REF_SB) debt[x.rank][x.ba]--;
   endfunction
@@ -683,7 +818,7 @@ class tq_sched;
                             cfg.sched_postpone));
           end
         end
-        next_ref[r] += cfg.trefi_cycles;
+        next_ref[r] += ref_interval(r);
       end
     end
   endfunction

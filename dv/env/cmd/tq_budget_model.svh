@@ -1,0 +1,140 @@
+// ACTIVATE BUDGETS (tq_act_budget)
+class tq_budget_model;
+  int count[NUM_SUBCH][NUM_RANKS][NUM_BUCKETS];
+  int sum_rank[NUM_SUBCH][NUM_RANKS];
+  int sum_subch[NUM_SUBCH];
+  int sum_chan;
+
+  // withheld flags and the cycle each was set
+  bit flag[NUM_SUBCH];
+  longint flag_cycle[NUM_SUBCH];
+
+  // registered permits, in force in the next cycle
+  bit rank_ok[NUM_SUBCH][NUM_RANKS];
+  bit min_share_ok[NUM_SUBCH][NUM_RANKS];
+  bit emer_rank_ok[NUM_SUBCH][NUM_RANKS];
+  int subch_allow[NUM_SUBCH];
+  int chan_allow[NUM_SUBCH];
+  int first_sub;
+
+  // issue bus of the cycle
+  int acts[NUM_SUBCH][NUM_RANKS];
+  bit withheld[NUM_SUBCH];
+
+  // uneven splits decided by a withheld flag, and by the older of two flags
+  longint flag_splits[NUM_SUBCH];
+  longint older_splits;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (count[s, r, k]) count[s][r][k] = 0;
+    foreach (sum_rank[s, r]) begin
+      sum_rank[s][r] = 0;
+      rank_ok[s][r] = 1'b0;
+      min_share_ok[s][r] = 1'b0;
+      emer_rank_ok[s][r] = 1'b0;
+      acts[s][r] = 0;
+    end
+    foreach (flag[s]) begin
+      flag[s] = 1'b0;
+      flag_cycle[s] = 0;
+      subch_allow[s] = 0;
+      chan_allow[s] = 0;
+      sum_subch[s] = 0;
+      withheld[s] = 1'b0;
+    end
+    sum_chan = 0;
+    first_sub = 0;
+  endfunction
+
+  function void clear_counts();
+    flag_splits = '{0, 0};
+    older_splits = 0;
+  endfunction
+
+  function void passed(int s, int rank);
+    acts[s][rank]++;
+  endfunction
+
+  function void held_back(int s);
+    withheld[s] = 1'b1;
+  endfunction
+
+  static function int min2(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Split of the channel headroom h, first_sub subchannel first
+  static function void split(int h, output int first, output int second);
+    if (h >= 4) begin first = 2; second = 2; end
+    else if (h == 3) begin first = 2; second = 1; end
+    else if (h == 2) begin first = 1; second = 1; end
+    else if (h == 1) begin first = 1; second = 0; end
+    else begin first = 0; second = 0; end
+  endfunction
+
+  // End of cycle t (numbered from 1 after reset), with the bucket of cycle t, whether it ends
+  // there, and the limits in force in cycle t
+  function void end_cycle(longint t, int bucket, bit bucket_end, int rank_limit[NUM_SUBCH][NUM_RANKS],
+                          int subch_limit[NUM_SUBCH], int chan_limit, int min_share, int emer_limit);
+    int h, first, second;
+
+    // withheld flags, a pass wins over a withhold
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int passes = 0;
+      for (int r = 0; r < NUM_RANKS; r++) passes += acts[s][r];
+      if (passes > 0) flag[s] = 1'b0;
+      else if (withheld[s] && chan_allow[s] < 2 && !flag[s]) begin
+        flag[s] = 1'b1;
+        flag_cycle[s] = t;
+      end
+    end
+
+    // window sums
+    sum_chan = 0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      sum_subch[s] = 0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        count[s][r][bucket] += acts[s][r];
+        if (bucket_end) count[s][r][(bucket + 1) % NUM_BUCKETS] = 0;
+        sum_rank[s][r] = 0;
+        for (int k = 0; k < NUM_BUCKETS; k++) sum_rank[s][r] += count[s][r][k];
+        sum_subch[s] += sum_rank[s][r];
+        acts[s][r] = 0;
+      end
+      sum_chan += sum_subch[s];
+      withheld[s] = 1'b0;
+    end
+
+    // permits
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_ok[s][r] = sum_rank[s][r] < rank_limit[s][r];
+        min_share_ok[s][r] = sum_rank[s][r] < min_share;
+        emer_rank_ok[s][r] = sum_rank[s][r] < emer_limit;
+      end
+      subch_allow[s] = subch_limit[s] - sum_subch[s];
+      if (subch_allow[s] < 0) subch_allow[s] = 0;
+      subch_allow[s] = min2(2, subch_allow[s]);
+    end
+
+    // channel split, first_sub by withheld flags, else alternating
+    if (flag[0] && !flag[1]) first_sub = 0;
+    else if (flag[1] && !flag[0]) first_sub = 1;
+    else if (flag[0] && flag[1] && flag_cycle[0] != flag_cycle[1])
+      first_sub = flag_cycle[0] < flag_cycle[1] ? 0 : 1;
+    else first_sub = int'((t + 1) % 2);
+    h = chan_limit - sum_chan;
+    if (h < 0) h = 0;
+    split(h, first, second);
+    if (h % 2 == 1 && h < 4 && flag[first_sub]) begin
+      flag_splits[first_sub]++;
+      if (flag[1-first_sub]) older_splits++;
+    end
+    chan_allow[first_sub] = first;
+    chan_allow[1-first_sub] = second;
+  endfunction
+endclass

@@ -1,0 +1,266 @@
+// LIMIT COMBINER (tq_cap_loop) AND EMERGENCY QUALIFICATION (tq_thermal)
+// Limits are kept flat: 0 to 7 rank (subchannel*4+rank), 8 and 9 subchannel, 10 channel, 11 and
+// 12 read rate, 13 and 14 write rate.
+//
+// Inputs are kept per environment cycle and hold from that cycle on. A test can set the applied
+// loop fraction, the thermal steps or the qualified emergency level. With none set the fraction
+// follows the safe level of a loop with no power source, the steps follow SAFE_STEP (no temperature
+// source) and the emergency level is qualified from the pin.
+class tq_limit_model;
+  localparam int NUM_LIMITS = 15;
+  localparam int LIM_SUBCH = 8;
+  localparam int LIM_CHAN = 10;
+  localparam int LIM_RD = 11;
+  localparam int LIM_WR = 13;
+  localparam int FULL = 'hFFFF000;
+  localparam int NO_LIMIT = 32'h7FFF_FFFF;
+
+  // inputs set by a test
+  int frac_at[longint];
+  int step_at[NUM_DIMMS][longint];
+  bit emer_at[longint];
+  bit pin_at[longint];
+
+  // units the top still holds idle
+  bit combiner_idle;
+  bit thermal_idle;
+
+  // limits on limit_if in the current cycle, and the targets behind them
+  int rank_limit[NUM_SUBCH][NUM_RANKS];
+  int subch_limit[NUM_SUBCH];
+  int chan_limit;
+  int rd_rate[NUM_SUBCH], wr_rate[NUM_SUBCH];
+  int lim[NUM_LIMITS];
+  int target[NUM_LIMITS];
+  int target_pc[NUM_LIMITS];   // power-cap value that went into the target, NO_LIMIT for none
+
+  // applied fraction with 12 extra bits, and the scale buffer
+  int applied;
+  int scale[4];                // rank, subchannel, channel, rate
+  int scale_next[longint][4];  // values that reach the buffer in the keyed cycle
+  int last_f, last_len;
+  bit multiplied;
+
+  // thermal and emergency state in the current cycle
+  int step[NUM_DIMMS];
+  bit emergency;
+  bit sync[2];
+  bit history[4];  // y(n) first
+  longint high_cycles;
+
+  function new();
+    reset(null);
+  endfunction
+
+  function void reset(tq_active_cfg cfg);
+    int w = 16 * 64;
+    foreach (step[d]) step[d] = 0;
+    emergency = 1'b0;
+    sync = '{0, 0};
+    history = '{0, 0, 0, 0};
+    high_cycles = 0;
+    applied = FULL;
+    scale = '{w, 2 * w, 4 * w, 512};
+    scale_next.delete();
+    multiplied = 1'b0;
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      lim[i] = ceiling(i, 64);
+      target[i] = lim[i];
+      target_pc[i] = NO_LIMIT;
+    end
+    if (cfg != null) publish(cfg);
+  endfunction
+
+  // INPUTS
+  function void set_frac(longint cycle, int frac);
+    frac_at[cycle] = frac;
+  endfunction
+
+  function void set_step(longint cycle, int dimm, int value);
+    step_at[dimm][cycle] = value;
+  endfunction
+
+  function void set_emergency(longint cycle, bit level);
+    emer_at[cycle] = level;
+  endfunction
+
+  function void pin(longint cycle, bit level);
+    pin_at[cycle] = level;
+  endfunction
+
+  static function bit latest_bit(ref bit at[longint], input longint cycle, output bit value);
+    longint k = cycle;
+    if (at.size() == 0) return 0;
+    if (!at.exists(k) && at.prev(k) == 0) return 0;
+    value = at[k];
+    return 1;
+  endfunction
+
+  static function bit latest_int(ref int at[longint], input longint cycle, output int value);
+    longint k = cycle;
+    if (at.size() == 0) return 0;
+    if (!at.exists(k) && at.prev(k) == 0) return 0;
+    value = at[k];
+    return 1;
+  endfunction
+
+  // HELPERS
+  static function int min2(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  static function int ceiling(int i, int bucket_len);
+    int w = 16 * bucket_len;
+    if (i < LIM_SUBCH) return w;
+    if (i < LIM_CHAN) return 2 * w;
+    if (i == LIM_CHAN) return 4 * w;
+    return 512;
+  endfunction
+
+  static function int emer_value(int i, tq_active_cfg cfg);
+    if (i < LIM_SUBCH) return cfg.emer_act;
+    if (i < LIM_CHAN) return 4 * cfg.emer_act;
+    if (i == LIM_CHAN) return 8 * cfg.emer_act;
+    if (i < LIM_WR) return cfg.emer_rd_rate;
+    return cfg.emer_wr_rate;
+  endfunction
+
+  static function int ceil_div(longint a, longint b);
+    return int'((a + b - 1) / b);
+  endfunction
+
+  // Power-cap values of one multiply
+  static function void scaled(int bucket_len, int f, output int v[4]);
+    longint q = longint'(16 * bucket_len) * longint'(f);
+    v[0] = ceil_div(q, 1 << 16);
+    v[1] = ceil_div(q, 1 << 15);
+    v[2] = ceil_div(q, 1 << 14);
+    v[3] = ceil_div(longint'(f), 128);
+    foreach (v[k]) if (v[k] < 1) v[k] = 1;
+  endfunction
+
+  // limit_if of the current cycle; an idle combiner passes the active registers through
+  function void publish(tq_active_cfg cfg);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++)
+        rank_limit[s][r] = combiner_idle ? cfg.rank_limit[s][r] : lim[4*s+r];
+      subch_limit[s] = combiner_idle ? cfg.subch_limit[s] : lim[LIM_SUBCH+s];
+      rd_rate[s] = combiner_idle ? cfg.rd_rate[s] : lim[LIM_RD+s];
+      wr_rate[s] = combiner_idle ? cfg.wr_rate[s] : lim[LIM_WR+s];
+    end
+    chan_limit = combiner_idle ? cfg.chan_limit : lim[LIM_CHAN];
+  endfunction
+
+  // Enabled sources of limit i in the current cycle; pc is the power-cap part
+  function int source(int i, tq_active_cfg cfg, output int pc);
+    int v = ceiling(i, cfg.bucket_len);
+    pc = NO_LIMIT;
+    if (cfg.mode[MODE_BUDGET]) begin
+      if (i < LIM_SUBCH) v = min2(v, cfg.rank_limit[i/4][i%4]);
+      else if (i < LIM_CHAN) v = min2(v, cfg.subch_limit[i-LIM_SUBCH]);
+      else if (i == LIM_CHAN) v = min2(v, cfg.chan_limit);
+    end
+    if (cfg.mode[MODE_BWCAP]) begin
+      if (i >= LIM_RD && i < LIM_WR) v = min2(v, cfg.rd_rate[i-LIM_RD]);
+      else if (i >= LIM_WR) v = min2(v, cfg.wr_rate[i-LIM_WR]);
+    end
+    if (cfg.mode[MODE_PWRCAP]) begin
+      pc = i < LIM_SUBCH ? scale[0] : i < LIM_CHAN ? scale[1] : i == LIM_CHAN ? scale[2] : scale[3];
+      v = min2(v, pc);
+    end
+    if (cfg.mode[MODE_THERMAL]) begin
+      if (i < LIM_SUBCH) begin
+        int k = min2(step[(i % 4) / RANKS_PER_DIMM], 4);
+        if (k >= 1) v = min2(v, cfg.therm_act[k-1]);
+      end else if (i >= LIM_RD) begin
+        for (int d = 0; d < NUM_DIMMS; d++) begin
+          int k = min2(step[d], 4);
+          if (k >= 1) v = min2(v, i < LIM_WR ? cfg.therm_rd[k-1] : cfg.therm_wr[k-1]);
+        end
+      end
+    end
+    return v;
+  endfunction
+
+  // END OF CYCLE n (environment cycle), with the configuration, bucket end and cycle number of n
+  function void end_cycle(longint cycle, tq_active_cfg cfg, bit bucket_end);
+    int next_target[NUM_LIMITS], next_pc[NUM_LIMITS];
+    int f, request;
+    bit hold_up;
+    int step_act = cfg.ramp_act, step_rate = cfg.ramp_rate;
+
+    // scale buffer of this cycle, then the targets from the sources of this cycle
+    if (scale_next.exists(cycle)) begin
+      scale = scale_next[cycle];
+      scale_next.delete(cycle);
+    end
+    for (int i = 0; i < NUM_LIMITS; i++) next_target[i] = source(i, cfg, next_pc[i]);
+    if (!latest_int(frac_at, cycle, f)) f = applied >>> 12;
+
+    // ramp up only at a bucket end, clamp to the ceiling and under emergency
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      int v;
+      if (target[i] <= lim[i]) v = target[i];
+      else if (bucket_end) v = min2(target[i], lim[i] + (i < LIM_RD ? step_act : step_rate));
+      else v = lim[i];
+      v = min2(v, ceiling(i, cfg.bucket_len));
+      if (emergency) v = min2(v, emer_value(i, cfg));
+      lim[i] = v;
+    end
+
+    // applied fraction; H holds when the power cap holds some limit
+    hold_up = !cfg.mode[MODE_PWRCAP];
+    for (int i = 0; i < NUM_LIMITS; i++)
+      if (target_pc[i] != NO_LIMIT && target[i] == target_pc[i] &&
+          (!emergency || target_pc[i] <= emer_value(i, cfg)))
+        hold_up = 1;
+    request = !cfg.mode[MODE_PWRCAP] ? FULL : cfg.safe_frac << 12;
+    if (request <= applied) applied = request;
+    else if (bucket_end && hold_up) applied = min2(request, applied + (step_rate << 19));
+
+    // scale multiply of f(n) when the fraction or the window changed, buffer three cycles later
+    if (!multiplied || f != last_f || cfg.bucket_len != last_len) begin
+      int v[4];
+      scaled(cfg.bucket_len, f, v);
+      scale_next[cycle + 3] = v;
+      last_f = f;
+      last_len = cfg.bucket_len;
+      multiplied = 1'b1;
+    end
+    target = next_target;
+    target_pc = next_pc;
+    emergency_and_steps(cycle, cfg);
+  endfunction
+
+  // Qualified emergency level and thermal steps of the next cycle
+  function void emergency_and_steps(longint cycle, tq_active_cfg cfg);
+    bit y, p, level;
+    int f = cfg.emer_filter + 1;
+    bit all_one = 1'b1, all_zero = 1'b1;
+
+    // y(n) = p(n-2), zero in cycles 1 and 2
+    high_cycles++;
+    y = high_cycles > 2 ? sync[1] : 1'b0;
+    p = pin_at.exists(cycle) ? pin_at[cycle] : 1'b0;
+    sync[1] = sync[0];
+    sync[0] = p;
+    for (int k = 3; k > 0; k--) history[k] = history[k-1];
+    history[0] = y;
+    for (int k = 0; k < f; k++) begin
+      all_one &= history[k];
+      all_zero &= !history[k];
+    end
+    if (thermal_idle) emergency = 1'b0;
+    else if (latest_bit(emer_at, cycle + 1, level)) emergency = level;
+    else if (all_one) emergency = 1'b1;
+    else if (all_zero) emergency = 1'b0;
+
+    // SAFE_STEP while the temperature source is lost, unless a test sets the step
+    for (int d = 0; d < NUM_DIMMS; d++) begin
+      int v;
+      if (thermal_idle) step[d] = 0;
+      else if (latest_int(step_at[d], cycle + 1, v)) step[d] = v;
+      else step[d] = min2(cfg.safe_step, 4);
+    end
+  endfunction
+endclass

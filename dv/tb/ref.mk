@@ -1,0 +1,24 @@
+# SEEDS OF EVERY REFRESH TEST
+REF_SEEDS_ref_throttle_modes := 1 2
+REF_SEEDS_ref_pullin         := 1 2
+REF_SEEDS_ref_urgent_exempt  := 1 2
+REF_SEEDS_ref_raa            := 1 2
+REF_SEEDS_ref_watchdog       := 1 2
+REF_SEEDS_ref_temperature    := 1 2
+REF_SEEDS_ref_reset          := 1 2
+
+REF_NAMES   := ref_throttle_modes ref_pullin ref_urgent_exempt ref_raa ref_watchdog ref_temperature \
+               ref_reset
+REF_TARGETS := $(addprefix test_top_,$(REF_NAMES))
+TOP_TESTS   += $(REF_TARGETS)
+
+.PHONY: $(REF_TARGETS)
+
+# One run per seed, named top_<test>_<seed>, on the top-level simulation of top.mk
+$(REF_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
+	@mkdir -p $(TOP_LOGS) $(TOP_DIR)/cov
+	@fail=0; for s in $(REF_SEEDS_$*); do \
+	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
+	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
+	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || fail=1; \
+	done; exit $$fail
