@@ -22,3 +22,9 @@ rtl/chk/tq_energy_est_chk.sv
 rtl/chk/tq_energy_est_bind.sv
 rtl/chk/tq_thermal_chk.sv
 rtl/chk/tq_thermal_bind.sv
+rtl/chk/tq_formal_props_faw.sv
+rtl/chk/tq_formal_props_faw_bind.sv
+rtl/chk/tq_formal_props_gate.sv
+rtl/chk/tq_formal_props_gate_bind.sv
+rtl/chk/tq_formal_props_ref.sv
+rtl/chk/tq_formal_props_ref_bind.sv

@@ -1,0 +1,315 @@
+// Formal harness of tq_gate with free candidates and free permits on ranks 0 and 1.
+module tq_formal_gate
+  import tq_pkg::*;
+#(
+    parameter int unsigned PROOF = 0,  // 0 order and lanes, 1 refresh-class passes
+    parameter int unsigned FORMAL_BANKS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Candidates, cut to two ranks and FORMAL_BANKS banks
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                valid,
+    input cmd_class_e [NUM_SUBCH-1:0][NUM_CAND-1:0]          cls,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                rank,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][FORMAL_BANKS-1:0] scope,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BG_W-1:0]      bg,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BA_W-1:0]      ba,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0]    slot,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                two_cycle,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]      ca0,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]      ca1,
+
+    // Permits
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BG-1:0][FIRST_SLOT_W-1:0] first_slot,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                rank_ok,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                min_share_ok,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  subch_allow,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  chan_allow,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                emer_rank_ok,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  rd_allow,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  wr_allow,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  emer_rd_allow,
+    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  emer_wr_allow,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                col_exempt,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
+    input logic                                               emergency
+);
+
+  localparam int unsigned FORMAL_RANKS = 2;
+  localparam int unsigned HOLD_OFFERS = 3;
+  localparam int unsigned LAST_RESET_CYCLE = 4;  // offer 3 is decided 4 cycles after reset
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [BOUND_W-1:0] STARVE_BOUND = 16;
+
+  localparam int unsigned PROOF_ORDER = 0;
+  localparam int unsigned PROOF_REFRESH = 1;
+
+  // INITIAL RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // UNIT
+  tq_cfg_if cfg_if ();
+  tq_cand_if cand_if ();
+  tq_faw_if faw_if ();
+  tq_budget_if budget_if ();
+  tq_cas_if cas_if ();
+  tq_ref_if ref_if ();
+  tq_therm_if therm_if ();
+  tq_issue_if issue_if ();
+
+  cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0] cand;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        cand[s][c]           = '0;
+        cand[s][c].valid     = valid[s][c];
+        cand[s][c].cls       = cls[s][c];
+        cand[s][c].rank      = {1'b0, rank[s][c]};
+        cand[s][c].bg        = bg[s][c];
+        cand[s][c].ba        = ba[s][c];
+        cand[s][c].scope     = NUM_BANKS'(scope[s][c]);
+        cand[s][c].slot      = slot[s][c];
+        cand[s][c].two_cycle = two_cycle[s][c];
+        cand[s][c].ca0       = ca0[s][c];
+        cand[s][c].ca1       = ca1[s][c];
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_if.cfg              = '0;
+    cfg_if.cfg.starve_bound = STARVE_BOUND;
+    cfg_if.commit           = 1'b0;
+    cfg_if.bucket_end       = 1'b0;
+    cfg_if.window_end       = 1'b0;
+    cfg_if.period_end       = 1'b0;
+    cfg_if.bucket           = '0;
+
+    cand_if.cand = cand;
+    cand_if.now  = '0;
+
+    faw_if.first_slot = first_slot;
+
+    budget_if.rank_ok      = rank_ok;
+    budget_if.min_share_ok = min_share_ok;
+    budget_if.subch_allow  = subch_allow;
+    budget_if.chan_allow   = chan_allow;
+    budget_if.emer_rank_ok = emer_rank_ok;
+
+    cas_if.rd_allow      = rd_allow;
+    cas_if.wr_allow      = wr_allow;
+    cas_if.emer_rd_allow = emer_rd_allow;
+    cas_if.emer_wr_allow = emer_wr_allow;
+
+    ref_if.col_exempt = col_exempt;
+    ref_if.act_block  = act_block;
+    ref_if.pullin     = '0;
+    ref_if.urgent     = '0;
+    ref_if.rfm_req    = '0;
+
+    therm_if.emergency      = emergency;
+    therm_if.emergency_rise = 1'b0;
+    therm_if.step           = '0;
+    therm_if.step_change    = '0;
+    therm_if.pd_req         = '0;
+  end
+
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca0;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca1;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] phy_cs;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] phy_slot;
+
+  tq_gate u_gate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if),
+      .cand_if     (cand_if),
+      .faw_if      (faw_if),
+      .budget_if   (budget_if),
+      .cas_if      (cas_if),
+      .ref_if      (ref_if),
+      .therm_if    (therm_if),
+      .issue_if    (issue_if),
+      .sched_accept(sched_accept),
+      .phy_valid   (phy_valid),
+      .phy_ca0     (phy_ca0),
+      .phy_ca1     (phy_ca1),
+      .phy_cs      (phy_cs),
+      .phy_slot    (phy_slot)
+  );
+
+  // PASSES
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] passed;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        passed[s][c] = issue_if.outcome[s][c] == OUT_PASS ||
+                       issue_if.outcome[s][c] == OUT_PASS_FORCED;
+      end
+    end
+  end
+
+  // CYCLES SINCE RESET
+  logic [COUNT_W-1:0] high_count;
+  logic               reset_offer;  // offer made in reset or one of offers 1 to 3
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) high_count <= '0;
+    else if (high_count != '1) high_count <= high_count + 1'b1;
+  end
+
+  assign reset_offer = !rst_n || high_count <= COUNT_W'(LAST_RESET_CYCLE);
+
+  // The gate counts the same window. Checked as a lemma, since the induction would otherwise
+  // start from a count that takes more steps to wrap than its depth.
+  always_comb begin
+    if (rst_n) assert (u_gate.reset_phase == reset_offer);
+  end
+
+  // LEAVE-OUTS OF THE LAST THREE OFFERS
+  logic [NUM_SUBCH-1:0][HOLD_OFFERS-1:0][FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] left_out;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_out <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        logic [FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] offer_left_out;
+        offer_left_out = '0;
+        for (int c = 0; c < NUM_CAND; c++) begin
+          if (valid[s][c] && !passed[s][c]) offer_left_out[rank[s][c]] |= scope[s][c];
+        end
+        for (int k = HOLD_OFFERS - 1; k > 0; k--) left_out[s][k] <= left_out[s][k-1];
+        left_out[s][0] <= offer_left_out;
+      end
+    end
+  end
+
+  always_comb begin
+    held = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int k = 0; k < HOLD_OFFERS; k++) held[s] |= left_out[s][k];
+    end
+  end
+
+  // EXPECTED LANES
+  // Passed candidates in offer order, registered like the PHY ports.
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             accept_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0]             valid_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] ca0_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] ca1_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] cs_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_q <= '0;
+      valid_q  <= '0;
+      ca0_q    <= '0;
+      ca1_q    <= '0;
+      cs_q     <= '0;
+      slot_q   <= '0;
+    end else begin
+      accept_q <= passed;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        int unsigned count;
+        count = 0;
+        valid_q[s] <= '0;
+        for (int c = 0; c < NUM_CAND; c++) begin
+          if (passed[s][c] && count < NUM_PASS) begin
+            valid_q[s][count] <= 1'b1;
+            ca0_q[s][count]   <= ca0[s][c];
+            ca1_q[s][count]   <= ca1[s][c];
+            cs_q[s][count]    <= {1'b0, rank[s][c]};
+            slot_q[s][count]  <= slot[s][c];
+          end
+          if (passed[s][c]) count++;
+        end
+      end
+    end
+  end
+
+  // ORDER AND LANES
+  if (PROOF == PROOF_ORDER) begin : g_order
+    always_comb begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        // at most two passes
+        assert ($countones(passed[s]) <= NUM_PASS);
+
+        for (int c = 0; c < NUM_CAND; c++) begin
+          // a pass is a valid candidate
+          if (passed[s][c]) assert (valid[s][c]);
+
+          // nothing passes in reset or in offers 1 to 3
+          if (reset_offer) assert (!passed[s][c]);
+
+          // no pass over a leave-out of the last three offers
+          if (passed[s][c]) assert ((held[s][rank[s][c]] & scope[s][c]) == '0);
+
+          // no pass over an earlier leave-out of the same offer
+          for (int e = 0; e < c; e++) begin
+            if (passed[s][c] && valid[s][e] && rank[s][e] == rank[s][c] &&
+                (scope[s][e] & scope[s][c]) != '0)
+              assert (passed[s][e]);
+          end
+        end
+
+        // the ports carry exactly the passes of the last decision
+        if (rst_n) begin
+          assert (sched_accept[s] == accept_q[s]);
+          assert (phy_valid[s] == valid_q[s]);
+          for (int l = 0; l < NUM_PASS; l++) begin
+            if (valid_q[s][l]) begin
+              assert (phy_ca0[s][l] == ca0_q[s][l]);
+              assert (phy_ca1[s][l] == ca1_q[s][l]);
+              assert (phy_cs[s][l] == cs_q[s][l]);
+              assert (phy_slot[s][l] == slot_q[s][l]);
+            end
+          end
+        end else begin
+          assert (sched_accept[s] == '0 && phy_valid[s] == '0);
+        end
+      end
+    end
+  end
+
+  // REFRESH-CLASS PASSES
+  // Refresh, refresh management and precharge pass whatever the throttles say, once they are
+  // past the reset offers, holds, earlier leave-outs of their scope and the width.
+  if (PROOF == PROOF_REFRESH) begin : g_refresh
+    always_comb begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int c = 0; c < NUM_CAND; c++) begin
+          logic refresh_class;
+          logic blocked;
+          int unsigned earlier;
+          refresh_class = cls[s][c] inside {CLS_REF_AB, CLS_REF_SB, CLS_RFM_AB, CLS_RFM_SB,
+                                             CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB};
+          blocked = reset_offer || (held[s][rank[s][c]] & scope[s][c]) != '0;
+          earlier = 0;
+          for (int e = 0; e < c; e++) begin
+            if (valid[s][e] && !passed[s][e] && rank[s][e] == rank[s][c] &&
+                (scope[s][e] & scope[s][c]) != '0)
+              blocked = 1'b1;
+            if (passed[s][e]) earlier++;
+          end
+          if (valid[s][c] && refresh_class && !blocked && earlier < NUM_PASS)
+            assert (passed[s][c]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,232 @@
+// Formal harness of tq_ref_guard with free issue-bus traffic on ranks 0 and 1.
+module tq_formal_ref
+  import tq_pkg::*;
+#(
+    parameter int unsigned FORMAL_RANKS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free issue bus and stalls, ranks 0 and 1 only
+    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_valid,
+    input cmd_class_e [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_cls,
+    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_rank,
+    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0][BG_W-1:0]  lane_bg,
+    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0][BA_W-1:0]  lane_ba,
+    input logic       [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]        stalled,
+
+    // Free temperature, which halves the refresh interval when hot
+    input logic [NUM_DIMMS-1:0]             temp_lost,
+    input logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_raw
+);
+
+  // SMALL WINDOWS
+  localparam logic [TREFI_W-1:0] TREFI = 8;
+  localparam logic [REF_LIMIT_W-1:0] POSTPONE = 2;
+  localparam logic [REF_LIMIT_W-1:0] PULLIN = 2;
+  localparam logic [TIMEOUT_W-1:0] EXEMPT_TIMEOUT = 3;
+  localparam logic [TEMP_W-1:0] TEMP_HIGH = 16'h0550;
+
+  // INITIAL RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // UNIT
+  tq_cfg_if cfg_if ();
+  tq_issue_if issue_if ();
+  tq_telem_if telem_if ();
+  tq_ref_if ref_if ();
+
+  always_comb begin
+    cfg_if.cfg                = '0;
+    cfg_if.cfg.trefi          = TREFI;
+    cfg_if.cfg.postpone_limit = POSTPONE;
+    cfg_if.cfg.pullin_limit   = PULLIN;
+    cfg_if.cfg.exempt_timeout = EXEMPT_TIMEOUT;
+    cfg_if.cfg.temp_high      = TEMP_HIGH;
+    cfg_if.cfg.raaimt         = 9'd32;
+    cfg_if.cfg.raammt         = 9'd96;
+    cfg_if.cfg.raa_ref_dec    = 9'd32;
+    cfg_if.commit             = 1'b0;
+    cfg_if.bucket_end         = 1'b0;
+    cfg_if.window_end         = 1'b0;
+    cfg_if.period_end         = 1'b0;
+    cfg_if.bucket             = '0;
+
+    issue_if.outcome  = '0;
+    issue_if.offered  = '0;
+    issue_if.withheld = '0;
+    issue_if.charged  = '0;
+    issue_if.stalled  = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      issue_if.stalled[s] = NUM_RANKS'(stalled[s]);
+      for (int l = 0; l < NUM_PASS; l++) begin
+        issue_if.lane[s][l]       = '0;
+        issue_if.lane[s][l].valid = lane_valid[s][l];
+        issue_if.lane[s][l].cls   = lane_cls[s][l];
+        issue_if.lane[s][l].rank  = {1'b0, lane_rank[s][l]};
+        issue_if.lane[s][l].bg    = lane_bg[s][l];
+        issue_if.lane[s][l].ba    = lane_ba[s][l];
+        issue_if.lane[s][l].index = CAND_W'(l);
+      end
+    end
+
+    telem_if.pwr_valid  = 1'b0;
+    telem_if.pwr_mw     = '0;
+    telem_if.pwr_src    = SRC_TELEM;
+    telem_if.src_switch = 1'b0;
+    telem_if.temp_valid = '0;
+    telem_if.temp       = '0;
+    telem_if.temp_raw   = temp_raw;
+    telem_if.temp_lost  = temp_lost;
+    telem_if.pt_reject  = '0;
+    telem_if.tt_reject  = '0;
+    telem_if.fallback   = 1'b0;
+  end
+
+  tq_ref_guard u_guard (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if),
+      .issue_if(issue_if),
+      .telem_if(telem_if),
+      .ref_if  (ref_if)
+  );
+
+  // REFRESH DEBT
+  // Counted apart from the guard. A tick every interval adds one, an REFab pays one, and so does
+  // the REFsb that completes the set of four bank addresses.
+  localparam int unsigned DEBT_W = 5;
+  localparam int unsigned SUM_W = DEBT_W + 2;
+  localparam logic signed [SUM_W-1:0] DEBT_MAX = 15;
+  localparam logic signed [DEBT_W-1:0] DEBT_RESET = 4;  // POSTPONE reset value
+  localparam logic signed [SUM_W-1:0] DEBT_FLOOR = -$signed(SUM_W'(PULLIN));
+  localparam logic signed [SUM_W-1:0] DEBT_LIMIT = $signed(SUM_W'(POSTPONE));
+
+  logic [NUM_DIMMS-1:0][TREFI_W-1:0] interval;
+
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][BANKS_PER_BG-1:0] bank_set;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][     TREFI_W-1:0] timer;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   in_sr;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][      DEBT_W-1:0] debt;  // signed
+
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][BANKS_PER_BG-1:0] bank_set_next;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][     TREFI_W-1:0] timer_next;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   in_sr_next;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][      DEBT_W-1:0] debt_next;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   paid;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIMMS; d++) begin
+      interval[d] = (temp_lost[d] || $signed(temp_raw[d]) > $signed(TEMP_HIGH)) ?
+          TREFI >> 1 : TREFI;
+    end
+
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < FORMAL_RANKS; r++) begin
+        int                       pay;
+        logic                     tick;
+        logic                     entered;
+        logic signed [SUM_W-1:0]  owed;
+        logic signed [SUM_W-1:0]  raw;
+
+        pay                 = 0;
+        entered             = 1'b0;
+        bank_set_next[s][r] = bank_set[s][r];
+        in_sr_next[s][r]    = in_sr[s][r];
+        for (int l = 0; l < NUM_PASS; l++) begin
+          if (lane_valid[s][l] && lane_rank[s][l] == 1'(r)) begin
+            if (lane_cls[s][l] == CLS_REF_AB) begin
+              pay++;
+              bank_set_next[s][r] = '0;
+            end else if (lane_cls[s][l] == CLS_REF_SB) begin
+              bank_set_next[s][r][lane_ba[s][l]] = 1'b1;
+              if (bank_set_next[s][r] == '1) begin
+                pay++;
+                bank_set_next[s][r] = '0;
+              end
+            end
+            if (lane_cls[s][l] == CLS_SRE) begin
+              in_sr_next[s][r] = 1'b1;
+              entered          = 1'b1;
+            end
+            if (lane_cls[s][l] == CLS_EXIT) in_sr_next[s][r] = 1'b0;
+          end
+        end
+        paid[s][r] = pay != 0;
+
+        tick = !in_sr[s][r] && 32'(timer[s][r]) + 1 >= 32'(interval[r/RANKS_PER_DIMM]);
+        timer_next[s][r] = (in_sr[s][r] || entered || tick) ? '0 : timer[s][r] + 1'b1;
+
+        owed = SUM_W'($signed(debt[s][r]));
+        raw  = owed + SUM_W'(tick) - SUM_W'(pay);
+        if (raw > DEBT_MAX) debt_next[s][r] = DEBT_W'(DEBT_MAX);
+        else if (raw < DEBT_FLOOR && pay > int'(tick))
+          debt_next[s][r] = (owed < DEBT_FLOOR) ? debt[s][r] : DEBT_W'(DEBT_FLOOR);
+        else debt_next[s][r] = DEBT_W'(raw);
+      end
+    end
+  end
+
+  // HISTORY
+  logic                                   was_running;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0] urgent_before;
+  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0] paid_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      was_running   <= 1'b0;
+      bank_set      <= '0;
+      timer         <= '0;
+      in_sr         <= '0;
+      debt          <= {(NUM_SUBCH * FORMAL_RANKS) {DEBT_RESET}};
+      urgent_before <= '0;
+      paid_before   <= '0;
+    end else begin
+      was_running <= 1'b1;
+      bank_set    <= bank_set_next;
+      timer       <= timer_next;
+      in_sr       <= in_sr_next;
+      debt        <= debt_next;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        urgent_before[s] <= ref_if.urgent[s][FORMAL_RANKS-1:0];
+        paid_before[s]   <= paid[s];
+      end
+    end
+  end
+
+  // PROPERTIES
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
+    for (genvar r = 0; r < FORMAL_RANKS; r++) begin : g_rank
+      always_comb begin
+        if (rst_n) begin
+          // debt counted as the notes describe
+          assert (u_guard.debt[s][r] == debt[s][r]);
+
+          // urgent at or above POSTPONE
+          if (SUM_W'($signed(debt[s][r])) >= DEBT_LIMIT) assert (ref_if.urgent[s][r]);
+
+          // reads and writes stay exempt while urgent
+          if (ref_if.urgent[s][r]) assert (ref_if.col_exempt[s][r]);
+
+          // urgent and the exemption end only with a refresh payment
+          if (was_running && urgent_before[s][r] && !paid_before[s][r]) begin
+            assert (ref_if.urgent[s][r]);
+            assert (ref_if.col_exempt[s][r]);
+          end
+
+          // timer, self-refresh and same-bank set, lemmas for the induction
+          assert (u_guard.g_subch[s].g_rank[r].u_rank.timer == timer[s][r]);
+          assert (u_guard.g_subch[s].g_rank[r].u_rank.in_sr == in_sr[s][r]);
+          assert (u_guard.g_subch[s].g_rank[r].u_rank.set_seen == bank_set[s][r]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+// Binds the order, width and refresh-pass properties into tq_gate.
+bind tq_gate tq_formal_props_gate u_formal_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cand        (cand),
+    .outcome     (outcome),
+    .sched_accept(sched_accept),
+    .phy_valid   (phy_valid),
+    .phy_ca0     (phy_ca0),
+    .phy_ca1     (phy_ca1),
+    .phy_cs      (phy_cs),
+    .phy_slot    (phy_slot)
+);
