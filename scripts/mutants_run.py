@@ -13,9 +13,11 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv/mutants/table.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "category", "target"]
 MAX_WAIVERS = 2
+EQUIVALENT_ROWS = {}
 
 # Messages of a failed build, as opposed to a failed run of the testbench
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+:\d+:\d+: (fatal )?error:|No rule to make target|"
@@ -51,6 +53,46 @@ def read_waivers():
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants_run: {len(waivers)} survivors are waived, at most {MAX_WAIVERS} may be")
     return waivers
+
+
+# Rows whose mutant is claimed equal to the original: id, module, and the other files it needs
+def read_equivalent():
+    if not EQUIVALENT.exists():
+        return {}
+    claims = {}
+    for text in read_list(EQUIVALENT):
+        fields = text.split("\t")
+        if len(fields) != 3:
+            sys.exit(f"mutants_run: an equivalence row needs an id, a module and its files: {text}")
+        claims[fields[0]] = (fields[1], fields[2].split())
+    return claims
+
+
+# A survivor counts as equivalent only when eqy proves the mutated file equal to the original
+def prove_equivalent(row, module, files, folder, timeout):
+    gold = " ".join([str(ROOT / name) for name in files] + [str(ROOT / row["file"])])
+    gate = " ".join([str(ROOT / name) for name in files] + [str(folder / row["file"])])
+    config = folder / "equivalent.eqy"
+    config.write_text(f"""[gold]
+read_slang {gold} --top {module}
+prep -top {module}
+
+[gate]
+read_slang {gate} --top {module}
+prep -top {module}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+""")
+    command = ["eqy", "-f", str(config), "-d", str(folder / "equivalent")]
+    try:
+        result = subprocess.run(command, stdin=subprocess.DEVNULL, capture_output=True, text=True,
+                                timeout=timeout, cwd=folder)
+    except subprocess.TimeoutExpired:
+        return False, "eqy ran out of time"
+    return result.returncode == 0, result.stdout[-2000:]
 
 
 def copy_tree(destination):
@@ -119,14 +161,21 @@ def mutant(row, timeout, keep):
     source.write_text("".join(lines))
 
     status, output, seconds = run_target(folder, row["target"], timeout)
+    verdict = "killed" if status != 0 else "survived"
+    if status is None:
+        verdict = "timeout"
+    elif BUILD_ERROR.search(output):
+        verdict = "build-error"
+    elif verdict == "survived" and row["id"] in EQUIVALENT_ROWS:
+        module, files = EQUIVALENT_ROWS[row["id"]]
+        proved, report = prove_equivalent(row, module, files, folder, timeout)
+        output += f"\neqy on {module}: {'equivalent' if proved else 'not proved equivalent'}\n{report}"
+        if proved:
+            verdict = "equivalent"
     (WORK / f"{row['id']}.log").write_text(output)
     if not keep:
         shutil.rmtree(folder)
-    if status is None:
-        return "timeout", seconds
-    if BUILD_ERROR.search(output):
-        return "build-error", seconds
-    return ("killed" if status != 0 else "survived"), seconds
+    return verdict, seconds
 
 
 def main():
@@ -156,6 +205,7 @@ def main():
     if not rows:
         sys.exit("mutants_run: the table has no row to run")
     waivers = read_waivers()
+    EQUIVALENT_ROWS.update(read_equivalent())
     WORK.mkdir(parents=True, exist_ok=True)
 
     # An unmodified copy must pass each target, or no mutant of it can be judged
@@ -183,6 +233,8 @@ def main():
             label = f"mutant {row['id']} {row['file']}:{row['line']}"
             if status == "killed":
                 print(f"PASS: {label} killed by {row['target']}")
+            elif status == "equivalent":
+                print(f"PASS: {label} survives {row['target']} and eqy proves it equal to the original")
             elif status == "waived":
                 print(f"WAIVED: {label} survives {row['target']} ({waivers[row['id']]})")
             elif status == "not-applied":
@@ -190,10 +242,11 @@ def main():
             else:
                 print(f"FAIL: {label} {status} ({row['target']}, {log})")
 
-    order = ["killed", "survived", "waived", "not-applied", "build-error", "timeout"]
+    order = ["killed", "equivalent", "survived", "waived", "not-applied", "build-error", "timeout"]
     print("mutants: " + ", ".join(f"{counts.get(status, 0)} {status}" for status in order)
           + f", {len(broken)} failing baseline")
-    failed = broken or any(counts.get(status) for status in order if status not in ("killed", "waived"))
+    failed = broken or any(counts.get(status) for status in order
+                           if status not in ("killed", "equivalent", "waived"))
     return 1 if failed else 0
 
 
