@@ -746,11 +746,15 @@ task test_reg_stats();
   bit [11:0] counters[$];
   int offered = $urandom_range(20, 60);
 
-  // Reset values, the ones the units update first
+  // Reset values, the ones the units update first. The log is checked on its own, because every
+  // rank becomes urgent and both thermal steps go to SAFE_STEP right after reset.
+  model.stat_known[REG_LOG_STATUS] = 0;
+  model.stat_known[REG_LOG_DATA_LO] = 0;
+  model.stat_known[REG_LOG_DATA_HI] = 0;
   rd_check(REG_LOOP_FRAC);
-  rd_check(REG_LOG_STATUS);
   foreach (model.order[i])
     if (model.is_stats(model.order[i])) rd_check(model.order[i]);
+  check_reset_log();
 
   // Holes in the block
   for (int a = STATS_BASE; a <= STATS_LAST; a += 4)
@@ -812,4 +816,58 @@ task test_reg_stats();
   check_irq(1'b1, "after UNRECOGNIZED wrapped");
   arm_irq(32'h0);
   foreach (counters[i]) rd_check(counters[i]);
+
+  // Three wait states on every access of the block
+  foreach (model.order[i])
+    if (model.is_stats(model.order[i])) begin
+      rd_check(model.order[i]);
+      check(agent.last_wait == 3, $sformatf("read %s took %0d wait states, expected 3",
+                                            reg_name(model.order[i]), agent.last_wait));
+    end
+
+  // A write with no strobe keeps the log, a write with any one strobe empties it
+  for (int b = 0; b < 4; b++) begin
+    reset_dut(2 + $urandom_range(0, 6));
+    check_reset_log();
+    wr(REG_LOG_STATUS, 32'hFFFF_FFFF, 4'h0);
+    check(agent.last_wait == 3, $sformatf("write of LOG_STATUS took %0d wait states", agent.last_wait));
+    check_reset_log();
+    wr(REG_LOG_STATUS, 32'h0, 4'(1 << b));
+    model.set_stat(REG_LOG_STATUS, 0);
+    rd_check(REG_LOG_STATUS);
+    wr(REG_LOG_INDEX, 32'h0);
+    model.set_stat(REG_LOG_DATA_LO, 0);
+    model.set_stat(REG_LOG_DATA_HI, 0);
+    rd_check(REG_LOG_DATA_LO);
+    rd_check(REG_LOG_DATA_HI);
+  end
+endtask
+
+// With idle telemetry and no scheduler the log holds eight urgent entries (code 5, value 1, one
+// per rank) and two thermal step entries (code 4, value SAFE_STEP 4, one per DIMM)
+task check_reset_log();
+  bit [31:0] status, lo, hi;
+  bit slverr;
+  bit seen[int];
+  idle(40);
+  agent.read(REG_LOG_STATUS, status, slverr);
+  check(!slverr && status == 32'd10, $sformatf("LOG_STATUS after reset reads 0x%08h, expected 10 entries", status));
+  for (int i = 0; i < 10; i++) begin
+    int code, arg, value;
+    agent.write(REG_LOG_INDEX, i, slverr);
+    agent.read(REG_LOG_DATA_LO, lo, slverr);
+    agent.read(REG_LOG_DATA_HI, hi, slverr);
+    code = hi[7:0];
+    arg = hi[15:8];
+    value = hi[31:16];
+    check((code == 5 && arg < 8 && value == 1) || (code == 4 && arg < 2 && value == 4),
+          $sformatf("log entry %0d after reset reads %08h_%08h", i, hi, lo));
+    check(!seen.exists(256 * code + arg), $sformatf("log entry %0d repeats code %0d arg %0d", i, code, arg));
+    seen[256 * code + arg] = 1;
+  end
+  agent.write(REG_LOG_INDEX, 10, slverr);
+  agent.read(REG_LOG_DATA_LO, lo, slverr);
+  agent.read(REG_LOG_DATA_HI, hi, slverr);
+  check(lo == 0 && hi == 0, $sformatf("log index 10 past COUNT reads %08h_%08h", hi, lo));
+  model.write(REG_LOG_INDEX, 10);
 endtask
