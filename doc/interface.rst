@@ -39,7 +39,7 @@ its worst case:
   state only when ``8*(n-1) + k >= 255``, so the first legal activate is in offer 32, slot 7.
 - Refresh debt resets to the postponement limit, so every rank is urgent until its first refresh.
   Every RAA counter resets to RAAMMT, so activates to a bank are blocked until that rank's first
-  refresh or refresh management (this part is carried by tq_ref_guard, see `Known issues`_).
+  refresh or refresh management (see `Refresh guard`_).
 
 Nothing passes during reset, so a long reset can break the DRAM's refresh limit. A reset is safe
 only when it is shorter than one tREFI less 8 cycles (1,240 cycles at the reset value of TREFI) and
@@ -332,6 +332,12 @@ management that lowers the count, and a budget-throttled activate would otherwis
 refresh behind it. A refresh needs all banks closed, and a left-out activate has not opened its
 bank, so the refresh is legal before it.
 
+Rule 5 never asks the scheduler to break the DRAM's own pull-in limit. After a reset of this block
+the refresh guard takes every rank as urgent whatever the DRAM owes, so a scheduler that keeps its
+own refresh count skips a refresh that would pull in past the limit. The rank then stays urgent,
+and its reads and writes stay exempt, until the DRAM's next refresh interval makes the refresh
+legal again.
+
 Holds
 ~~~~~
 
@@ -444,6 +450,1565 @@ leaves self-refresh after any time finds its old entries expired. TRRD_S is at l
 passes at most one activate per offer. Ranks are independent. The values come from TIMING. A commit
 that changes TIMING applies to activates that pass after it, and distances already running keep the
 values they started with.
+
+Refresh guard
+-------------
+
+tq_ref_guard keeps the refresh debt of every rank and a rolling activate count (RAA) for every bank,
+and turns them into the refresh exemption and the RAAMMT block that the gate uses, and into the
+three refresh hints for the scheduler. It watches the issue bus and never withholds a command. A
+refresh, a refresh management or a precharge is never blocked by it.
+
+There are 2 subchannels of 4 ranks each. Rank ``r`` of either subchannel sits on DIMM ``r / 2``
+(ranks 0 and 1 on DIMM 0, ranks 2 and 3 on DIMM 1). Bank ``b = 4*BG + BA`` of a rank is bit ``b``
+of its 32-bit bank vector, as in the gate.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Controller clock and synchronous active-low reset.
+   * - ``cfg_if.cfg``
+     - in
+     - record
+     - TREFI, POSTPONE, PULLIN, EXEMPT_TIMEOUT, RAAIMT, RAAMMT, REF_DEC and TEMP_HIGH.
+   * - ``issue_if.lane``
+     - in
+     - 2x2
+     - Commands that passed this cycle (class, rank, BG, BA).
+   * - ``issue_if.stalled``
+     - in
+     - 2x4
+     - The rank had an activate, read or write left out by a throttle this cycle.
+   * - ``telem_if.temp_lost``
+     - in
+     - 2
+     - Temperature source of the DIMM is lost.
+   * - ``telem_if.temp_raw``
+     - in
+     - 2x16
+     - Last validated unfiltered temperature of the DIMM, two's complement.
+   * - ``ref_if.col_exempt``
+     - out
+     - 2x4
+     - ``urgent`` or ``pullin`` of the rank. Its reads and writes pass unthrottled.
+   * - ``ref_if.act_block``
+     - out
+     - 2x4x32
+     - The bank's RAA count is at or above RAAMMT. An activate to it gets ``RAA``.
+   * - ``ref_if.urgent``
+     - out
+     - 2x4
+     - Debt at or above POSTPONE. Drives ``hint_urgent_o``.
+   * - ``ref_if.pullin``
+     - out
+     - 2x4
+     - Pull-in request. Drives ``hint_pullin_o``.
+   * - ``ref_if.rfm_req``
+     - out
+     - 2x4
+     - Some bank of the rank is at or above RAAIMT. Drives ``hint_rfm_o``.
+
+The other members of the three input interfaces are not used. Every output comes from a flop and is
+forced to 0 while ``rst_n`` is low.
+
+Timing of outputs
+~~~~~~~~~~~~~~~~~
+
+Cycle ``t`` is one controller cycle. Everything the guard computes at the end of cycle ``t`` uses
+its state in cycle ``t``, the issue bus, ``stalled`` and telemetry of cycle ``t``, and the value of
+``cfg_if.cfg`` in cycle ``t``. The result is visible on ``ref_if`` in cycle ``t+1``, which is the
+cycle in which the gate uses it. ``cfg_if.commit`` is not used, so a configuration change takes
+effect from the cycle after the one in which it first appears on ``cfg_if.cfg``. Nothing already
+running is rescaled by it: debt, RAA counts, timers and pull-in ages keep their values and are
+compared with the new limits from then on.
+
+In the rules below ``X(t)`` is the value of state ``X`` in cycle ``t`` and ``X(t+1)`` the value
+after the update at the end of cycle ``t``. The outputs in cycle ``t+1`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output in ``t+1``
+     - Value
+   * - ``urgent``
+     - ``debt(t+1) >= POSTPONE``, compared as signed numbers.
+   * - ``pullin``
+     - ``req(t+1)``, the pull-in request below.
+   * - ``col_exempt``
+     - ``urgent | pullin`` of the same cycle.
+   * - ``act_block[b]``
+     - ``raa[b](t+1) >= RAAMMT``.
+   * - ``rfm_req``
+     - 1 when ``raa[b](t+1) >= RAAIMT`` for any of the 32 banks of the rank.
+
+POSTPONE, RAAMMT and RAAIMT are the values on ``cfg_if.cfg`` in cycle ``t``.
+
+State per rank
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - State
+     - Reset value
+     - Meaning
+   * - ``debt``
+     - POSTPONE reset value (4)
+     - Refreshes owed, signed. Kept between ``-PULLIN`` and 15, the saturation value.
+   * - ``timer``
+     - 0
+     - Cycles since the last tREFI tick, 16 bits.
+   * - ``in_sr``
+     - 0
+     - The rank is in self-refresh.
+   * - ``set``
+     - 0
+     - Bank addresses BA 0 to 3 covered by same-bank refreshes since the last completed set or REFab,
+       one bit each.
+   * - ``req``
+     - 0
+     - Pull-in request.
+   * - ``age``
+     - 0
+     - Cycles the pull-in request has been raised, 16 bits.
+   * - ``lockout``
+     - 0
+     - A pull-in request timed out and may not be raised again yet.
+   * - ``raa[b]``
+     - RAAMMT reset value (96)
+     - Rolling activate count of bank ``b``, 9 bits, 0 to 511.
+
+The reset values are those of the register reset (POSTPONE 4, RAAMMT 96), not the live active
+registers, which are in reset themselves.
+
+Refresh debt
+~~~~~~~~~~~~
+
+Every rank has a tREFI timer. The DIMM of the rank is hot in cycle ``t`` when
+``temp_lost[d]`` is 1 or when ``temp_raw[d] > TEMP_HIGH`` as signed 16-bit numbers. The interval is
+``I = TREFI >> 1`` while the DIMM is hot and ``I = TREFI`` otherwise, taken in cycle ``t``. The
+timer ticks in cycle ``t`` when the rank is not in self-refresh and ``timer(t) + 1 >= I``.
+
+- A tick adds one refresh to the debt.
+- ``timer(t+1)`` is 0 after a tick, while the rank is in self-refresh (``in_sr(t)`` is 1) and in
+  the cycle in which an SRE to the rank passes. Otherwise it is ``timer(t) + 1``.
+
+Starting from 0, the timer therefore ticks every ``I`` cycles. A shorter interval that appears while
+the timer is already past it (the DIMM turns hot, or TREFI is lowered) ticks at once, in the first
+cycle it is seen. Until the telemetry unit drives ``telem_if``, ``temp_lost`` reads 1, so the halved
+interval applies.
+
+Refresh passes pay the debt:
+
+- An REFab to the rank pays one refresh and clears ``set``.
+- An REFsb to the rank sets bit BA of ``set``. When all four bits are set, the set is complete, it
+  pays one refresh and ``set`` returns to 0. A second REFsb to a BA already in ``set`` changes
+  nothing.
+- RFMab and RFMsb pay nothing and leave ``set`` alone.
+
+Both lanes of the rank's subchannel are taken in lane order, lane 0 first, so an REFsb in lane 1
+that completes a set after an REFab in lane 0 starts from an empty set. A rank pays at most one
+refresh per cycle with a legal offer, and two only when a scheduler offers two REFab to one rank.
+
+With ``up`` equal to 1 on a tick and ``pay`` the refreshes paid in the cycle, the new debt is
+``raw = debt + up - pay``, limited as follows:
+
+- ``raw > 15`` gives 15.
+- ``raw < -PULLIN`` together with ``pay > up`` gives ``min(debt, -PULLIN)``. A payment is dropped
+  at the floor, and a debt that already sits below a newly lowered floor stays where it is.
+- Any other ``raw`` is taken as it is.
+
+A rank that is urgent stays urgent until enough refreshes are paid to bring its debt below
+POSTPONE, or until POSTPONE is raised above the debt. With a debt at POSTPONE and no tick in the
+same cycle, the refresh that passes in cycle ``t`` clears ``urgent`` and ``col_exempt`` in cycle
+``t+1``, because the same payment also drops the pull-in request. A debt above POSTPONE shows that
+a refresh is late, and it needs more than one refresh to clear.
+
+Pull-in request
+~~~~~~~~~~~~~~~
+
+The pull-in request of a rank is raised when the rank owes refresh and a throttle held it back, and
+it times out after EXEMPT_TIMEOUT cycles. It is decided at the end of cycle ``t`` in this order,
+the first matching row giving the result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Condition in cycle ``t``
+     - ``req(t+1)``
+     - ``age(t+1)``
+     - ``lockout(t+1)``
+   * - A refresh is paid (``pay >= 1``)
+     - 0
+     - 0
+     - 0
+   * - ``req`` is 1 and ``age >= EXEMPT_TIMEOUT``
+     - 0
+     - 0
+     - 1
+   * - ``req`` is 1
+     - 1
+     - ``age + 1``
+     - 0
+   * - ``stalled``, ``debt >= 1`` and ``lockout`` is 0
+     - 1
+     - 1
+     - 0
+   * - ``lockout`` is 1 and there is a tick
+     - 0
+     - 0
+     - 0
+   * - otherwise
+     - 0
+     - 0
+     - ``lockout``
+
+``debt`` in the fourth row is the value in cycle ``t``, before the update. A request raised in
+cycle ``t`` therefore reads 1 from cycle ``t+1`` for exactly EXEMPT_TIMEOUT cycles, unless a
+refresh pays debt first. The refresh that passes in cycle ``t`` drops the request in cycle ``t+1``.
+
+After a time-out the request stays down until the rank's timer ticks or a refresh of the rank is
+paid. A stall in the cycle after that tick or payment can raise it again. The time-out applies only
+to the pull-in request. ``urgent`` follows the debt alone, so a rank at POSTPONE keeps
+``col_exempt`` with no time-out until its refresh is paid.
+
+RAA counts
+~~~~~~~~~~
+
+Each bank has its own count. In each cycle at most one update is applied to a bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Pass in the cycle
+     - Banks updated
+     - New count
+   * - ACT
+     - bank ``4*BG + BA``
+     - ``min(raa + 1, 511)``
+   * - RFMab
+     - all 32 banks of the rank
+     - ``max(raa - RAAIMT, 0)``
+   * - RFMsb
+     - bank BA of all 8 bank groups
+     - ``max(raa - RAAIMT, 0)``
+   * - REFab
+     - all 32 banks of the rank
+     - ``max(raa - REF_DEC, 0)``
+   * - REFsb
+     - bank BA of all 8 bank groups
+     - ``max(raa - REF_DEC, 0)``
+
+Every other class leaves the counts alone. The scheduler never places two commands with
+overlapping scopes in one offer, so with legal traffic a bank sees at most one of these per cycle.
+If it sees more than one, the update highest in the table is applied and the others are dropped.
+
+Because ``act_block`` is formed from the count after the update, an activate that passes in cycle
+``t`` to a bank at RAAMMT - 1 blocks the bank in cycle ``t+1``. A blocked bank stays blocked until
+a refresh or refresh management that covers it passes (or RAAMMT is raised).
+
+After reset every count is 96, so every bank is blocked and every rank requests refresh management
+(with RAAIMT and RAAMMT at their reset values) until a refresh or refresh management lowers it.
+
+Self-refresh
+~~~~~~~~~~~~
+
+An SRE that passes to a rank sets ``in_sr``. An EXIT (the NOP encoding) that passes to a rank
+clears it, and an EXIT to a rank that is not in self-refresh (a power-down exit) changes nothing.
+Lanes are taken in order, so the later of two such commands in one cycle wins.
+
+- The tick of the cycle in which SRE passes still counts. The timer is 0 from the next cycle and
+  stays 0 while ``in_sr`` is 1.
+- The timer counts again from the cycle after the EXIT passes, so the first tick after an exit in
+  cycle ``t`` falls in cycle ``t + I``.
+- Debt and RAA counts are kept through self-refresh. The block cannot know what the DRAM did
+  internally, so it keeps the state from before entry, which is the safe choice. A rank that enters
+  self-refresh while urgent is still urgent after it leaves.
+
+Commands that pass while ``in_sr`` is 1 are counted like any other. The guard does not check the
+DRAM's command rules.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low every output reads 0, the issue bus is ignored and the state takes its reset
+value. In the first cycle with ``rst_n`` high the outputs show the reset state with the reset
+register values (POSTPONE 4, RAAIMT 32, RAAMMT 96):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - First cycle after reset
+   * - ``urgent``, ``col_exempt``, ``rfm_req``
+     - 1 for every rank
+   * - ``act_block``
+     - 1 for every bank
+   * - ``pullin``
+     - 0
+
+From the end of that cycle on, the live configuration is used. A reset is therefore the worst case:
+every rank is urgent, and no activate passes to a bank before a refresh or refresh management
+covers it.
+
+Events in one cycle
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events on one rank
+     - Outcome
+   * - Tick and a refresh paid
+     - They cancel, ``raw = debt``.
+   * - Tick at a debt of POSTPONE - 1 and a refresh paid
+     - The debt is unchanged and ``urgent`` stays 0.
+   * - Refresh paid and a stall
+     - The request drops (first row of the pull-in table).
+   * - Time-out and a tick
+     - The request drops and ``lockout`` is set. The next tick or payment clears it.
+   * - Two REFsb completing a set
+     - One refresh paid.
+   * - Activate and a refresh on different banks
+     - Each bank takes its own update.
+   * - SRE and a tick
+     - The tick counts, the timer is 0 from the next cycle.
+
+Limits
+~~~~~~
+
+The guard accepts any value on ``cfg_if.cfg``, and the rules above hold for all of them. The
+register sanitizer keeps TREFI at 64 or more, POSTPONE 1 to 8, PULLIN 0 to 8, EXEMPT_TIMEOUT 1 or
+more and RAAIMT <= RAAMMT.
+
+Structure
+~~~~~~~~~
+
+The guard contains one ``tq_ref_rank`` and one ``tq_ref_raa`` per rank. Every next value is
+formed from state before the issue bus settles, so the lanes only select among results:
+
+- ``tq_ref_rank`` forms the debt and ``urgent`` for 0, 1 and 2 payments, and the pull-in state for
+  a cycle with no payment. The lane decode picks one.
+- ``tq_ref_raa`` forms, for each bank, the count after each of the four outcomes (none, activate,
+  RFM, refresh). ``act_block`` and ``rfm_req`` after each outcome are compared on the present count
+  against shifted thresholds, which are shared by all banks (``RAAMMT - 1`` after an activate, and
+  ``RAAMMT + RAAIMT`` or ``RAAMMT + REF_DEC`` after a decrement), so no adder follows the issue bus.
+
+Activate budget (tq_act_budget)
+-------------------------------
+
+tq_act_budget counts the activates that pass in a rolling window of 16 buckets and gives the gate
+the permits of the next cycle. It keeps one window per rank, per subchannel and for the channel.
+Each window holds 16 bucket counts and a running sum, so no cycle adds up more than one bucket.
+
+Inputs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Use
+   * - ``cfg_if.bucket_end``, ``cfg_if.bucket``
+     - Bucket timebase from tq_csr
+   * - ``cfg_if.cfg.min_share``, ``cfg_if.cfg.emer_act_limit``
+     - MIN_SHARE and EMER_ACT_LIMIT of the active configuration
+   * - ``limit_if.rank_act_limit``, ``subch_act_limit``, ``chan_act_limit``
+     - Ramped activate limits per window
+   * - ``issue_if.lane``
+     - Activates passed in this cycle
+   * - ``issue_if.withheld``
+     - Throttle leave-outs, of which only kind ``KIND_ACT`` is used
+
+Counting
+~~~~~~~~
+
+An activate is counted when it is on a lane of the issue bus (``valid`` set, class ``ACT``). Exempt,
+forced and minimum-share passes are counted like any other. The gate passes at most one activate per
+rank per cycle, and the unit relies on that. Counting does not depend on MODE, so the sums are
+current in monitor-only mode and a mode change loses nothing.
+
+Number the buckets since reset: bucket 0 starts in the first cycle with ``rst_n`` high, and bucket
+``k + 1`` starts in the cycle after the ``k``-th ``bucket_end`` cycle. The ``bucket`` input must be
+this number modulo 16, as tq_timebase gives it. The window sum after cycle ``t`` is the number of
+activates passed in cycles ``u <= t`` since reset whose bucket is one of the 16 buckets that end
+with the bucket of cycle ``t + 1``:
+
+.. math::
+
+   S(t) = \#\{\text{activates in cycle } u \le t : k(u) \ge k(t+1) - 15\}
+
+In a cycle that is not a bucket end this is the current bucket, cycle ``t`` included, and the 15
+buckets before it. At a bucket end the oldest of those buckets drops out, so the next bucket starts
+with the 15 completed buckets and an empty bucket of its own. Buckets before reset count as empty.
+The subchannel sum is the sum of its four rank sums, and the channel sum the sum of all eight.
+
+In the hardware the bucket that drops out is the one at index ``bucket + 1``, which is cleared in
+the same cycle and reused by the next bucket. A BUCKET_LEN change does not change the counts, so the
+window briefly holds buckets of two lengths.
+
+Permits
+~~~~~~~
+
+Every permit is registered at the end of cycle ``t`` and used by the gate in cycle ``t + 1``. It is
+computed from ``S(t)``, which includes the activates on the issue bus in cycle ``t``, and from the
+limits as they are in cycle ``t``: ``rank_act_limit``, ``subch_act_limit`` and ``chan_act_limit`` of
+``limit_if``, and MIN_SHARE and EMER_ACT_LIMIT of ``cfg_if.cfg``. All comparisons are unsigned and
+all differences signed, clamped as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Value in cycle ``t + 1``
+   * - ``rank_ok[s][r]``
+     - ``S_rank(t) < rank_act_limit[s][r]``
+   * - ``min_share_ok[s][r]``
+     - ``S_rank(t) < MIN_SHARE``
+   * - ``emer_rank_ok[s][r]``
+     - ``S_rank(t) < EMER_ACT_LIMIT``
+   * - ``subch_allow[s]``
+     - ``min(2, max(0, subch_act_limit[s] - S_subch(t)))``
+   * - ``chan_allow[s]``
+     - The share of subchannel ``s`` of the channel headroom, below.
+
+``emer_rank_ok`` is kept in every mode, so the gate can switch to it in the first decision after the
+emergency level rises. A limit lowered in the middle of a window (1 is what a budget written as zero
+becomes) keeps the counts already in the window. The sums may then be above a limit, and the permits
+stay closed until enough buckets drop out.
+
+Channel split
+~~~~~~~~~~~~~
+
+The channel headroom is ``h = max(0, chan_act_limit - S_chan(t))``. One subchannel has priority, and
+the split is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``h``
+     - Priority subchannel
+     - Other subchannel
+   * - 4 or more
+     - 2
+     - 2
+   * - 3
+     - 2
+     - 1
+   * - 2
+     - 1
+     - 1
+   * - 1
+     - 1
+     - 0
+   * - 0
+     - 0
+     - 0
+
+The two shares never add up to more than ``h``. Since the gate passes a non-exempt, non-forced
+activate outside the minimum share only when ``chan_allow >= n``, the activates that the budget
+permits never take the channel over its limit.
+
+Priority follows a withheld flag per subchannel, so that a subchannel which replays on a fixed
+period cannot keep losing the last unit of headroom to the other one:
+
+- The flag of subchannel ``s`` is set in cycle ``t`` when an activate of ``s`` is withheld by a
+  throttle (``withheld[s][r][KIND_ACT]`` for any rank) and ``chan_allow[s]`` in force in cycle ``t``
+  is below 2.
+- It is cleared in cycle ``t`` when an activate of ``s`` passes. A pass wins over a withhold in the
+  same cycle.
+- A flag is older when it was set in an earlier cycle than the other subchannel's flag and has been
+  held since.
+
+The priority used for the permits registered at the end of cycle ``t`` comes from the flags after
+the update of cycle ``t``:
+
+1. The subchannel that holds its flag alone has priority.
+2. When both hold their flags, the subchannel with the older flag has priority.
+3. Otherwise (neither flag, or both set in the same cycle) priority alternates every cycle. Number
+   the cycles from 1, the first with ``rst_n`` high. The permits in force in cycle ``c`` then give
+   this priority to subchannel ``c mod 2``, so the first permits after reset (cycle 2) favour
+   subchannel 0.
+
+Rule 2 is needed because the other subchannel sets its own flag as soon as it is held back for the
+flagged one. With plain alternation under both flags, a subchannel that replays every 4 cycles then
+meets the same parity at nearly every replay and keeps losing.
+
+Note that the flag does not record why the activate was withheld. A subchannel held back by a rank
+limit or the emergency limit while its ``chan_allow`` is below 2 also takes priority. This costs the
+other subchannel at most the odd unit of headroom until the flagged subchannel passes an activate.
+
+Reset
+~~~~~
+
+Reset is synchronous. Every bucket count, every sum and both flags return to 0. The output flops
+reset to 0, so every permit reads 0 in the cycle after a cycle with ``rst_n`` low, the first cycle
+with ``rst_n`` high included. The gate leaves out offers 1 to 3 after reset, so these zeros never
+throttle a command.
+
+Ranges
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Bucket
+     - Window
+   * - Rank
+     - 0 to 256
+     - 0 to 4096
+   * - Subchannel
+     - 0 to 512
+     - 0 to 8192
+   * - Channel
+     - 0 to 1024
+     - 0 to 16384
+
+The bounds follow from at most one activate per rank and two per subchannel per cycle over buckets
+of at most 256 cycles, so nothing wraps.
+
+Timing
+~~~~~~
+
+The sums less the dropping bucket are formed from registered state. For each possible number of
+passes in the cycle (0 or 1 per rank, 0 to 2 per subchannel, 0 to 4 for the channel) the next sum,
+its comparisons with the limits and the split for either priority are computed ahead. The issue bus
+then only selects among them before the output flops.
+
+Read and write credits (tq_cas_limit)
+-------------------------------------
+
+tq_cas_limit keeps a read credit and a write credit for each subchannel and gives the gate the
+number of reads and writes that each may pass in the next cycle. A second pair of credits per
+subchannel runs at the emergency rates and gives the emergency permits.
+
+Credits
+~~~~~~~
+
+A credit is a signed number with 8 fraction bits, so 256 is one command. Each credit has a rate
+``R`` in tokens per cycle (512 is two commands per cycle) and a depth ``D`` in commands, which sets
+both its cap ``D * 256`` and its floor ``-D * 256``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Credit
+     - Rate
+     - Depth
+   * - Read of subchannel ``s``
+     - ``limit_if.rd_rate[s]``
+     - ``cfg.rd_depth[s]``
+   * - Write of subchannel ``s``
+     - ``limit_if.wr_rate[s]``
+     - ``cfg.wr_depth[s]``
+   * - Emergency read of subchannel ``s``
+     - ``cfg.emer_rd_rate``
+     - ``cfg.rd_depth[s]``
+   * - Emergency write of subchannel ``s``
+     - ``cfg.emer_wr_rate``
+     - ``cfg.wr_depth[s]``
+
+Reads and writes are counted from ``issue_if.lane`` (``valid`` set, class ``RD`` or ``WR``). No
+other input of the issue bus is used, and MODE is not read.
+
+The credit ``C`` always holds what is available to the decisions of the next cycle. In cycle ``t``,
+with ``p`` the number of reads (or writes) of the subchannel on the issue bus, the credit is charged
+first, floored, refilled and then capped:
+
+.. math::
+
+   C(t+1) = \min\left(D \cdot 256,\ \max(-D \cdot 256,\ C(t) - 256 p) + R\right)
+
+``R`` and ``D`` are the values in cycle ``t``. Every read or write on a lane of the issue bus is
+charged, exempt and forced ones included, so ``p`` is 0, 1 or 2. The normal and the emergency credit
+of a kind are charged by the same passes. Both run in every mode, so the emergency permits are
+current when the emergency level rises.
+
+Debt below the floor is forgotten. After the last charge of any burst, a credit therefore permits a
+command again within ``ceil((D + 1) * 256 / R)`` cycles (768 cycles at ``D = 2`` and ``R = 1``).
+
+Permits
+~~~~~~~
+
+The permits are registered at the end of cycle ``t`` from ``C(t+1)`` and used by the gate in cycle
+``t + 1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Output
+     - Value in cycle ``t + 1``
+   * - ``rd_allow[s]``, ``wr_allow[s]``
+     - ``min(2, max(0, floor(C(t+1) / 256)))`` of the normal credit
+   * - ``emer_rd_allow[s]``, ``emer_wr_allow[s]``
+     - The same of the emergency credit
+
+With ``R = 512`` and ``D >= 2`` a credit of at least 512 stays at least 512, whatever passes, so the
+permit is 2 in every cycle and the limit is transparent. This holds from reset, because the credit
+starts full.
+
+Depth changes
+~~~~~~~~~~~~~
+
+A commit that lowers a depth acts in the first update after the active registers change. A credit
+above the new cap comes down to the cap in that update, and one below the new floor comes up to the
+floor. A raised depth lets the credit fill at the rate, and nothing is added at once.
+
+Reset
+~~~~~
+
+Reset is synchronous. Every credit, emergency credits included, resets full at the reset depth of 64
+commands (16384), whatever the depths on ``cfg_if`` are. The first update after reset applies the
+cap of the active depth. The permit flops reset to 0, so every permit reads 0 in the cycle after a
+cycle with ``rst_n`` low, the first cycle with ``rst_n`` high included.
+
+Ranges
+~~~~~~
+
+Depths run from 2 to 1023 commands, so a credit stays within plus or minus 261,888 and fits in 20
+signed bits with room for one refill. Rates above 512 are not produced by the limit combiner or the
+sanitizer. The unit adds whatever rate it is given, and the permit is still at most 2.
+
+Timing
+~~~~~~
+
+For each possible charge (0, 1 or 2 commands) the next credit and its permit are computed from the
+registered credit, the rate and the depth. The issue bus only selects one of the three.
+
+Power loop and limit combiner (tq_cap_loop)
+-------------------------------------------
+
+tq_cap_loop turns the enabled limit sources into the activate limits and column rates that
+tq_act_budget and tq_cas_limit enforce. It contains three parts:
+
+- the PI controller (tq_cap_pi), which steps once per estimation period on the selected power
+  source and produces a requested loop fraction;
+- the limit combiner (tq_cap_combine), which ramps the requested fraction into the applied fraction,
+  scales the ceilings by it, takes the minimum over the enabled sources and ramps every limit;
+- one shared tq_mult, used by both.
+
+Cycles are numbered as in the rest of the specification. A value "in cycle ``t``" is the value a
+flop holds during cycle ``t``, and ``X(t+1) = f(...(t))`` means the flop is loaded at the end of
+cycle ``t``. Fractions are unsigned 16-bit numbers where 65536 would be 1.0, so 0xFFFF is full
+scale.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``cfg_if.cfg``, ``cfg_if.commit``, ``cfg_if.bucket_end``
+     - in
+     - Active registers, commit pulse and the last cycle of every bucket.
+   * - ``telem_if.pwr_src``, ``telem_if.pwr_mw``, ``telem_if.src_switch``
+     - in
+     - Selected power source, smoothed telemetry power and the source change pulse.
+   * - ``energy_if.est_valid``, ``energy_if.est_mw``
+     - in
+     - Period estimate pulse and the estimated power of the last completed period.
+   * - ``therm_if.emergency``, ``therm_if.step``
+     - in
+     - Qualified emergency level and the thermal step of each DIMM.
+   * - ``limit_if.*``
+     - out
+     - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
+       and 2 write rates. Each comes straight from a flop.
+   * - ``loop_if.frac``
+     - out
+     - Applied fraction, ``A >> 12`` (see below). LOOP_FRAC.
+   * - ``loop_if.safe``
+     - out
+     - 1 while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE``. STATUS.LOOP_SAFE.
+   * - ``loop_if.update``
+     - out
+     - One-cycle pulse, 8 cycles after a controller step starts.
+
+Register fields read by the unit are MODE, BUCKET_LEN, the rank, subchannel and channel activate
+limits, RD_CAP and WR_CAP rates, RAMP, EMER_ACT_LIMIT, EMER_COL_RATE, THERM_ACT_LIMIT,
+THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG and PI_LIMITS. All of them are taken from the active
+set in the cycle they are used.
+
+Ceilings
+~~~~~~~~
+
+With ``W = 16 * BUCKET_LEN`` the ceilings are ``W`` for a rank, ``2W`` for a subchannel, ``4W`` for
+the channel and 512 for every rate. They are what the ports can physically issue (tRRD_S is at
+least one controller cycle), so a limit at its ceiling never throttles. They are computed from the
+active BUCKET_LEN in every cycle, with no multiply.
+
+Limit sources
+~~~~~~~~~~~~~
+
+Every limit is the minimum of its ceiling and the values of the enabled sources. A source that is
+not enabled contributes nothing, so with MODE at 0 every target equals its ceiling.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - MODE bit
+     - Rank limit ``[s][r]``
+     - Subchannel and channel limits
+     - Read and write rates ``[s]``
+   * - 0 static budget
+     - ``rank_act_limit[s][r]``
+     - ``subch_act_limit[s]``, ``chan_act_limit``
+     - none
+   * - 1 bandwidth cap
+     - none
+     - none
+     - ``rd_rate[s]``, ``wr_rate[s]``
+   * - 2 power cap
+     - ``S_rank``
+     - ``S_subch``, ``S_chan``
+     - ``S_rate``, for both kinds
+   * - 3 thermal
+     - ``TA(d)`` with ``d = r / 2``
+     - none
+     - ``min(TR(0), TR(1))`` for reads, the same with the write rates
+
+``TA(d)`` is THERM_ACT_LIMIT[k-1] when the step ``k`` of DIMM ``d`` is 1 or more, and no limit when
+it is 0. A step above 4 is taken as 4. ``TR(d)`` is the read (or write) rate of THERM_COL_RATE[k-1]
+under the same rule. The rate of a subchannel takes both DIMMs because a subchannel holds ranks of
+both.
+
+Power-cap values come from the scale buffer described under `Scaling`_. The target of cycle ``t``
+is registered:
+
+.. math::
+
+   T_i(t+1) = \min(\mathrm{ceiling}_i(t),\ \text{enabled sources of } i \text{ in cycle } t)
+
+Ramp and emergency clamp
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each limit ``L_i`` is a flop and is ``limit_if`` directly. In cycle ``t``:
+
+- if ``T_i(t) <= L_i(t)``, the next value is ``T_i(t)``;
+- otherwise, in a ``bucket_end`` cycle, it is ``min(T_i(t), L_i(t) + step)``, with ``step``
+  RAMP.ACT_STEP for the activate limits and RAMP.RATE_STEP for the rates;
+- otherwise it is ``L_i(t)``.
+
+That value is then limited to ``ceiling_i(t)``, and while ``therm_if.emergency`` is 1 in cycle
+``t`` also to the emergency value of the limit. ``L_i(t+1)`` is the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Emergency value
+   * - Rank
+     - EMER_ACT_LIMIT
+   * - Subchannel
+     - 4 x EMER_ACT_LIMIT
+   * - Channel
+     - 8 x EMER_ACT_LIMIT
+   * - Read rate, write rate
+     - EMER_COL_RATE.RD_RATE, EMER_COL_RATE.WR_RATE
+
+A limit therefore rises by at most one step per bucket and only in a ``bucket_end`` cycle. A
+tightening source input that is visible in cycle ``t`` (a new thermal step, or an active register
+after a commit) is in ``T`` in cycle ``t+1`` and on ``limit_if`` in cycle ``t+2``. A commit pulse in
+cycle ``c`` makes the new active values visible in ``c+1``, so its tightening reaches ``limit_if``
+in cycle ``c+3``. The emergency clamp acts one cycle after the level, so a release ramps up from the
+emergency values. The gate's own emergency permits act on the level directly and are not delayed by
+this.
+
+Note that a commit that raises BUCKET_LEN raises the ceilings, and limits sitting at the old ceiling
+then ramp to the new one like any other loosening limit.
+
+After reset every limit is at its ceiling for the reset BUCKET_LEN (1024, 2048 and 4096 activates,
+and 512 for the rates).
+
+Applied fraction
+~~~~~~~~~~~~~~~~
+
+The applied fraction ``A`` is kept with 12 extra fraction bits (a 28-bit value, ``A = 0xFFFF000`` at
+full scale), and ``loop_if.frac = A >> 12``. It follows the request ``R`` of the controller:
+
+- ``R = 0xFFFF << 12`` while MODE bit 2 is clear;
+- ``R = SAFE_FRAC << 12`` while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE`` (both in the
+  current cycle);
+- otherwise ``R`` is the controller output ``U`` (see `PI controller`_).
+
+In cycle ``t``:
+
+- if ``R(t) <= A(t)``, then ``A(t+1) = R(t)``;
+- otherwise, in a ``bucket_end`` cycle in which ``H(t)`` is 1,
+  ``A(t+1) = min(R(t), A(t) + (RATE_STEP << 19))``;
+- otherwise ``A`` holds.
+
+The step ``RATE_STEP << 19`` is RAMP.RATE_STEP in fraction units, so the scaled rates rise by
+exactly RATE_STEP per fraction step. ``H(t)`` is 1 while MODE bit 2 is clear. While it is set,
+``H(t)`` is 1 when the power cap holds at least one limit, that is when MODE bit 2 was also set in
+cycle ``t-1`` and for some limit ``i``
+
+- ``T_i(t)`` equals the power-cap value that went into it (ties with another source count), and
+- ``therm_if.emergency`` is 0 in cycle ``t``, or that power-cap value is at most the limit's
+  emergency value.
+
+So while every limit is held below the power cap by another source or by the emergency clamp, the
+applied fraction does not rise, and the controller, which works on ``A``, cannot wind up. With MODE
+bit 2 the only bit set and no emergency, ``H`` is 1 in every cycle after the first with the bit set.
+
+``A`` resets to 0xFFFF000.
+
+Scaling
+~~~~~~~
+
+The power-cap values come from one multiply of the window length by the 16-bit applied fraction
+``f = A >> 12``, on the shared multiplier:
+
+.. math::
+
+   Q = W \cdot f,\quad S_{rank} = \max(1, \lceil Q / 2^{16} \rceil),\quad
+   S_{subch} = \max(1, \lceil Q / 2^{15} \rceil),\quad S_{chan} = \max(1, \lceil Q / 2^{14} \rceil)
+
+and ``S_rate = max(1, ceil(f / 128))`` from the same ``f``. At ``f = 0xFFFF`` every value equals its
+ceiling exactly.
+
+The combiner remembers the ``f`` and BUCKET_LEN of its last multiply. A scale multiply is issued in
+cycle ``t`` when either differs from ``f(t)`` or BUCKET_LEN in cycle ``t`` and the controller does
+not issue in that cycle (the controller has priority). Its product is back in ``t+2`` and the buffer
+holds the four new values (with ``f`` for ``S_rate``) from ``t+3``. A fraction change visible in
+cycle ``a`` therefore reaches ``T`` in ``a+4`` and, when it tightens, ``limit_if`` in ``a+5``, or up
+to two cycles later when the controller holds the multiplier. Multiplies run only when the fraction
+or the window changes, at most once per loop update plus once per bucket while ``A`` ramps. After
+reset the buffer holds the full-scale values of the reset BUCKET_LEN and the remembered values match
+them, so no multiply is issued until ``A`` or BUCKET_LEN changes.
+
+PI controller
+~~~~~~~~~~~~~
+
+The controller keeps a setpoint ``SP`` (16 bits, milliwatts), an output ``U`` (28 bits, the same
+units as ``A``) and the last proportional term ``P'``. All arithmetic is exact integer arithmetic in
+units of 2^-12 fraction LSB, so no rounding takes place before ``loop_if.frac`` takes ``A >> 12``.
+
+Trigger
+^^^^^^^
+
+A step starts in cycle ``s`` when MODE bit 2 is set and one of these holds:
+
+- ``telem_if.src_switch`` is 1. Any step in progress is dropped, its products are ignored and it
+  gives no update pulse.
+- ``energy_if.est_valid`` is 1, or an earlier ``est_valid`` is pending, and no step is in progress.
+  An ``est_valid`` that arrives during a step is kept pending until a step starts, and a pulse in
+  the cycle a step starts is taken by that step. Several pending pulses give one step, and pulses
+  while MODE bit 2 is clear are dropped.
+
+A step is in progress in cycles ``s+1`` to ``s+6``, so the next step can start in ``s+7``. A step
+in progress is also dropped, with no update pulse, in a cycle in which MODE bit 2 is clear.
+
+Step
+^^^^
+
+The source ``pwr_src`` and the measurement ``M`` are sampled in cycle ``s``. ``M`` is
+``telem_if.pwr_mw`` for ``SRC_TELEM`` and ``energy_if.est_mw`` for ``SRC_EST``. Then, with ``L``
+PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - ``s``
+     - ``SP1 = min(L, SP + D)`` when ``SP < L``, ``max(L, SP - D)`` when ``SP > L``, else ``SP``.
+   * - ``s+1``
+     - ``E = SP1 - M``, a signed number from -65534 to 65535.
+   * - ``s+2``, ``s+3``
+     - Multiplies ``KP * |E|`` and ``KI * |E|`` issued, with PI_GAIN of the issue cycle. No issue
+       takes place in a cycle in which the step is dropped.
+   * - ``s+4``
+     - ``P = sign(E) * KP * |E|``.
+   * - ``s+5``
+     - ``I = A(s+5) - P' + sign(E) * KI * |E|``.
+   * - ``s+6``
+     - ``U = min(FRAC_MAX << 12, max(FRAC_MIN << 12, I + P))``, ``P' = P`` and ``SP = SP1``.
+   * - ``s+8``
+     - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a tightening step shows in
+       ``loop_if.frac`` in this cycle.
+
+For a step whose source is ``SRC_NONE`` nothing is multiplied and only ``SP = SP1`` is written
+in ``s+6``. Every intermediate fits without saturation: ``|P|`` and the integral term are below
+2^32, and ``I + P`` below 2^34. FRAC_MIN and FRAC_MAX are the values in cycle ``s+6``.
+
+In real numbers the step is a positional PI whose integrator is rebased on the applied fraction
+(back-calculation with unit tracking gain). With ``a`` the applied fraction and ``e`` the error,
+
+.. math::
+
+   I_n = a_n - p_{n-1} + \frac{K_I}{4096} e_n,\qquad
+   p_n = \frac{K_P}{4096} e_n,\qquad
+   u_n = \mathrm{clip}(I_n + p_n,\ \mathrm{FRAC\_MIN},\ \mathrm{FRAC\_MAX})
+
+When the previous output was applied in full (``a_n = u_{n-1}``, not limited by the clip, the ramp
+or ``H``), this is ``I_n = I_{n-1} + K_I e_n / 4096``, the plain integrator. Otherwise the
+integrator is corrected by ``a_n - u_{n-1}`` and neither the ramp, the saturation nor a tighter
+source winds it up.
+
+Entry, safe level and reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+While MODE bit 2 is clear, or while ``pwr_src`` is ``SRC_NONE``, the controller tracks: ``U`` takes
+the value that ``A`` takes in the next cycle and ``P'`` is 0. While MODE bit 2 is clear ``SP`` also
+takes PWR_LIMIT in every cycle and no step runs (a step in progress is dropped). So at entry, and on
+leaving the safe level, the output equals the applied fraction and the integrator starts from it
+(``I = A``, ``P' = 0``). Entry therefore gives no bump, and from the safe level the loop starts at
+SAFE_FRAC.
+
+``loop_if.safe`` in cycle ``t+1`` is MODE bit 2 and ``pwr_src == SRC_NONE`` of cycle ``t``. The safe
+level itself enters ``R`` in cycle ``t``, so with a lower SAFE_FRAC ``loop_if.frac`` shows it in
+cycle ``t+1`` too.
+
+After reset ``A`` and ``U`` are 0xFFFF000, ``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), and
+no step is pending or in progress.
+
+Source switch
+^^^^^^^^^^^^^
+
+A switch in cycle ``s`` starts a step in ``s`` on the new source, and ``loop_if.update`` follows in
+``s+8``. When that step tightens the fraction, the scale multiply is issued in ``s+8`` (the
+controller does not issue then) and the limits change on ``limit_if`` in ``s+13``. With the
+telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the estimator is in control of
+the limits within STALE + 15 cycles.
+
+Checking against a model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A floating-point model in double precision that applies the step equations above with the same
+gains, clip limits, setpoint ramp and measured powers, and models ``A`` with the ramp rule (fed the
+same ``bucket_end`` cycles and the same ``H``), computes every value on the same 2^-12 grid without
+rounding. At every ``loop_if.update`` it then matches exactly:
+``model_A - 1 < loop_if.frac <= model_A``. We state the tolerance as 1 LSB of ``loop_if.frac``.
+
+The combiner model is integer and cycle exact from the equations for ``T``, ``L``, ``A`` and the
+scale buffer.
+
+Bound checker
+~~~~~~~~~~~~~
+
+tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
+
+- every limit is at least 1 and at most its ceiling of cycle ``t-1``;
+- a limit that rises from ``t-1`` to ``t`` does so in a ``bucket_end`` cycle ``t-1``, by at most
+  its step of cycle ``t-1``;
+- while the emergency level was 1 in ``t-1`` no limit is above its emergency value of ``t-1``;
+- at an update with no commit or source switch in the 8 cycles before it, while MODE bit 2 is set
+  and ``pwr_src`` is usable, the output ``U`` is within FRAC_MIN to FRAC_MAX. From then until the
+  next commit, source switch, safe level or clear MODE bit 2, ``loop_if.frac`` is not above
+  FRAC_MAX and does not fall while it is below FRAC_MIN;
+- the multiplier answers every issue two cycles later with the same tag and the exact product, and
+  the controller and the combiner never issue in the same cycle.
+
+Telemetry
+---------
+
+tq_telem checks every power and temperature sample from the board, picks the power source that the
+cap loop uses, and smooths both kinds of sample with fixed low-pass FIR filters. Power is one
+stream. Temperature is two streams, one per DIMM, which are checked separately and share one filter
+graph.
+
+The unit registers its inputs in the cycle after the strobe and checks the sample in that cycle.
+Below, a sample strobed at the ports in cycle ``t`` is checked in cycle ``t+1``, and every result of
+the check (reject pulses, ``temp_raw``, ``temp_lost``, ``pwr_src``, ``src_switch`` and ``fallback``)
+is seen on ``telem_if`` in cycle ``t+2``. The check uses the active register fields as they are in
+cycle ``t+1``.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 12 54
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Controller clock and synchronous active-low reset.
+   * - ``cfg_if.cfg``
+     - in
+     - record
+     - The PT_* and TT_* fields (status mask, range, slew, stale, stuck, bad run, good run).
+   * - ``energy_if.est_valid``
+     - in
+     - 1
+     - The estimator completed a period. Only its first pulse after reset matters here.
+   * - ``pwr_valid``, ``pwr_sample``, ``pwr_status``
+     - in
+     - 1, 16, 16
+     - Power sample strobe, value in mW (unsigned) and status word.
+   * - ``temp_valid``, ``temp_dimm``, ``temp_sample``, ``temp_status``
+     - in
+     - 1, 1, 16, 16
+     - Temperature sample strobe, DIMM, value in 1/16 C (two's complement) and status word.
+   * - ``telem_if.pwr_valid``, ``telem_if.pwr_mw``
+     - out
+     - 1, 16
+     - New smoothed power. ``pwr_mw`` holds its value between pulses.
+   * - ``telem_if.temp_valid``, ``telem_if.temp``
+     - out
+     - 2, 2x16
+     - New smoothed temperature of a DIMM. ``temp`` holds between pulses.
+   * - ``telem_if.temp_raw``
+     - out
+     - 2x16
+     - Last used temperature sample of the DIMM, after the slew clamp.
+   * - ``telem_if.temp_lost``
+     - out
+     - 2
+     - The DIMM's temperature source is lost.
+   * - ``telem_if.pwr_src``
+     - out
+     - 2
+     - ``SRC_TELEM``, ``SRC_EST`` or ``SRC_NONE``. STATUS.PWR_SRC.
+   * - ``telem_if.src_switch``
+     - out
+     - 1
+     - ``pwr_src`` differs from its value in the previous cycle.
+   * - ``telem_if.fallback``
+     - out
+     - 1
+     - ``pwr_src`` left ``SRC_TELEM`` this cycle.
+   * - ``telem_if.pt_reject``, ``telem_if.tt_reject``
+     - out
+     - 5, 5
+     - Rejection and clamp pulses, indexed by ``reject_e``.
+
+Validation
+~~~~~~~~~~
+
+Each stream (power, DIMM 0, DIMM 1) has its own checker state. A temperature sample goes to the
+stream of ``temp_dimm``, and the two DIMM streams share only the TT_* fields. Temperatures and the
+TT_RANGE limits compare as signed numbers, power as unsigned. TT_SLEW and PT_SLEW are unsigned.
+
+Sample checks
+^^^^^^^^^^^^^
+
+The checks below are taken in order, and the first one that fails decides the fate of the sample and
+gives its single reject pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Reason
+     - Condition
+     - Fate
+   * - ``STATUS``
+     - ``status & MASK`` is not zero.
+     - Rejected.
+   * - ``RANGE``
+     - The value is below MIN or above MAX.
+     - Rejected.
+   * - ``STUCK``
+     - The stuck run, counting this sample, is STUCK or longer.
+     - Rejected.
+   * - ``SLEW``
+     - The reference is valid and the value differs from it by more than SLEW.
+     - Clamped to reference plus or minus SLEW, and used.
+   * - none
+     - All checks passed.
+     - Used as it is.
+
+A sample that is used, clamped or not, becomes the new reference and the new ``temp_raw`` of its
+DIMM, and is the next input of the filter. Because the clamped value lies between the old reference
+and the sample, it stays within MIN and MAX. A rejected sample changes neither the reference nor the
+filter.
+
+Stuck samples
+^^^^^^^^^^^^^
+
+The stuck run counts samples that passed the status and range checks. Such a sample extends the run
+by one when it equals the previous such sample, and starts a new run of length 1 otherwise. Samples
+rejected for status or range neither extend nor break the run. The run saturates at 255 and is
+cleared only by reset, never by a stale timeout.
+
+With STUCK = N, samples 1 to N-1 of an identical run are checked further, and sample N and every
+later sample of the run are rejected as ``STUCK`` until the value changes. STUCK = 1 therefore
+rejects every sample that passes the status and range checks.
+
+Bad and good runs
+^^^^^^^^^^^^^^^^^
+
+Each stream counts rejected samples in a row (bad count) and used samples in a row (good count),
+both saturating at 255. A used sample clears the bad count and a rejected sample clears the good
+count.
+
+- A rejection that brings the bad count to BAD_RUN or more starts a bad run. The stream becomes
+  unhealthy and its reference becomes invalid.
+- A used sample that brings the good count to GOOD_RUN or more makes the stream healthy.
+- Clamped samples count as used. The stale pulse is not a sample and changes neither count, except
+  that a stale timeout clears the good count.
+
+Stale timeout
+^^^^^^^^^^^^^
+
+A stream is armed by its first sample after reset, good or bad. From then on a quiet counter counts
+the cycles without a sample of the stream and restarts at every sample. When the stream has been
+sampled in cycle ``s`` and not again in cycles ``s+1`` to ``s+STALE``, the stream expires. ``STALE``
+pulses once in cycle ``s+STALE+2``, the stream becomes unhealthy, its reference becomes invalid and
+its good count is cleared. It does not pulse again until it has had a new sample and then a new
+quiet period. The compare is "STALE or more", so a commit that lowers STALE below the count expires
+the stream at once. A stream that has had no sample since reset never expires.
+
+A temperature sample resets only the quiet counter of its own DIMM. Because both DIMMs report on one
+``tt_reject``, two expiries in the same cycle (possible only after a commit lowers TT_TIMING.STALE)
+give one ``STALE`` pulse. Any other coincidence involves different reasons, for example a ``RANGE``
+rejection of one DIMM and the expiry of the other, and both bits are asserted in that cycle.
+
+Reference
+^^^^^^^^^
+
+The reference is the last used value. It is invalid after reset, after a stale expiry and from the
+start of a bad run. While it is invalid the slew check is skipped, so the first sample that passes
+the status, range and stuck checks is used as it is and seeds the reference again. A source that
+comes back at a new level is therefore followed at once and is not clamped for ever.
+
+Temperature loss
+^^^^^^^^^^^^^^^^
+
+``temp_lost[d]`` is 1 while the stream of DIMM ``d`` is unhealthy. Both bits reset to 1 (never
+seen). A DIMM is lost after a stale expiry or at the start of a bad run, and recovers after GOOD_RUN
+used samples in a row. The thermal and refresh units apply SAFE_STEP and the halved refresh interval
+while it is set.
+
+Power source
+~~~~~~~~~~~~
+
+The power stream uses the same health rule as a DIMM. The estimate becomes usable at the first
+``energy_if.est_valid`` pulse after reset and stays usable until the next reset. In every cycle:
+
+- ``pwr_src`` is ``SRC_TELEM`` when the power stream is healthy,
+- otherwise ``SRC_EST`` when the estimate is usable,
+- otherwise ``SRC_NONE``.
+
+``src_switch`` is asserted in every cycle in which ``pwr_src`` differs from the previous cycle, and
+``fallback`` in every cycle in which ``pwr_src`` changes from ``SRC_TELEM`` to anything else, so
+``fallback`` always comes with ``src_switch``. An ``est_valid`` pulse in cycle ``t`` is seen by the
+source selection in cycle ``t+2``, like a sample.
+
+After reset ``pwr_src`` is ``SRC_NONE``. It leaves ``SRC_NONE`` two cycles after the first
+``est_valid`` pulse (to ``SRC_EST``) or two cycles after the strobe of the GOOD_RUN-th used power
+sample in a row (to ``SRC_TELEM``), whichever comes first. These first switches pulse ``src_switch``
+and not ``fallback``. Telemetry that goes silent is dropped within PT_TIMING.STALE + 2 cycles of its
+last strobe.
+
+Smoothing filters
+~~~~~~~~~~~~~~~~~
+
+Each used sample goes into a 12-tap symmetric FIR low-pass filter in transposed form. The
+coefficients are integers with 10 fraction bits and sum to 1024, so the DC gain is exactly 1. All of
+them are positive, so every output lies between the smallest and the largest of the last 12 inputs
+and needs no saturation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - 0, 11
+     - 1, 10
+     - 2, 9
+     - 3, 8
+     - 4, 7
+     - 5, 6
+   * - Coefficient
+     - 6
+     - 17
+     - 49
+     - 100
+     - 152
+     - 188
+
+These are a Hamming-windowed sinc with cutoff 0.06 of the sample rate, quantized and nudged so that
+no coefficient needs more than three nonzero signed digits. The gain is -3 dB at about 0.064 of the
+sample rate and stays below -35 dB from 0.2 and below -41 dB from 0.22. The sample rate is that of
+the used samples of the stream, not of the clock.
+
+The filter output is ``y[n] = round(sum(h[k] * x[n-k]) / 1024)``, where ``x[n]`` is the ``n``-th
+used sample of the stream and ``round`` is round to nearest, ties to even. The delay lines reset to
+zero, so the first 11 outputs after reset include zero inputs. Nothing else restarts the filter.
+After a stale period or a bad run it simply continues with the next used sample.
+
+Shift-and-add graph
+^^^^^^^^^^^^^^^^^^^
+
+Each filter multiplies its input by the six distinct coefficients in one pipelined adder graph, as
+in "Reduced Complexity Single and Multiple Constant Multiplication in Floating Point Precision",
+section 3.1 (pipelined adder graphs and minimal adder depth). A constant with ``k`` nonzero digits
+in canonical signed digit form is computed at adder depth ``ceil(log2(k))``, and a register follows
+each depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Signed digits
+     - Depth
+     - Computed as
+   * - 3x
+     - 2
+     - 1
+     - x + 2x
+   * - 17x
+     - 2
+     - 1
+     - x + 16x
+   * - 6x
+     - 2
+     - 1
+     - 2 (3x), a shift of the depth 1 node
+   * - 49x
+     - 3
+     - 2
+     - 16 (3x) + x
+   * - 100x
+     - 3
+     - 2
+     - 32 (3x) + 4x
+   * - 152x
+     - 3
+     - 2
+     - 8 (3x) + 128x
+   * - 188x
+     - 3
+     - 2
+     - 64 (3x) - 4x
+
+The graph uses six adders for six constants. 6x and 17x are carried through a register to depth 2 so
+that every product leaves the graph in the same cycle. Power has its own graph. The two DIMMs share
+one graph, which takes a new sample of either DIMM in every cycle and carries the DIMM with it, and
+each DIMM has its own transposed delay line.
+
+Data path widths
+^^^^^^^^^^^^^^^^
+
+The input is extended to 17 bits signed (zero-extended for power, sign-extended for temperature).
+Products and partial sums are 28 bits signed. The rescale shifts right by 10 with round half to
+even, and the 16-bit result is unsigned mW for power and two's complement 1/16 C for temperature.
+
+Latency
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``t``
+     - Strobe at the ports.
+   * - ``t+1``
+     - Inputs registered, sample checked.
+   * - ``t+2``
+     - Check results on ``telem_if``. Graph depth 1.
+   * - ``t+3``
+     - Graph depth 2.
+   * - ``t+4``
+     - Delay line and unrounded output updated.
+   * - ``t+5``
+     - Rounding.
+   * - ``t+6``
+     - ``pwr_valid`` or ``temp_valid[d]`` asserted with the new value.
+
+A used sample strobed in cycle ``t`` therefore gives its smoothed output in cycle ``t+6``. Rejected
+samples give no output.
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset value
+   * - ``pwr_src``
+     - ``SRC_NONE``
+   * - ``temp_lost``
+     - 1 for both DIMMs
+   * - ``pwr_mw``, ``temp``, ``temp_raw``
+     - 0
+   * - Strobes and pulses (``pwr_valid``, ``temp_valid``, reject, ``src_switch``, ``fallback``)
+     - 0
+   * - Every stream
+     - Unhealthy, not armed, reference invalid, counts and stuck run cleared
+   * - Estimate usable
+     - No
+   * - Filter delay lines
+     - 0
+
+Strobes in the reset cycles are ignored, and samples in the unit's pipeline when reset begins are
+lost.
+
+Energy estimator
+----------------
+
+tq_energy_est estimates DIMM power from the commands on the issue bus and the power state of every
+rank. It adds up energy over each estimation period and converts the total into milliwatts once per
+period. The power loop uses the estimate when telemetry is lost, and EST_POWER shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Output (``tq_energy_if``)
+     - Width
+     - Meaning
+   * - ``est_valid``
+     - 1
+     - One-cycle pulse when the estimate of a period is ready.
+   * - ``est_mw``
+     - 16
+     - Estimated power of the last completed period in milliwatts, EST_POWER. It changes only in
+       the cycle ``est_valid`` is 1.
+
+Energy per cycle
+~~~~~~~~~~~~~~~~
+
+Cycles are numbered from 1, the first cycle with ``rst_n`` high. The energy of cycle ``n`` in
+picojoules is the sum of a command part and a background part:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Energy
+   * - ACT on a lane
+     - EW_CMD0.ACT, which covers the activate and its later precharge
+   * - RD on a lane
+     - EW_CMD0.RD
+   * - WR on a lane (WRP included)
+     - EW_CMD1.WR
+   * - REF_AB on a lane
+     - EW_REF.AB
+   * - REF_SB on a lane
+     - EW_REF.SB
+   * - any other class on a lane
+     - 0
+   * - each of the 8 ranks in active standby
+     - EW_BG0.ACTIVE
+   * - each rank in power-down
+     - EW_BG0.PD
+   * - each rank in self-refresh
+     - EW_BG1.SR
+
+Every valid lane of cycle ``n`` counts, four at most. The weights are the active values in cycle
+``n``, so a commit applies from the cycle its values appear.
+
+Every rank starts in active standby in cycle 1. A PDE that passes to the rank moves it to power-down,
+an SRE to self-refresh and an EXIT back to active standby. The new state applies from the next cycle,
+so the cycle in which the command passes is charged at the old state. When two lanes of a subchannel
+carry such commands for the same rank, lane 1 wins.
+
+The largest energy of one cycle is 12 x 65535 pJ, which fits in 20 bits.
+
+Periods and conversion
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cfg_if.period_end`` marks the last cycle of a period. A period runs from the cycle after the
+previous ``period_end``, or from cycle 1, up to and including the next ``period_end`` cycle. Cycles
+with ``rst_n`` low add nothing. For the period ending in cycle ``m``:
+
+- ``E`` is the sum of the energies of its cycles, saturating at 2^40 − 1. The largest period,
+  0xFFFFF cycles, stays below that.
+- ``R`` is EST_RECIP in cycle ``m``, which is ``floor(2^32 / EST_PERIOD)``.
+- The mean energy per cycle is ``A = floor(E * R / 2^32)`` picojoules.
+- The power is ``P = floor(A * 20972 / 2^16)`` milliwatts. One cycle is 3.125 ns, so 1 pJ per cycle is
+  0.32 mW, and 20972 is 0.32 x 2^16 rounded up. The factor reads 0.0023% high before the
+  truncations.
+- ``est_mw`` is ``P``, or 0xFFFF when ``P`` is larger.
+
+When a commit changes EST_PERIOD within a period, that period can be longer or shorter than the
+period ``R`` belongs to, and its estimate is off in proportion for that one period.
+
+The conversion runs three passes through one two-stage tq_mult of 40 by 16 bits. The first two
+multiply ``E`` by the low and the high half of ``R``, and ``A`` is formed from them as
+``(high + (low >> 16)) >> 16``, which equals the formula above exactly. The third pass multiplies
+``A`` by 20972. ``est_valid`` is 1 in cycle ``m + 11`` and only then, and ``est_mw`` takes the new
+value in the same cycle.
+
+The timebase ends periods at least 64 cycles apart. The unit needs period ends at least 5 cycles
+apart, because closer ones would overwrite the held EST_RECIP before its second pass or need the
+multiplier twice in one cycle. The bound checker flags them.
+
+Pipeline
+~~~~~~~~
+
+The sum of four command terms and eight background terms does not fit one 320 MHz cycle together
+with a 40-bit add, so we register it in steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - End of cycle
+     - Registered
+   * - ``n``
+     - The weight of each lane, and the background weights of the ranks summed in pairs.
+   * - ``n+1``
+     - The command sum and the background sum.
+   * - ``n+2``
+     - The energy of cycle ``n``, with the ``period_end`` flag of cycle ``n``.
+   * - ``n+3``
+     - The accumulator. When the flag is set, the period total is held and the accumulator restarts
+       from 0.
+   * - ``n+4`` to ``n+10``
+     - Only when cycle ``n`` ends a period. The passes on ``E`` with the low and high halves of ``R`` start in cycles ``n+4`` and
+       ``n+5``. ``A`` is registered at the end of cycle ``n+7``, and its pass starts in cycle
+       ``n+8``. The saturated result is registered at the end of cycle ``n+10``.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low ``est_valid`` and ``est_mw`` are 0. The flops reset to every rank in active
+standby, an empty pipeline, an accumulator of 0 and ``est_mw`` of 0, so EST_POWER reads 0 until the
+first period completes. A reset drops the period in progress and any estimate still in the pipeline.
+
+Thermal unit
+------------
+
+tq_thermal qualifies the board emergency input, keeps a thermal step for each DIMM and raises the
+power-down hints. Its outputs come from flops and are 0 in any cycle with ``rst_n`` low.
+
+As elsewhere in this document, cycle 1 is the first cycle with ``rst_n`` high. A value "in cycle
+n+1" is the flop loaded at the rising edge that ends cycle n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Output (``tq_therm_if``)
+     - Width
+     - Meaning
+   * - ``emergency``
+     - 1
+     - Qualified emergency level. It selects the emergency permits in the gate and is STATUS.EMERGENCY.
+   * - ``emergency_rise``
+     - 1
+     - One-cycle pulse in the first cycle that ``emergency`` is 1.
+   * - ``step``
+     - 2x3
+     - Thermal step of each DIMM, 0 to 4. It is STATUS.STEP0 and STATUS.STEP1.
+   * - ``step_change``
+     - 2
+     - One-cycle pulse in the first cycle that ``step`` of the DIMM shows a new value.
+   * - ``pd_req``
+     - 2x4
+     - Power-down request per subchannel and rank, the ``hint_powerdown_o`` port.
+
+Emergency qualification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The pin goes through the two-flop synchronizer and then a glitch filter of F = EMER_CFG.FILTER + 1
+cycles (1 to 4). We write ``p(n)`` for the pin level sampled at the edge that ends cycle ``n``,
+``y(n)`` for the synchronized level and ``Q(n)`` for the qualified level, which is ``emergency``.
+
+- ``y(n) = p(n-2)``, and ``y`` is 0 in cycles 1 and 2 and in every cycle before reset ended.
+- ``Q(n+1)`` is 1 when ``y(n-F+1)`` to ``y(n)`` are all 1, 0 when they are all 0, and ``Q(n)``
+  otherwise. ``Q(1)`` is 0.
+- ``emergency_rise(n+1) = Q(n+1) and not Q(n)``.
+- F is taken from the active EMER_CFG in cycle ``n``, so a commit that changes it acts at once.
+
+The qualified flop drives the gate's emergency select with no further register, so the gate applies
+the emergency permits to its decision in the first cycle with ``Q`` high. When the edge that ends
+cycle ``n`` is the first to sample the pin high, and the pin stays high, ``Q`` is 1 from cycle
+``n+F+2`` and that cycle's decision is the first to withhold. The pin can rise just after the edge
+that starts cycle ``n`` and the synchronizer can lose one more edge to metastability, so the gate
+acts at most F + 4 cycles (8 at F = 4) after the pin rises. Release takes the same number of cycles.
+
+A pulse sampled high at fewer than F consecutive edges is never qualified. In time, a pulse shorter
+than F − 1 cycles never qualifies and one of F + 1 cycles or longer always does. A pin held high
+through reset gives ``Q`` high from cycle F + 3.
+
+Thermal steps
+~~~~~~~~~~~~~
+
+Each DIMM ``d`` has a step ``k`` from 0 to 4. It is evaluated from the smoothed temperature
+``telem_if.temp[d]`` in every cycle with ``telem_if.temp_valid[d]`` high and ``telem_if.temp_lost[d]``
+low. Temperatures and thresholds are signed 1/16 C. We write ``U[j]`` for THERM_UP(j-1), so
+``U[1]`` to ``U[4]`` are the rising thresholds into steps 1 to 4, and H for THERM_CFG.HYST, which
+is unsigned. For a sample ``T``:
+
+- ``up`` is the highest ``j`` from 1 to 4 with ``T >= U[j]``, or 0 when there is none.
+- ``down`` is the highest ``j`` from 1 to 4 with ``T >= U[j] - H``, or 0 when there is none.
+  ``U[j] - H`` is computed in 18 bits, so it never wraps.
+- The new step is ``max(up, min(k, down))``.
+
+The step therefore rises at once to the highest threshold reached, several steps in one sample if
+needed. Note that ``down`` is never below ``up``. With the rising thresholds that the sanitizer
+ensures, the step falls only when ``T < U[k] - H`` for the current step ``k``, and then falls to
+``down``, which can also be several steps at once.
+
+While ``telem_if.temp_lost[d]`` is 1 the step is SAFE_STEP (above 4 is taken as 4), and samples are
+ignored. On recovery the step stays at SAFE_STEP until the first ``temp_valid[d]`` with
+``temp_lost[d]`` low. That sample is judged with the rule above from SAFE_STEP as the current step, so
+it can rise further or fall several steps.
+
+In cycle terms, with ``k(n)`` the step in cycle ``n``:
+
+- ``k(n+1) = SAFE_STEP`` when ``temp_lost[d]`` is 1 in cycle ``n``,
+- ``k(n+1) = max(up, min(k(n), down))`` from the sample of cycle ``n`` when ``temp_valid[d]`` is 1,
+- ``k(n+1) = k(n)`` otherwise,
+- ``step_change[d](n+1) = (k(n+1) != k(n))``.
+
+The thresholds, H and SAFE_STEP are those of cycle ``n``. A commit that moves a threshold changes no
+step until the next sample.
+
+Power-down requests
+~~~~~~~~~~~~~~~~~~~
+
+Under a power or thermal cap (MODE bit 2 or 3) the unit asks the scheduler to put idle ranks into
+power-down. Each rank keeps a sleep flag and a 16-bit idle count, both updated at the end of every
+cycle ``n`` from that cycle's issue bus:
+
+- The sleep flag is set by a PDE or SRE that passes to the rank and cleared by an EXIT. When two
+  lanes of a subchannel carry such commands for the same rank, lane 1 wins.
+- The idle count goes to 0 when ``issue_if.offered`` of the rank is 1, when neither cap bit is set,
+  or when the sleep flag after this cycle is set. Otherwise it counts up by one and stops at 0xFFFF.
+- ``pd_req(n+1)`` is 1 when the new idle count is at least PD_IDLE and not 0.
+
+A rank that is offered nothing for PD_IDLE cycles in a row under a cap therefore gets ``pd_req`` in
+the next cycle. The request falls in the cycle after the rank is offered a candidate, the cap bits
+clear, or a PDE or SRE to the rank passes. A rank that leaves power-down or self-refresh starts its
+count from 0. PD_IDLE and MODE are taken from cycle ``n``.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low every output is 0. The flops reset to no emergency, every filter history
+bit 0, every step 0, no sleep flag and every idle count 0. STATUS.STEP0 and STEP1 read 0 in cycle 1.
+Telemetry reports every DIMM lost after reset, so both steps read SAFE_STEP from cycle 2 until the
+first good sample, and ``step_change`` pulses in cycle 2 for a DIMM whose SAFE_STEP is not 0. An
+enabled THERM_STEP interrupt therefore fires after every reset.
 
 Concurrent events
 -----------------
@@ -837,8 +2402,9 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
    * - Bits
      - Field
    * - 31:0
-     - Time: the DRAM-clock time of slot 0 of the offer in stage C1 in the cycle the event reached
-       the statistics unit. Events of one cycle carry the same time.
+     - Time: the DRAM-clock time of slot 0 of the offer that the gate decides (stage C2) in the
+       cycle the event reached the statistics unit. Events of one cycle carry the same time. Until
+       offer 1 reaches the gate the time is that of offer 0, 0xFFFFFFF8.
    * - 39:32
      - Code (table below)
    * - 47:40
@@ -899,6 +2465,14 @@ Changes from the plan
 - An urgent refresh exemption has no time-out. Only the pull-in exemption times out.
 - The reciprocal of the estimation period is computed by the sanitizer from the sanitized period and
   committed with it. Software does not program it.
+- The channel headroom split gives the last unit to the subchannel whose withheld flag is older when
+  both hold one. With plain alternation under two flags, a subchannel that replays every four cycles
+  met the same parity at every replay and lost each time (design-review case R4).
+- The power cap scales ceilings of W, 2W and 4W activates and two commands per cycle, which need no
+  divide. With no mode bit set every limit is its ceiling, so nothing is throttled.
+- The refresh guard takes the hot and lost state of a DIMM from the telemetry unit directly.
+- Statistics counters can be loaded by software, so a wrap can be tested, and a write to LOG_STATUS
+  empties the event log.
 
 Known issues
 ------------
