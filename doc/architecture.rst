@@ -70,6 +70,63 @@ end after that. ``tq_csr_divide`` is the shared restoring divider, one quotient 
 ``tq_timebase`` counts buckets of BUCKET_LEN cycles, bucket indices 0 to 15, and windows per
 estimation period. The sanitizer hands it the number of windows per period, so it needs no divider.
 
+Refresh guard
+-------------
+
+``tq_ref_guard`` holds one ``tq_ref_rank`` per rank (debt, tREFI timer, self-refresh flag, same-bank
+set and pull-in age) and one ``tq_ref_raa`` per rank with its 32 RAA counts. Each count has four
+next values computed from the flops (activate, refresh, refresh management, none) and compares them
+with thresholds that every bank shares, such as RAAMMT - 1 and RAAMMT + REF_DEC, so the issue bus
+only decodes the bank and selects. Debt is kept for 0, 1 and 2 payments the same way.
+
+Budgets and credits
+-------------------
+
+``tq_act_window`` keeps 16 bucket counts and a running sum. It is used per rank, per subchannel and
+for the channel, with the pass count of the cycle as the select of precomputed sums. The bucket
+that the next bucket reuses is subtracted at the bucket end, so no cycle adds more than one bucket.
+``tq_act_split`` divides the channel headroom with the older-flag priority. ``tq_cas_credit`` keeps
+one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
+
+Power loop and limit combiner
+-----------------------------
+
+``tq_cap_combine`` keeps every limit in one flat list of 15 entries (8 rank, 2 subchannel and 1
+channel activate limits, 2 read and 2 write rates) so that the minimum, the ramp and the emergency
+clamp are one piece of logic. The target is registered before the ramp, so the minimum over the
+sources is off the loop. ``tq_cap_pi`` is a small sequencer that runs a controller step in
+seven cycles. Both share one ``tq_mult`` (two stages, 16 x 16), and the controller has priority on
+it. The scale buffer is refilled only when the fraction or BUCKET_LEN changes.
+
+Telemetry
+---------
+
+``tq_telem_check`` validates one stream and is used three times (power and each DIMM). The filters
+follow "Reduced-complexity single and multiple constant multiplication in floating point" (section
+3.1, the pipelined adder graph with minimal adder depth): ``tq_fir_graph`` forms the six distinct coefficient products in two
+adder stages, each constant at the depth of its signed-digit count, and ``tq_fir_filter`` holds the
+transposed delay lines and rounds half to even. The two temperature streams share one graph and
+carry the DIMM through it as a tag.
+
+Energy estimator and thermal unit
+---------------------------------
+
+``tq_energy_sum`` registers the command and background energy of each cycle before the wide
+accumulator, so no cycle holds more than one 40-bit add. ``tq_energy_conv`` turns the period total
+into milliwatts with three passes over one 40 x 16 ``tq_mult``. ``tq_therm_emer`` is the synchronizer
+wrapper followed by a 3-bit history of the synchronized level and the qualified flop, which is set
+when the last F samples are all high, cleared when they are all low, and goes to the gate with no
+further logic. ``tq_therm_step`` and ``tq_therm_pd`` hold the step of one DIMM and the
+power-down requests.
+
+Statistics
+----------
+
+``tq_stats`` keeps 39 counters of 32 bits, each with its own incrementer, and answers register reads
+from flops two cycles after the request. ``tq_stats_log`` registers every event source once, keeps
+one pending event per source with its time, and writes one per cycle, in round-robin order, into a
+64 x 64 ``tq_ram_2p``.
+
 Timing
 ------
 
@@ -77,3 +134,9 @@ Timing
 and times it before placement on data pins. The README gives the latest figures. The decision loop
 runs from the tap's C1 flops through the gate's priority chain and the issue bus into the tracker's
 first-slot flops, and is reported on its own.
+
+The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Seven run from the APB
+address port, which carries a 35% input delay, through the register decode into the increment of
+CLAMP_COUNT in tq_csr (slack +318.9 ps to +583.5 ps). Three run from the tap's C2 candidate flops
+through the gate's decision and the issue bus into the UNRECOGNIZED counter of tq_stats (slack
++519.5 ps to +560.3 ps). None of them is on the decision-to-permit loop, which has +1187.8 ps.
