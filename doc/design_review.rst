@@ -4,8 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had only the requirements and
 the plan. A second set of cases was found later by reading the plan and the requirements. Each
 finding below gives the failing case, its severity, the fix now in the specification or the reason
-for none, and the test or run that covers it. A finding whose unit is not built yet says so, and the
-README's known-issues list carries it until it is covered.
+for none, and the test or run that covers it.
 
 Severity is high for a case that corrupts or hangs the DRAM stream or breaks a DRAM limit, and medium
 for one that misses a stated target.
@@ -33,7 +32,8 @@ Review of the plan
        needs is held behind it, and this repeats until the rank is urgent.
      - high
      - Reads and writes of a rank with a raised refresh request are exempt and charged.
-     - ``test_gate`` (col_exempt honoured). The request itself comes from tq_ref_guard, not built.
+     - ``test_gate`` (col_exempt honoured); ``test_ref`` pull-in cases; ``test_top_ref_pullin``;
+       ``test_top_ref_urgent_exempt``
    * - R3
      - A rank sleeps in self-refresh past 2^31 clocks and a 32-bit stamp compare blocks or wrongly
        passes its activates.
@@ -44,26 +44,27 @@ Review of the plan
      - One activate of channel headroom is left and subchannel B replays every 4 cycles, always
        losing the alternating split to A.
      - medium
-     - Sticky withheld-on-headroom flag decides the last unit.
-     - Not built (tq_act_budget).
+     - Withheld flags decide the last unit, and the older flag wins when both are set (plain
+       alternation under two flags still lost every replay).
+     - ``test_budget`` R4 cases at all four phases; ``test_top_split_r4``
    * - R5
      - The PI output rises faster than the ramp lets the applied fraction rise, so the integrator
        winds up and power overshoots.
      - medium
-     - The PI integrates against the applied fraction.
-     - Not built (tq_cap_loop).
+     - The PI integrates against the applied fraction (back-calculation on the applied value).
+     - ``test_loop``; ``test_loopchk`` (NumPy model at every update)
    * - R6
      - A reset of the block alone forgets refresh debt and RAA counts that the DRAM still holds.
      - high
      - Reset assumes the worst: debt at the limit, RAA at RAAMMT, activate distances at 255 clocks.
        The specification states the longest safe reset.
-     - Activate part: ``test_faw`` reset cases; ``test_top_reset_mid_traffic``. Debt and RAA are not
-       built (tq_ref_guard).
+     - ``test_faw`` reset cases; ``test_ref`` reset state; ``test_top_reset_mid_traffic``;
+       ``test_top_ref_reset``; ``test_top_ref_raa``
    * - R7
      - A 190-cycle emergency inside one bucket, then release restores hundreds of activates at once.
      - medium
      - Ramped limits are clamped to the emergency values while it lasts.
-     - Not built (tq_cap_loop).
+     - ``test_loop`` emergency clamp; ``test_top_mode_change`` (emergency release)
    * - R8
      - The starvation counter advances only on offers and is cleared by an exempt pass, so a read
        waits far past the bound.
@@ -76,23 +77,23 @@ Review of the plan
        cool rate.
      - high
      - tREFI halves while the source is stale, bad or lost, judged on the unfiltered sample.
-     - Not built (tq_thermal, tq_ref_guard).
+     - ``test_ref`` hot interval; ``test_top_ref_temperature``
    * - R10
      - The emergency path is 5 + F cycles, 9 at F = 4.
      - medium
      - The qualified flop selects the emergency permits in the gate directly.
-     - Gate part: ``test_gate`` emergency permits act on the next decision. Qualifier not built
-       (tq_thermal).
+     - ``test_gate`` emergency permits; ``test_therm`` (F + 2 cycles from the first sampling
+       edge); ``test_top_pwr_emergency`` (0 cycles from the qualified level, 3 to 6 from the pin)
    * - R11
      - The loop steps on stale data and steps again only a period after the switch.
      - medium
-     - On a source switch the loop restarts its period and steps at once.
-     - Not built (tq_cap_loop, tq_telem).
+     - On a source switch the loop steps at once on the new source.
+     - ``test_loop`` (update 8 and limits 13 cycles after the switch); ``test_top_pwr_fallback``
    * - R12
      - 23 multiplies on one two-stage multiplier cannot finish in a 4-cycle bucket.
      - medium
-     - Only the loop fraction is multiplied, once per update. Thermal steps carry absolute limits.
-     - Not built (tq_cap_loop).
+     - Only the loop fraction is multiplied, once per change. Thermal steps carry absolute limits.
+     - ``test_loop`` (one multiplier, scale multiply only on a change); ``make synth``
    * - R13
      - Under saturating demand a rolling window repeats its fill pattern, so per-period power swings
        when the period is a quarter window.
@@ -123,7 +124,8 @@ Second set of cases
      - high
      - Scheduler obligation 5: a left-out activate is returned to the queue, and refresh or refresh
        management may (and when requested must) go first.
-     - ``make model`` (refresh variant). The RAA block itself is not built (tq_ref_guard).
+     - ``make model`` (refresh variant); ``test_top_ref_raa``; ``test_top_faw_boundary``
+       (``thr_faw_reset`` case)
    * - S2
      - A read offered in the last reset cycle is never seen, and the precharge of its bank offered
        two cycles later passes ahead of it.
@@ -143,7 +145,8 @@ Second set of cases
        precharge that the refresh needs until the starvation bound.
      - high
      - Only the pull-in exemption times out. An urgent exemption lasts until the refresh passes.
-     - Not built (tq_ref_guard). The rule is in the specification.
+     - ``test_ref`` urgent with no time-out; ``test_top_ref_urgent_exempt``; ``make formal``
+       (``formal_refresh_guard``)
    * - S5
      - Rank 1's write is throttled while its reads pass, and each read clears the per-rank age, so
        the write never reaches the bound.
