@@ -10,6 +10,16 @@ RTL_F      := rtl/tq_top.f
 CHK_F      := rtl/tq_chk.f
 TOP        := tq_top
 
+# Verilator compiles through ccache where it is installed, so the mutant copies and the coverage
+# build reuse the objects of the modules they share with the plain build.
+CCACHE     := $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE         := $(CCACHE)
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR   := /
+export CCACHE_NOHASHDIR := 1
+endif
+
 # Common Verilator options for testbenches; -march=native is never used
 VL_SIM_FLAGS := --binary --timing --assert --coverage-user -Wno-fatal -O2 -j $(VL_JOBS) \
                 --x-assign unique --x-initial unique -CFLAGS -O1
@@ -38,7 +48,7 @@ all: lint elab test
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@test -n "$(strip $^)" || { echo "FAIL: test (no unit or top-level test is defined)"; exit 1; }
 
-ci: lint elab test mutants-ci
+ci: lint elab test formal coverage mutants-ci
 
 clean:
 	rm -rf $(BUILD)

@@ -167,10 +167,79 @@ outcome.
      - outcomes by position
    * - throughput
      - 1
-     - Four candidates every cycle, none overlapping a command in flight: at least 95 % of the
+     - Four candidates every cycle, none overlapping a command in flight: at least 75 % of the
        offers carry four candidates and every one of them passes exactly two, at the fixed
-       latency of three cycles. The figures are printed.
+       latency of three cycles. The figures are printed. With no temperature source the refresh
+       interval halves, which takes ranks away from the scheduler, so fewer offers are full.
      - pass pattern of full offers
+   * - act_limits
+     - 1-2
+     - Rank, subchannel and channel activate limits binding in turn under saturating traffic;
+       activates per window counted on the PHY must reach the limit and never pass it (plus one
+       per rank for minimum-share passes above the rank level).
+     - outcomes by position
+   * - min_share
+     - 1-2
+     - A channel limit of 8 to 16 with a minimum share of 3 to 6: no activate throttled while its
+       rank holds fewer than the share in its window.
+     -
+   * - split_r4
+     - 1-2
+     - Design-review case R4: one busy and one lightly loaded subchannel; the withheld flag and the
+       older-flag rule give the replaying subchannel the last unit of headroom.
+     -
+   * - zero_budget
+     - 1-2
+     - A rank limit written as 0 in the middle of a window: clamped to 1 and flagged, counts kept,
+       nothing passes until the older activates leave the window.
+     -
+   * - bw_cap
+     - 1-2
+     - Read, then write, caps at random rates and depths: passes never run more than the depth
+       ahead of the rate, the measured rate reaches 85 % of the cap, and a burst reaches the depth.
+     -
+   * - mode_change
+     - 1
+     - All 20 ordered pairs of budget, bandwidth cap, power cap, thermal and emergency under
+       saturating traffic: no window after a change holds more than the old limit plus one ramp
+       step per bucket (design-review case R7 included).
+     -
+   * - starve
+     - 1-2
+     - Each throttle in turn with STARVE_BOUND 64 or 80: no command throttled again once the
+       bound has passed since its first throttle leave-out, and forced passes occur.
+     -
+   * - transparency_modes
+     - 1-2
+     - MODE 0xF with no limit binding: 0 delayed and 0 throttled.
+     -
+   * - ref_throttle_modes, ref_pullin, ref_urgent_exempt, ref_raa, ref_watchdog, ref_temperature,
+       ref_reset
+     - 1-2
+     - The refresh guard at the ports: refresh and precharge never withheld under every throttle,
+       pull-in into stalls and its time-out, urgent with no time-out (S4), RAAMMT blocks after
+       reset and in traffic (S1), the watchdog catching a scheduler that ignores urgent, the
+       halved interval while a DIMM is hot or lost (R9), resets of the block in traffic; the three
+       refresh hints compared with a model every cycle.
+     -
+   * - pwr_cap
+     - 1-2
+     - Steps of PWR_LIMIT down and up, clean telemetry (seed 1) and 10 % corrupted samples
+       (seed 2): settling within 3 % in 64,000 cycles and overshoot under 5 %, on the
+       testbench's DRAM power model.
+     -
+   * - pwr_fallback, pwr_emergency, pwr_thermal, pwr_corner_ref, pwr_corner_stuck, pwr_pd_hint
+     - 1-2
+     - Fallback after a dropout and a bad run, emergency latency over random pin phases, thermal
+       steps with hysteresis and loss, power cap to emergency with refresh at its limit, telemetry
+       stuck at full scale and recovering, and idle-rank power-down hints.
+     -
+   * - stats_counters, stats_access, stats_wrap, stats_telem, stats_log, stats_irq, stats_reset
+     - 1-3
+     - Every counter against its real source, access timing and wait states, the wrap of every
+       counter, the event log with its codes, overflow and emptying, every interrupt cause at
+       ``irq_o``, and reset of the block while counting.
+     -
    * - top_delayed
      - all runs
      - Sums the delayed count of every run of the suite; the total must be 0.
@@ -193,8 +262,8 @@ the specification, plus LOST for a candidate offered in reset or answered in res
 <length>`` adds a reset and ``end <cycle>`` closes the case. The protocol counterexamples
 (protocol_*.txt) are read in the same format.
 
-Coverage
---------
+Cover points
+------------
 
 The covergroups are in tq_cmd_cov.svh and are read from the coverage files with
 ``make top_cov``.
@@ -223,5 +292,480 @@ Readings of the specification
   the second is left out.
 - With the reset values of TIMING, tFAW (32) is four times tRRD_S (8) and never binds on its
   own, so the tFAW leave-out is tested with programmed values.
-- RAA blocking after reset, the urgent hint after reset and the statistics counters belong to
-  units that are not in this build, and are not checked.
+- After a reset every bank is at RAAMMT, so the older case files that expected activates to pass
+  just after reset are kept for the gate's unit testbench, and the top-level tests play their
+  ``thr_*`` versions, which refresh the rank first.
+
+Formal proofs
+-------------
+
+We prove three properties of the command path with SymbiYosys: no activate breaks tFAW, tRRD_S or
+tRRD_L, the gate keeps every bank's commands in order and passes exactly what it decides, and an
+urgent refresh is never held back. Each proof wraps one unit (tq_faw_track, tq_gate or
+tq_ref_guard) in a harness under ``dv/formal``. The harness instantiates the unit's interfaces,
+drives their members from its own ports, which the solver treats as free inputs, and states the
+property as immediate assertions over history registers of its own. ``make formal`` runs every
+proof and reports each through ``scripts/run_test.sh``.
+
+Every proof is unbounded. It is done by k-induction with the smtbmc engine and yices, and the
+depth in the table below is the induction depth, which also bounds the base case. A proof that
+fails, times out (300 s) or ends undecided is reported as a failure.
+
+Configuration
+~~~~~~~~~~~~~
+
+The package sizes are kept (two subchannels of four ranks, 32 banks), but the harnesses drive only
+ranks 0 and 1 of each subchannel. The other two ranks see no command at all. The register values
+are constants of each harness's ``cfg_if``, so no commit happens during a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Proof
+     - Harness
+     - Configuration and cut
+   * - ``formal_faw``
+     - ``tq_formal_faw``
+     - TFAW 40, TRRD_S 8, TRRD_L 12 DRAM clocks. Both subchannels, all eight bank groups.
+   * - ``formal_order``
+     - ``tq_formal_gate``
+     - Candidate scopes limited to banks 0 to 3. STARVE_BOUND 16. Both subchannels.
+   * - ``formal_refresh_guard``
+     - ``tq_formal_ref``
+     - TREFI 8 cycles, POSTPONE 2, PULLIN 2, EXEMPT_TIMEOUT 3. Both subchannels.
+   * - ``formal_refresh_gate``
+     - ``tq_formal_gate``
+     - As ``formal_order``, with the refresh assertions selected (``PROOF=1``).
+
+TFAW is set above four times TRRD_S, because otherwise tRRD_S alone keeps a fifth activate out of
+the window and the tFAW check would never bind.
+
+What each harness assumes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every harness holds ``rst_n`` low in the first cycle and leaves it free afterwards, so resets in
+the middle of traffic are covered.
+
+- ``tq_formal_faw`` stands in for the gate. Any lane may carry any command, and an activate to
+  rank 0 or 1 may go in any slot at or after the ``first_slot`` that the tracker gave for its rank
+  and bank group, at most one per rank and cycle.
+- ``tq_formal_gate`` drives every candidate field freely (class, rank 0 or 1, scope, bank group,
+  slot, CA words) and every permit freely: budget, credit and emergency permits, ``first_slot``,
+  ``col_exempt``, ``act_block`` and the emergency level. It does not assume scheduler obligation
+  1, so candidates of one offer may share banks. The proofs hold for any offer, and a legal
+  scheduler is a special case.
+- ``tq_formal_ref`` drives the issue-bus lanes of ranks 0 and 1 with any class, bank group and
+  bank address, the ``stalled`` flags, and the temperature of both DIMMs (so the refresh interval
+  may halve at any time).
+
+Properties
+~~~~~~~~~~
+
+tFAW and tRRD (``formal_faw``). The harness keeps, for every rank, the ages of the last four
+activates and of the latest activate of every bank group, in DRAM clocks and saturating at 63.
+For every activate on the issue bus it asserts that:
+
+- the activate is at least tFAW after the fourth-latest one of its rank,
+- it is at least tRRD_S after the latest one of its rank,
+- it is at least tRRD_L after the latest one of its bank group,
+- its time ``8*(n-1) + k`` is at least 255, so the reset state is kept.
+
+Order and lanes (``formal_order``). The harness records the scopes left out in each of the last
+three offers and asserts that:
+
+- no candidate passes whose scope overlaps a leave-out of the last three offers,
+- no candidate passes while an earlier candidate of its offer with an overlapping scope was left
+  out,
+- at most two candidates of a subchannel pass, and each is a valid candidate,
+- nothing passes in reset or in offers 1 to 3,
+- in the next cycle ``sched_accept`` equals the passes, and the PHY lanes carry exactly the passed
+  candidates in offer order (CA words, rank and slot), lane 0 first, with no other lane valid.
+
+Refresh never held (``formal_refresh_guard`` and ``formal_refresh_gate``). The guard harness
+counts the refresh debt of every rank itself, from the rules in the refresh guard document,
+section "Refresh debt". A tick every tREFI (halved while the DIMM is hot, none in self-refresh)
+adds one, an REFab or the REFsb that completes the set of four bank addresses pays one, and the
+debt is held between ``-PULLIN`` and 15. In tq_ref_guard we assert that:
+
+- the guard's debt equals the harness's count,
+- a debt at or above POSTPONE gives ``urgent``, and ``urgent`` gives ``col_exempt``,
+- once a rank is urgent, both stay set until a refresh is paid. There is no time-out for them.
+
+In tq_gate we assert that a refresh, refresh management or precharge candidate passes whenever it
+is valid, is past the reset offers, is not held, has no earlier overlapping leave-out in its offer
+and finds fewer than two earlier passes, whatever the permits are.
+
+Together, and with scheduler rule 5 putting the refresh ahead of a left-out activate, a refresh
+owed at the limit can be left out only by the reset offers, a hold, an earlier leave-out of its
+scope or the width, never by a throttle.
+
+Induction lemmas
+^^^^^^^^^^^^^^^^
+
+Each harness asserts extra facts about the unit's internal state, reached by hierarchical names,
+so that the induction closes at a small depth. They are proved like every other assertion.
+
+- ``tq_formal_faw`` asserts that each tracker distance (``faw_q``, ``rrds_q``, ``rrdl_q``) and
+  each registered ``first_slot`` is never shorter than the history asks for. Without them the
+  induction has to run past the 34 cycles of the reset distance.
+- ``tq_formal_ref`` asserts that the guard's tREFI timer, self-refresh flag and set of same-bank
+  refreshes equal its own.
+- ``tq_formal_gate`` asserts that the gate's reset window (``reset_phase``) is exactly offers 1 to
+  3 after reset.
+
+Results
+~~~~~~~
+
+Times are wall-clock seconds of one run of ``make formal`` held to two cores of a shared machine.
+Each proof runs its base case and its induction step as two processes, and the whole target took
+79 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Method
+     - Depth
+     - Time (s)
+     - Result
+   * - ``formal_faw``
+     - k-induction
+     - 4
+     - 27
+     - proved
+   * - ``formal_order``
+     - k-induction
+     - 6
+     - 23
+     - proved
+   * - ``formal_refresh_guard``
+     - k-induction
+     - 4
+     - 5
+     - proved
+   * - ``formal_refresh_gate``
+     - k-induction
+     - 6
+     - 20
+     - proved
+
+We checked that each proof can fail by breaking a copy of the RTL or of the harness and running it
+as a bounded check. Each broken copy gave a counterexample. No activate is legal before offer 32
+after reset, so a tFAW counterexample needs about 38 steps, which took abc bmc3 several minutes.
+The lemmas were removed for those runs, since they only serve the induction and slow a deep
+bounded check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Broken copy
+     - Failing assertion
+     - Step
+   * - tq_gate_hold holds for 2 offers instead of 3
+     - pass over a leave-out of the last three offers
+     - 6
+   * - tq_gate_pick puts CA word 0 on ``lane_ca1``
+     - PHY lane CA word 1
+     - 7
+   * - tq_gate_pick throttles PREpb like an activate
+     - refresh-class candidate passes
+     - 6
+   * - tq_ref_rank compares the debt with ``>`` POSTPONE
+     - urgent at POSTPONE
+     - 2
+   * - tq_ref_rank drops ``col_exempt`` after a pull-in time-out
+     - urgent gives ``col_exempt``, and it stays until paid
+     - 5
+   * - tq_ref_rank ticks one cycle late (``>`` in place of ``>=``)
+     - debt equals the count
+     - 5
+   * - tq_faw_rank starts a new tFAW entry with the tRRD_S distance, lemmas removed
+     - fifth activate after tFAW
+     - 38
+   * - the same, with the reset distance cut to 0 and the reset check removed
+     - fifth activate after tFAW
+     - 6
+   * - harness tFAW check made strict (``>`` tFAW), lemmas removed
+     - fifth activate after tFAW, at exactly tFAW
+     - 39
+
+The last row also shows that a fifth activate at exactly tFAW is reachable, so the tFAW
+assertion is not vacuous.
+
+Simulation
+~~~~~~~~~~
+
+Each property is also written as concurrent SVA in a bound checker, so it runs in every
+simulation with assertions on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``tq_formal_props_faw``
+     - tq_faw_track
+     - fifth activate after tFAW, tRRD_S, tRRD_L (each from the values in force when the
+       earlier activate passed, and from the reset state), one activate per rank and cycle
+   * - ``tq_formal_props_gate``
+     - tq_gate
+     - no pass over a hold or an earlier leave-out, two passes at most, a pass is a candidate,
+       no pass in offers 1 to 3, responses and PHY lanes are the passes in offer order, quiet
+       ports in reset, refresh-class passes
+   * - ``tq_formal_props_ref``
+     - tq_ref_guard
+     - urgent at POSTPONE, urgent gives ``col_exempt``, both stay until a refresh is paid
+
+Unlike the harnesses, the checkers cover all four ranks, any bank and any register value. The
+first cycle after reset shows the reset configuration, so the refresh checks start one cycle later,
+and a commit that raises POSTPONE may end ``urgent`` without a payment.
+
+Limits
+~~~~~~
+
+- Ranks 2 and 3 are idle in every proof, and the gate proofs use banks 0 to 3 only. The units
+  handle each rank and bank with the same generated logic, so we expect no difference, but it is
+  not proved.
+- Each proof uses one fixed configuration. Commits, and other values of tFAW, tRRD, TREFI and
+  POSTPONE, are left to simulation.
+- Per-bank order across a replay also needs scheduler obligations 2 and 4. The proof covers the
+  gate's part, the hold and the in-offer order, and the protocol model covers the rest.
+
+Coverage
+--------
+
+We measure code coverage of the RTL on the top-level testbench (tb_top), because only there do
+all units run together against their models. ``make coverage`` builds its own Verilator model of
+tb_top in ``$(BUILD)/cov`` from the same sources as the top-level simulation, with the bound
+checkers of rtl/tq_chk.f. The build adds ``--coverage-line`` to the usual ``--coverage-user``.
+Toggle coverage is not collected.
+
+The target runs a subset of the top-level tests on that model, merges the data files with
+``verilator_coverage`` and checks three figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Passes when
+   * - coverage_lines
+     - At least 90 % of the RTL lines are hit.
+   * - coverage_branches
+     - At least 90 % of the RTL branch arms are hit.
+   * - coverage_points
+     - Every bin of the test-plan covergroups is hit.
+
+Each check prints ``PASS: name (figure)`` or ``FAIL: name (figure)``, and the target fails if any
+of them fails. A run that fails leaves no data file, so it is reported as ``FAIL:
+coverage_runs`` and the target fails, although the figures from the other runs are still
+printed. A missing tool, an unreadable data file or a malformed exclusion is reported as a
+FAIL line and fails the target as well.
+
+Runs
+~~~~
+
+The runs are listed in ``COV_RUNS`` in dv/cov/coverage.mk as ``test:seed``. We take one seed of
+every top-level test of dv/tb/top.mk, ref.mk, pwr.mk and stats.mk, two more path_random
+profiles (seeds 3 and 4) and reset_mid_traffic seed 2. For pwr_cap we take seed 2, which
+corrupts 10 % of the telemetry samples and so reaches the sample checks. The runs are started
+``COV_JOBS`` at a time (2 by default), longest first. Each one is reported by scripts/run_test.sh as ``cov_<test>_<seed>``
+and writes ``$(BUILD)/cov/data/<test>_<seed>.dat``.
+
+A greedy selection over every seed of every passing test showed that about 15 runs reach
+every point that all 46 passing runs reach together. We still keep one seed of each test,
+because several tests were failing when the set was chosen and their own coverage could not
+be weighed.
+
+How the figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only files under rtl/ count, less rtl/chk/. The testbench, the checkers and the Verilator
+standard library are measured but ignored. Points of one source location are added up over
+every instance of the module, so a line of tq_faw_rank counts once, not once per rank.
+
+- Lines are taken from the line range of every statement block and every if or else arm.
+  A line is hit only when every block that reaches it was hit at least once. A one-line
+  ``if (c) x = y;`` therefore counts as missed while its arm has never been taken.
+- Branches are the if and else arms, including the implicit else of an if without one, the
+  two arms of every ``?:``, every case item and every elsif arm. Verilator files case items
+  and elsif arms as line points, so the script counts them as branches as well.
+
+dv/cov/cov_check.py reads the merged file, prints a table per file and the totals, and writes
+the same table to ``$(BUILD)/cov/report.txt`` together with every point that was not hit.
+``$(BUILD)/cov/annotate`` holds the sources annotated by ``verilator_coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+dv/cov/exclusions.txt holds one exclusion per line as ``file<TAB>place<TAB>reason``. The
+place is a line, a line range or a text fragment between slashes that must be found on exactly
+one line of the file. A suffix such as ``:cond_then`` narrows it to one kind of point on that
+line. We anchor by text so that an edit above the code does not move the exclusion.
+
+We exclude only code that the design cannot reach. The script fails the checks when an
+exclusion has no reason, matches no point, or matches a point that was hit, so a wrong reason
+shows up as soon as a test reaches the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - File
+     - Point
+     - Reason
+   * - rtl/csr/tq_csr.sv
+     - default arm of the control-page read
+     - A control-page read reaches the case only for index 0 to 7, and every one of them has
+       its own arm.
+   * - rtl/csr/tq_csr_sanitize.sv
+     - default arm of the state register
+     - state_e has eight values in three bits, and every one has its own arm.
+   * - rtl/cas/tq_cas_credit.sv
+     - clamp of ``charge`` to MAX_CHARGE
+     - The charge counts reads or writes among the two lanes of one subchannel, so it never
+       exceeds MAX_CHARGE (NUM_PASS).
+   * - rtl/loop/tq_cap_combine.sv
+     - step above THERM_STEPS
+     - tq_therm_step never gives a step above 4, because the highest threshold met is at most
+       4 and the safe step is clamped to 4.
+   * - rtl/gate/tq_gate.sv
+     - epoch length of 1
+     - starve_bound resets to 1024 and the sanitizer raises every committed value to at least
+       16, so the bound divided by 4 is never 0.
+
+Results
+~~~~~~~
+
+The figures below come from a full ``make coverage`` on the working tree with COV_JOBS 2 on a
+shared eight-core machine. The build took 3.5 minutes and the 40 runs 4.5 minutes.
+Four runs failed their own checks and gave no data (pwr_cap seed 2, stats_telem, stats_log and
+stats_irq), so coverage_runs failed and the figures below are without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Check
+     - Hit / total
+     - Figure
+     - Result
+   * - coverage_lines
+     - 1651 / 1675
+     - 98.6 %
+     - PASS
+   * - coverage_branches
+     - 663 / 697
+     - 95.1 %
+     - PASS
+   * - coverage_points
+     - 648 / 648 bins
+     - 100 %
+     - PASS
+
+The least covered files are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 18 30
+
+   * - File
+     - Lines
+     - Branches
+     - Missed
+   * - rtl/stats/tq_stats.sv
+     - 89 / 97
+     - 30 / 39
+     - Readout of the estimated power, telemetry power and loop words, the log status read and
+       the LOG_INDEX write. stats_telem and stats_log, which drain the log, failed and gave no
+       data.
+   * - rtl/budget/tq_act_budget.sv
+     - 42 / 44
+     - 6 / 8
+     - Both early returns of allow_of (see below).
+   * - rtl/csr/tq_csr.sv
+     - 110 / 114
+     - 44 / 49
+     - Reads of CLAMP_FLAGS1, CLAMP_COUNT and the reciprocal word, and the CLAMP_COUNT write.
+       No top-level test reads or writes them.
+   * - rtl/stats/tq_stats_log.sv
+     - 74 / 78
+     - 23 / 24
+     - Clearing the log.
+   * - rtl/budget/tq_act_split.sv
+     - 38 / 40
+     - 21 / 23
+     - Both early returns of its allow function (see below).
+   * - rtl/ref/tq_ref_guard.sv
+     - 22 / 22
+     - 14 / 16
+     - The ``level == 0`` arms of both level functions.
+
+The other missed points are saturations that no test drives to the limit: the refresh debt
+clamp at DEBT_MAX and the RAA count at COUNT_MAX (tq_ref_rank, tq_ref_raa), the energy
+accumulator and the mW clamp (tq_energy_conv), the idle count of tq_therm_pd, the quiet timer
+of tq_telem_check, the setpoint clamp of tq_cap_pi and the upper clamp of the sanitizer.
+
+Note that Verilator 5.052 does not count an if arm whose statement is a ``return``. Seven such
+arms read 0 (tq_act_budget lines 32 and 33, tq_act_split lines 29 and 30, ceiling_at_reset of
+tq_cap_combine). Four of them were certainly taken, because fewer calls leave that if through
+its else than reach it through the else of the if above. We count them as missed all the same,
+because the figures are never corrected by hand.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are the bins of the covergroups in tq_cmd_cov.svh, listed in
+dv/cov/cover_points.txt. The script reads them from the same merged file. The covergroups of
+the register model (cg_access and the others) also appear in the data, but they belong to the
+register testbench and are not checked here. Cross bins count like any other bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Covergroup
+     - Bins hit
+     - Test-plan entry
+   * - cg_pass
+     - 507 / 507
+     - class x slot x rank of every command on the PHY, with the cross
+   * - cg_outcome
+     - 21 / 21
+     - outcome by candidate position
+   * - cg_act_pair
+     - 5 / 5
+     - activate pairs across the offer boundary
+   * - cg_hold
+     - 17 / 17
+     - fresh and renewed holds, width drops, pass pattern of full offers
+   * - cg_exempt
+     - 12 / 12
+     - every exempt class passed
+   * - cg_reset
+     - 9 / 9
+     - commands in flight at reset, reset length, offer at release
+   * - cg_sched
+     - 77 / 77
+     - outcomes and replays as the scheduler sees them
+
+The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit only by
+reset_mid_traffic seed 2, which is why that seed is in the set. An exclusion line of the form
+``cover<TAB>regex<TAB>reason`` can waive a bin that the design cannot produce. There is none
+today, and a waived bin that is hit fails the check.
+
+Limits
+~~~~~~
+
+- The register testbench (dv/tb_reg) and the unit testbenches are not part of the figures.
+  Register paths that only they reach show up as missed here.
+- Line numbers in the data are those of the sources at build time. The model is rebuilt when
+  any source changes, but an edit during the runs will make the annotation drift.
+- The model starts from random values (``--x-initial unique``), so combinational code can be
+  hit once before the first reset. The clamp of the safe step in tq_therm_step shows as hit
+  for that reason only, and it is not excluded.
+- Expression coverage (``--coverage-expr``) and toggle coverage are not collected, so a term of
+  a logic expression that never decided its result is not seen.
