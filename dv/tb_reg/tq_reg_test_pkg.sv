@@ -23,6 +23,8 @@ package tq_reg_test_pkg;
     // Bucket ends fall at bucket_start + k * bucket_len - 1. The delay from the bucket_end
     // cycle to irq_o is learned from the first observed commit and must be 1 or 2.
     longint first_cycle;  // first cycle with rst_n high after the latest reset
+    // A read that ends this many cycles after reset sees the units' first updates settled
+    localparam int SETTLE_CYCLES = 8;
     longint bucket_start;
     int     bucket_len;
     int     irq_delay = -1;
@@ -111,6 +113,7 @@ package tq_reg_test_pkg;
       bit [31:0] expected, mask;
       agent.read(addr, data, err);
       expected_err = model.read(addr, expected, mask);
+      if (tb.cycle - 1 - first_cycle < SETTLE_CYCLES) mask &= ~tq_reg_model::settling(addr);
       check_wait(addr, 0);
       check(err == expected_err,
             $sformatf("read %s at cycle %0d: PSLVERR expected %0d seen %0d", reg_name(addr),
