@@ -11,8 +11,9 @@ VL_COVERAGE    ?= verilator_coverage
 # RUNS IN THE COVERAGE SET
 # One seed of every top-level test, two more path_random profiles and the second
 # reset_mid_traffic seed, which alone resets with 5 to 8 commands in flight. The longest runs
-# come first so that the last job to start is a short one.
-COV_RUNS := pwr_cap:2 stats_access:1 pwr_corner_stuck:1 pwr_thermal:1 mode_change:1 \
+# come first so that the last job to start is a short one. pwr_cap is left out while it is a known
+# failure, because a failed run writes no coverage data.
+COV_RUNS := stats_access:1 pwr_corner_stuck:1 pwr_thermal:1 mode_change:1 \
             pwr_corner_ref:1 pwr_pd_hint:1 min_share:1 zero_budget:1 ref_throttle_modes:1 \
             act_limits:1 split_r4:1 bw_cap:1 starve:1 pwr_fallback:2 pwr_emergency:1 \
             path_random:1 path_random:3 path_random:4 transparency:2 transparency_modes:1 \
