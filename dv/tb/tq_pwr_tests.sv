@@ -229,6 +229,9 @@ package tq_pwr_test_pkg;
     int kp = 'h2000, ki = 'h4000, sp_step = 300;
     int frac_max = 'h8000;
     int exempt_timeout = 16, depth = 8;
+    int bucket_len = 16;
+    int slew = 300, range_max = 8000;
+    int interval_min = 64, interval_max = 96;
     int settle_limit = 64000, tail = 16384;
     int corrupt = 0;  // per mille of telemetry samples
 
@@ -255,6 +258,12 @@ package tq_pwr_test_pkg;
       void'($value$plusargs("depth=%d", depth));
       void'($value$plusargs("period=%d", period));
       void'($value$plusargs("fmax=%h", frac_max));
+      void'($value$plusargs("bucket=%d", bucket_len));
+      void'($value$plusargs("sp_step=%d", sp_step));
+      void'($value$plusargs("slew=%d", slew));
+      void'($value$plusargs("range_max=%d", range_max));
+      void'($value$plusargs("interval_min=%d", interval_min));
+      void'($value$plusargs("interval_max=%d", interval_max));
     endfunction
 
     // Energies of the DRAM model, programmed into EW_* as they are
@@ -268,15 +277,15 @@ package tq_pwr_test_pkg;
     endtask
 
     task program_loop(int limit);
-      reg_write(REG_WINDOW, 32'd16);
+      reg_write(REG_WINDOW, 32'(bucket_len));
       reg_write(REG_EST_PERIOD, 32'(period));
       reg_write(REG_STARVE_BOUND, 32'd16384);
       reg_write(REG_PWR_LIMIT, 32'(limit));
       reg_write(REG_PI_GAIN, {16'(ki), 16'(kp)});
       reg_write(REG_PI_CFG, {16'h4000, 16'(sp_step)});
       reg_write(REG_PI_LIMITS, {16'(frac_max), 16'h0400});
-      reg_write(REG_PT_RANGE, {16'd8000, 16'd0});
-      reg_write(REG_PT_SLEW, 32'd300);
+      reg_write(REG_PT_RANGE, {16'(range_max), 16'd0});
+      reg_write(REG_PT_SLEW, 32'(slew));
       reg_write(REG_PT_TIMING, {8'd0, 8'd4, 16'd2048});
       reg_write(REG_PT_RUNS, {16'd0, 8'd8, 8'd4});
       reg_write(REG_REF_CFG1, 32'(exempt_timeout));
@@ -290,8 +299,8 @@ package tq_pwr_test_pkg;
     task start_telemetry();
       pwr.sync_hot = 1'b1;
       pwr.temp.enabled = 1'b1;
-      pwr.telem.interval_min = 64;
-      pwr.telem.interval_max = 96;
+      pwr.telem.interval_min = interval_min;
+      pwr.telem.interval_max = interval_max;
       pwr.telem.corrupt_rate(corrupt);
       pwr.telem.enabled = 1'b1;
     endtask
@@ -321,8 +330,9 @@ package tq_pwr_test_pkg;
       l_hi = int'(p_floor + 0.85 * (p0 - p_floor));
       l_lo = int'(p_floor + 0.45 * (p0 - p_floor));
       l_up = int'(p_floor + 0.70 * (p0 - p_floor));
-      $display("INFO %s config window=256 period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d frac=0x0400..0x%0h telemetry_interval=64..96 corrupt_per_mille=%0d exempt_timeout=%0d credit_depth=%0d",
-               name, period, kp, ki, sp_step, frac_max, corrupt, exempt_timeout, depth);
+      $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d frac=0x0400..0x%0h telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d exempt_timeout=%0d credit_depth=%0d",
+               name, 16 * bucket_len, period, kp, ki, sp_step, frac_max, interval_min, interval_max, slew, corrupt,
+               exempt_timeout, depth);
       $display("INFO %s traffic density=4 req_rate=100 row_hit=80 reads only, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
                name, p0, p_floor, l_hi, l_lo, l_up);
 
