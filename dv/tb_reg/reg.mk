@@ -28,6 +28,7 @@ test_reg: build_reg
 test_reg_stats: build_reg
 	@fail=0; \
 	for s in $(REG_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) reg_stats_only_$$s $(REG_DIR)/sim +test=reg_stats +seed=$$s || fail=1; \
+	  scripts/run_test.sh $(TEST_LOGS) reg_stats_only_$$s $(REG_DIR)/sim +test=reg_stats +seed=$$s \
+	    +verilator+coverage+file+$(REG_DIR)/cov_reg_stats_only_$$s.dat || fail=1; \
 	done; \
 	exit $$fail
