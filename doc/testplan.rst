@@ -417,9 +417,226 @@ so that the induction closes at a small depth. They are proved like every other 
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` inside a full ``.ci/run`` on six cores, with
-COV_JOBS 2. The 40 runs of that CI run took 256 s. pwr_cap seed 2 was still in the set then and
-gave no data, so these figures come from the other 39 runs, which is the set now listed.
+Times are wall-clock seconds of one run of ``make formal`` held to two cores of a shared machine.
+Each proof runs its base case and its induction step as two processes, and the whole target took
+79 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Method
+     - Depth
+     - Time (s)
+     - Result
+   * - ``formal_faw``
+     - k-induction
+     - 4
+     - 27
+     - proved
+   * - ``formal_order``
+     - k-induction
+     - 6
+     - 23
+     - proved
+   * - ``formal_refresh_guard``
+     - k-induction
+     - 4
+     - 5
+     - proved
+   * - ``formal_refresh_gate``
+     - k-induction
+     - 6
+     - 20
+     - proved
+
+We checked that each proof can fail by breaking a copy of the RTL or of the harness and running it
+as a bounded check. Each broken copy gave a counterexample. No activate is legal before offer 32
+after reset, so a tFAW counterexample needs about 38 steps, which took abc bmc3 several minutes.
+The lemmas were removed for those runs, since they only serve the induction and slow a deep
+bounded check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Broken copy
+     - Failing assertion
+     - Step
+   * - tq_gate_hold holds for 2 offers instead of 3
+     - pass over a leave-out of the last three offers
+     - 6
+   * - tq_gate_pick puts CA word 0 on ``lane_ca1``
+     - PHY lane CA word 1
+     - 7
+   * - tq_gate_pick throttles PREpb like an activate
+     - refresh-class candidate passes
+     - 6
+   * - tq_ref_rank compares the debt with ``>`` POSTPONE
+     - urgent at POSTPONE
+     - 2
+   * - tq_ref_rank drops ``col_exempt`` after a pull-in time-out
+     - urgent gives ``col_exempt``, and it stays until paid
+     - 5
+   * - tq_ref_rank ticks one cycle late (``>`` in place of ``>=``)
+     - debt equals the count
+     - 5
+   * - tq_faw_rank starts a new tFAW entry with the tRRD_S distance, lemmas removed
+     - fifth activate after tFAW
+     - 38
+   * - the same, with the reset distance cut to 0 and the reset check removed
+     - fifth activate after tFAW
+     - 6
+   * - harness tFAW check made strict (``>`` tFAW), lemmas removed
+     - fifth activate after tFAW, at exactly tFAW
+     - 39
+
+The last row also shows that a fifth activate at exactly tFAW is reachable, so the tFAW
+assertion is not vacuous.
+
+Simulation
+~~~~~~~~~~
+
+Each property is also written as concurrent SVA in a bound checker, so it runs in every
+simulation with assertions on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``tq_formal_props_faw``
+     - tq_faw_track
+     - fifth activate after tFAW, tRRD_S, tRRD_L (each from the values in force when the
+       earlier activate passed, and from the reset state), one activate per rank and cycle
+   * - ``tq_formal_props_gate``
+     - tq_gate
+     - no pass over a hold or an earlier leave-out, two passes at most, a pass is a candidate,
+       no pass in offers 1 to 3, responses and PHY lanes are the passes in offer order, quiet
+       ports in reset, refresh-class passes
+   * - ``tq_formal_props_ref``
+     - tq_ref_guard
+     - urgent at POSTPONE, urgent gives ``col_exempt``, both stay until a refresh is paid
+
+Unlike the harnesses, the checkers cover all four ranks, any bank and any register value. The
+first cycle after reset shows the reset configuration, so the refresh checks start one cycle later,
+and a commit that raises POSTPONE may end ``urgent`` without a payment.
+
+Limits
+~~~~~~
+
+- Ranks 2 and 3 are idle in every proof, and the gate proofs use banks 0 to 3 only. The units
+  handle each rank and bank with the same generated logic, so we expect no difference, but it is
+  not proved.
+- Each proof uses one fixed configuration. Commits, and other values of tFAW, tRRD, TREFI and
+  POSTPONE, are left to simulation.
+- Per-bank order across a replay also needs scheduler obligations 2 and 4. The proof covers the
+  gate's part, the hold and the in-offer order, and the protocol model covers the rest.
+
+Coverage
+--------
+
+We measure code coverage of the RTL on the top-level testbench (tb_top), because only there do
+all units run together against their models. ``make coverage`` builds its own Verilator model of
+tb_top in ``$(BUILD)/cov`` from the same sources as the top-level simulation, with the bound
+checkers of rtl/tq_chk.f. The build adds ``--coverage-line`` to the usual ``--coverage-user``.
+Toggle coverage is not collected.
+
+The target runs a subset of the top-level tests on that model, merges the data files with
+``verilator_coverage`` and checks three figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Passes when
+   * - coverage_lines
+     - At least 90 % of the RTL lines are hit.
+   * - coverage_branches
+     - At least 90 % of the RTL branch arms are hit.
+   * - coverage_points
+     - Every bin of the test-plan covergroups is hit.
+
+Each check prints ``PASS: name (figure)`` or ``FAIL: name (figure)``, and the target fails if any
+of them fails. A run that fails leaves no data file, so it is reported as ``FAIL:
+coverage_runs`` and the target fails, although the figures from the other runs are still
+printed. A missing tool, an unreadable data file or a malformed exclusion is reported as a
+FAIL line and fails the target as well.
+
+Runs
+~~~~
+
+The top-level simulation of dv/tb/top.mk is itself built with ``--coverage-line``, so every run of
+every top-level test writes its data file to ``$(BUILD)/top/cov`` as part of ``make test``, and
+``make coverage`` merges those files. No run is made twice. A failing run writes no data, and the
+known failures of dv/known_issues.txt (pwr_cap) leave their runs out.
+
+How the figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only files under rtl/ count, less rtl/chk/. The testbench, the checkers and the Verilator
+standard library are measured but ignored. Points of one source location are added up over
+every instance of the module, so a line of tq_faw_rank counts once, not once per rank.
+
+- Lines are taken from the line range of every statement block and every if or else arm.
+  A line is hit only when every block that reaches it was hit at least once. A one-line
+  ``if (c) x = y;`` therefore counts as missed while its arm has never been taken.
+- Branches are the if and else arms, including the implicit else of an if without one, the
+  two arms of every ``?:``, every case item and every elsif arm. Verilator files case items
+  and elsif arms as line points, so the script counts them as branches as well.
+
+dv/cov/cov_check.py reads the merged file, prints a table per file and the totals, and writes
+the same table to ``$(BUILD)/cov/report.txt`` together with every point that was not hit.
+``$(BUILD)/cov/annotate`` holds the sources annotated by ``verilator_coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+dv/cov/exclusions.txt holds one exclusion per line as ``file<TAB>place<TAB>reason``. The
+place is a line, a line range or a text fragment between slashes that must be found on exactly
+one line of the file. A suffix such as ``:cond_then`` narrows it to one kind of point on that
+line. We anchor by text so that an edit above the code does not move the exclusion.
+
+We exclude only code that the design cannot reach. The script fails the checks when an
+exclusion has no reason, matches no point, or matches a point that was hit, so a wrong reason
+shows up as soon as a test reaches the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - File
+     - Point
+     - Reason
+   * - rtl/csr/tq_csr.sv
+     - default arm of the control-page read
+     - A control-page read reaches the case only for index 0 to 7, and every one of them has
+       its own arm.
+   * - rtl/csr/tq_csr_sanitize.sv
+     - default arm of the state register
+     - state_e has eight values in three bits, and every one has its own arm.
+   * - rtl/cas/tq_cas_credit.sv
+     - clamp of ``charge`` to MAX_CHARGE
+     - The charge counts reads or writes among the two lanes of one subchannel, so it never
+       exceeds MAX_CHARGE (NUM_PASS).
+   * - rtl/loop/tq_cap_combine.sv
+     - step above THERM_STEPS
+     - tq_therm_step never gives a step above 4, because the highest threshold met is at most
+       4 and the safe step is clamped to 4.
+   * - rtl/gate/tq_gate.sv
+     - epoch length of 1
+     - starve_bound resets to 1024 and the sanitizer raises every committed value to at least
+       16, so the bound divided by 4 is never 0.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage`` inside a full ``.ci/run`` on six cores, when the
+coverage set was still a separate build with 40 runs of its own (one seed of every test), before
+it was taken from the runs of ``make test``. pwr_cap seed 2 gave no data in that run, so the
+figures come from the other 39.
 
 .. list-table::
    :header-rows: 1

@@ -109,6 +109,8 @@ def run_target(folder, target, timeout):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     environment["KNOWN_ISSUES"] = os.devnull
+    # The test targets stop at their first failing run, which is all a kill needs
+    environment["MUTANT_RUN"] = "1"
     # Every copy compiles into one ccache, the one of the repository's own build
     environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     command = ["make", "--no-print-directory", "-C", str(folder), target, "VL_JOBS=1"]

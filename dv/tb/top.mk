@@ -51,7 +51,7 @@ top_sim: $(TOP_SIM)
 
 $(TOP_SIM): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -Mdir $(TOP_DIR) -o sim \
+	$(VERILATOR) $(VL_SIM_FLAGS) --coverage-line --top-module tb_top -Mdir $(TOP_DIR) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
 
 $(TOP_DIR)/cases.txt: $(TOP_CASES)
@@ -64,7 +64,7 @@ $(TOP_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
 	@fail=0; for s in $(TOP_SEEDS_$*); do \
 	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
 	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
-	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || fail=1; \
+	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; exit $$fail
 
 # Commands delayed with no throttle binding, over every run of the suite

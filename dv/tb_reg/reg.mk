@@ -18,7 +18,7 @@ test_reg: build_reg
 	for t in $(REG_TESTS); do \
 	  for s in $(REG_SEEDS); do \
 	    scripts/run_test.sh $(TEST_LOGS) $${t}_$$s $(REG_DIR)/sim +test=$$t +seed=$$s \
-	      +verilator+coverage+file+$(REG_DIR)/cov_$${t}_$$s.dat || fail=1; \
+	      +verilator+coverage+file+$(REG_DIR)/cov_$${t}_$$s.dat || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	  done; \
 	done; \
 	exit $$fail
@@ -29,6 +29,6 @@ test_reg_stats: build_reg
 	@fail=0; \
 	for s in $(REG_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) reg_stats_only_$$s $(REG_DIR)/sim +test=reg_stats +seed=$$s \
-	    +verilator+coverage+file+$(REG_DIR)/cov_reg_stats_only_$$s.dat || fail=1; \
+	    +verilator+coverage+file+$(REG_DIR)/cov_reg_stats_only_$$s.dat || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$fail

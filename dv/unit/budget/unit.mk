@@ -18,7 +18,7 @@ test_budget:
 	@status=0; \
 	for seed in $(BUDGET_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_budget_seed$$seed $(BUDGET_BUILD)/sim +seed=$$seed \
-	    $(call BUDGET_RUN_ARGS,$$seed) || status=1; \
+	    $(call BUDGET_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status
 

@@ -17,7 +17,7 @@ test_csr:
 	  $(CSR_RTL) $(CSR_CHK) $(CSR_TB)
 	@fail=0; for seed in $(CSR_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_csr_seed$$seed $(CSR_BUILD)/sim +seed=$$seed \
-	    +regs=$(CSR_BUILD)/regs.txt +verilator+coverage+file+$(CSR_BUILD)/coverage_$$seed.dat || fail=1; \
+	    +regs=$(CSR_BUILD)/regs.txt +verilator+coverage+file+$(CSR_BUILD)/coverage_$$seed.dat || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; exit $$fail
 
 lint_csr:

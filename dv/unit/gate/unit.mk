@@ -23,10 +23,12 @@ test_gate:
 	@status=0; \
 	for seed in $(GATE_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_gate_seed$$seed $(GATE_BUILD)/sim +seed=$$seed \
-	    $(call GATE_RUN_ARGS,$$seed) || status=1; \
+	    $(call GATE_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
-	scripts/run_test.sh $(TEST_LOGS) test_gate_seed4_illegal $(GATE_BUILD)/sim +seed=4 \
-	  +tq_gate_illegal_offers +cases=$(GATE_BUILD)/cases.txt $(call GATE_RUN_ARGS,illegal) || status=1; \
+	if [ $$status -eq 0 ] || [ -z "$$MUTANT_RUN" ]; then \
+	  scripts/run_test.sh $(TEST_LOGS) test_gate_seed4_illegal $(GATE_BUILD)/sim +seed=4 \
+	    +tq_gate_illegal_offers +cases=$(GATE_BUILD)/cases.txt $(call GATE_RUN_ARGS,illegal) || status=1; \
+	fi; \
 	exit $$status
 
 lint_gate:

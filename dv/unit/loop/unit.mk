@@ -18,7 +18,7 @@ test_loop:
 	@status=0; \
 	for seed in $(LOOP_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_loop_seed$$seed $(LOOP_BUILD)/sim +seed=$$seed \
-	    $(LOOP_RUN_ARGS) || status=1; \
+	    $(LOOP_RUN_ARGS) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status
 

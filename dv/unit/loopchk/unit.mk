@@ -13,6 +13,6 @@ test_loopchk:
 	@status=0; \
 	for seed in $(LOOPCHK_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_loopchk_seed$$seed dv/unit/loopchk/run_loopchk.sh \
-	    $(LOOPCHK_BUILD)/sim $$seed $(LOOPCHK_BUILD)/loop_$$seed.csv || status=1; \
+	    $(LOOPCHK_BUILD)/sim $$seed $(LOOPCHK_BUILD)/loop_$$seed.csv || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status

@@ -18,7 +18,7 @@ test_ref:
 	@status=0; \
 	for seed in $(REF_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_ref_seed$$seed $(REF_BUILD)/sim +seed=$$seed \
-	    $(call REF_RUN_ARGS,$$seed) || status=1; \
+	    $(call REF_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status
 

@@ -25,7 +25,7 @@ test_telem:
 	@status=0; \
 	for seed in $(TELEM_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_telem_seed$$seed $(TELEM_BUILD)/sim +seed=$$seed \
-	    $(TELEM_RUN_ARGS) +verilator+coverage+file+$(TELEM_BUILD)/coverage_$$seed.dat || status=1; \
+	    $(TELEM_RUN_ARGS) +verilator+coverage+file+$(TELEM_BUILD)/coverage_$$seed.dat || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status
 
@@ -50,7 +50,7 @@ test_fir: $(FIR_PYENV)/.scipy-1.18.1
 	    "$(FIR_BUILD)/sim +seed=$$seed +log=$(FIR_BUILD)/fir_$$seed.txt \
 	      +verilator+coverage+file+$(FIR_BUILD)/coverage_$$seed.dat && \
 	     $(FIR_PYENV)/bin/python dv/unit/telem/fir_check.py $(FIR_BUILD)/fir_$$seed.txt \
-	       rtl/telem/tq_fir_coef_pkg.sv" || status=1; \
+	       rtl/telem/tq_fir_coef_pkg.sv" || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$status
 

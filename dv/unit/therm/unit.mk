@@ -20,10 +20,12 @@ test_therm:
 	@status=0; \
 	for seed in $(THERM_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_therm_seed$$seed $(THERM_BUILD)/sim +seed=$$seed \
-	    $(call THERM_RUN_ARGS,$$seed) || status=1; \
+	    $(call THERM_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
-	scripts/run_test.sh $(TEST_LOGS) test_therm_seed4_saturate $(THERM_BUILD)/sim +seed=4 +saturate \
-	  $(call THERM_RUN_ARGS,saturate) || status=1; \
+	if [ $$status -eq 0 ] || [ -z "$$MUTANT_RUN" ]; then \
+	  scripts/run_test.sh $(TEST_LOGS) test_therm_seed4_saturate $(THERM_BUILD)/sim +seed=4 +saturate \
+	    $(call THERM_RUN_ARGS,saturate) || status=1; \
+	fi; \
 	exit $$status
 
 # Each unit is linted alone, with and without its checker
