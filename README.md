@@ -78,7 +78,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_ref`, `test_budget`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 74 runs of the command, refresh, throttle, power and statistics tests) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held | yes |
-| `make coverage` | a line-coverage build of the top-level testbench, 40 runs, 90 % of RTL lines and branches and every test-plan bin | yes |
+| `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
 | `make synth` | Yosys to ASAP7 RVT cells, then OpenSTA at the slow corner, 3125 ps | no |
 | `make model` | rumur model check of the offer and replay rule | no |
@@ -95,7 +95,7 @@ KNOWN-FAIL instead of failing, and fails if it starts to pass.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Commands delayed with no limit binding | 0 | 0 over the 63 top-level runs with a cycle-exact prediction, MODE 0xF not binding included | `make test` (`test_top_delayed`, `test_top_transparency_modes`) |
+| Commands delayed with no limit binding | 0 | 0 over the 62 top-level runs with a cycle-exact prediction, MODE 0xF not binding included | `make test` (`test_top_delayed`, `test_top_transparency_modes`) |
 | Passes per full offer, four candidates every cycle | 2 per subchannel | every full offer passed exactly two (6,145 of 6,145), 1.568 per offer overall because only 78 % of the offers were full while ranks refresh at the halved interval | `make test` (`test_top_throughput`) |
 | Latency from offer to PHY and response | 3 cycles | 3 cycles | `make test` (`test_top_throughput`) |
 | Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds), pin to withhold 3 to 6 cycles for filters of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
@@ -107,11 +107,11 @@ KNOWN-FAIL instead of failing, and fails if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1187.8 ps | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 212,387 | `make synth` |
-| Line and branch coverage of the RTL | 90 % each | 99.1 % lines, 96.1 % branches, all 648 test-plan bins | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each | 99.1 % lines, 96.1 % branches, all 648 test-plan bins, from the 71 passing top-level runs | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 4 to 6), 79 s on two cores | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 30 rows: 28 killed, 1 survivor proved equivalent by eqy (M019), 1 waived with its reason (M030) | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample | `make model` |
-| `.ci/run` time | under 60 minutes on two cores | 33 minutes on six cores (taskset, make -j6) beside a two-core run; the two-core figure is in the known issues | `.ci/run` |
+| `.ci/run` time | under 60 minutes on two cores | 26.4 minutes on six cores (taskset, make -j6, 173 passed, 0 failed, 3 known failures) beside a two-core run; 67 minutes on two cores (taskset, make -j2, the same result), a miss | `.ci/run` |
 
 ## Known issues
 
@@ -169,4 +169,8 @@ KNOWN-FAIL instead of failing, and fails if it starts to pass.
 - The gate's bound checker checks CA-bus overlap within one offer only, not a two-cycle command in
   slot 7 against slot 0 of the next offer.
 - The Murphi model was written after the gate RTL, not before it.
-- `.ci/run` on two cores: TWO_CORE_FIGURE
+- `.ci/run` misses its two-core aim: 67 minutes (4,017 s) on two cores, against 60. Two rounds
+  went into it: one make job and one mutant copy per core with Verilator compiling through ccache,
+  then coverage taken from the runs of `make test` instead of 40 runs of its own, and mutant
+  targets that stop at their first failing run. The mutant table takes about half of the
+  two-core time, most of it in rebuilding each target in its copy.
