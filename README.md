@@ -172,5 +172,5 @@ KNOWN-FAIL instead of failing, and fails if it starts to pass.
 - `.ci/run` misses its two-core aim: 67 minutes (4,017 s) on two cores, against 60. Two rounds
   went into it: one make job and one mutant copy per core with Verilator compiling through ccache,
   then coverage taken from the runs of `make test` instead of 40 runs of its own, and mutant
-  targets that stop at their first failing run. The mutant table takes about half of the
-  two-core time, most of it in rebuilding each target in its copy.
+  targets that stop at their first failing run. In the two-core run the last 25 minutes ran
+  mutant rows alone, each of which rebuilds its target in a copy of the tree.
