@@ -180,6 +180,18 @@ module tq_stats
     end
   end
 
+  // URGENT RISES
+  // One copy of the urgent flags serves both the interrupt cause and the event log.
+  logic [NUM_RANKS_TOTAL-1:0] urgent_q;
+  logic [NUM_RANKS_TOTAL-1:0] urgent_rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) urgent_q <= '0;
+    else urgent_q <= ref_if.urgent;
+  end
+
+  assign urgent_rise = ref_if.urgent & ~urgent_q;
+
   // EVENT LOG
   logic [         5:0] log_index_q;
   logic [         6:0] log_count;
@@ -202,7 +214,7 @@ module tq_stats
       .emergency (therm_if.emergency),
       .step      (therm_if.step),
       .step_change(therm_if.step_change),
-      .urgent    (ref_if.urgent),
+      .urgent_rise(urgent_rise),
       .lane      (issue_if.lane),
       .clear     (load && log_status_hit && strb_q != '0),
       .read      (stats_bus.req),
@@ -253,21 +265,18 @@ module tq_stats
   assign stats_bus.error = error_q;
 
   // INTERRUPT CAUSES
-  logic [NUM_RANKS_TOTAL-1:0] urgent_q;
-  logic [        NUM_INT-1:0] cause_q;
+  logic [NUM_INT-1:0] cause_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      urgent_q <= '0;
-      cause_q  <= '0;
+      cause_q <= '0;
     end else begin
-      urgent_q                  <= ref_if.urgent;
       cause_q                   <= '0;
       cause_q[INT_FALLBACK]     <= telem_if.fallback;
       cause_q[INT_EMERGENCY]    <= therm_if.emergency_rise;
       cause_q[INT_TELEM_REJECT] <= |{telem_if.pt_reject, telem_if.tt_reject};
       cause_q[INT_THERM_STEP]   <= |therm_if.step_change;
-      cause_q[INT_REF_URGENT]   <= |(ref_if.urgent & ~urgent_q);
+      cause_q[INT_REF_URGENT]   <= |urgent_rise;
       cause_q[INT_STARVE]       <= forced_lanes != '0;
       cause_q[INT_COUNTER_WRAP] <= |wrapped_q;
       cause_q[INT_LOG_OVERFLOW] <= log_drop;

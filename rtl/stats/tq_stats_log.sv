@@ -11,7 +11,7 @@ module tq_stats_log
     input  logic                                   emergency,
     input  logic     [NUM_DIMMS-1:0][  STEP_W-1:0] step,
     input  logic     [NUM_DIMMS-1:0]               step_change,
-    input  logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent,
+    input  logic     [NUM_RANKS_TOTAL-1:0]          urgent_rise,  // index 4s + r
     input  issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0] lane,
     input  logic                                   clear,       // empty the log, clear overflow
     input  logic                                   read,        // read entry index this cycle
@@ -55,7 +55,6 @@ module tq_stats_log
   logic [NUM_SOURCES-1:0]                    seen_q;
   logic [    STAMP_W-1:0]                    now_q;
   logic                                      emergency_q;
-  logic [NUM_RANKS_TOTAL-1:0]                urgent_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][ARG_W-1:0]  forced_arg_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][VALUE_W-1:0] forced_value_q;
 
@@ -63,19 +62,13 @@ module tq_stats_log
     if (!rst_n) begin
       seen_q      <= '0;
       emergency_q <= 1'b0;
-      urgent_q    <= '0;
     end else begin
       seen_q[E_COMMIT]    <= commit;
       seen_q[E_SOURCE]    <= src_switch;
       seen_q[E_EMERGENCY] <= emergency != emergency_q;
       emergency_q         <= emergency;
-      urgent_q            <= urgent;
       for (int d = 0; d < NUM_DIMMS; d++) seen_q[E_STEP0+d] <= step_change[d];
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          seen_q[E_URGENT0+s*NUM_RANKS+r] <= urgent[s][r] && !urgent_q[s*NUM_RANKS+r];
-        end
-      end
+      seen_q[E_URGENT0+:NUM_RANKS_TOTAL] <= urgent_rise;
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int l = 0; l < NUM_PASS; l++) begin
           seen_q[E_FORCED0+s*NUM_PASS+l] <= lane[s][l].valid && lane[s][l].forced;
