@@ -336,8 +336,6 @@ class tq_reg_model;
     return {value[12'h010], value[12'h00C]};
   endfunction
 
-  localparam bit [2:0] SAFE_STEP_RESET = 3'd4;
-
   // RESET
   function void reset();
     value.delete();
@@ -345,11 +343,11 @@ class tq_reg_model;
     foreach (desc[addr]) stat_known[addr] = is_stats(addr);
     dynamic_known = 1;
     pending = 0;
-    // Within a few cycles of reset both DIMMs read lost, so both steps go to SAFE_STEP, and every
-    // rank turns urgent, which raises REF_URGENT and THERM_STEP.
-    value[12'h008][10:8] = SAFE_STEP_RESET;
-    value[12'h008][14:12] = SAFE_STEP_RESET;
-    value[12'h018][5] = SAFE_STEP_RESET != 0;
+    // Within a few cycles of reset both DIMMs read lost, so both steps go to the active SAFE_STEP,
+    // and every rank turns urgent, which raises REF_URGENT and THERM_STEP.
+    value[12'h008][10:8] = value[12'h588][18:16];
+    value[12'h008][14:12] = value[12'h588][18:16];
+    value[12'h018][5] = value[12'h588][18:16] != 0;
     value[12'h018][6] = 1'b1;
   endfunction
 
