@@ -17,7 +17,6 @@ EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "category", "target"]
 MAX_WAIVERS = 2
-EQUIVALENT_ROWS = {}
 
 # Messages of a failed build, as opposed to a failed run of the testbench
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+:\d+:\d+: (fatal )?error:|No rule to make target|"
@@ -150,7 +149,7 @@ def locate(lines, number, old):
     return None
 
 
-def mutant(row, timeout, keep):
+def mutant(row, claims, timeout, keep):
     folder = WORK / row["id"]
     copy_tree(folder)
     source = folder / row["file"]
@@ -170,8 +169,8 @@ def mutant(row, timeout, keep):
         verdict = "timeout"
     elif BUILD_ERROR.search(output):
         verdict = "build-error"
-    elif verdict == "survived" and row["id"] in EQUIVALENT_ROWS:
-        module, files = EQUIVALENT_ROWS[row["id"]]
+    elif verdict == "survived" and row["id"] in claims:
+        module, files = claims[row["id"]]
         proved, report = prove_equivalent(row, module, files, folder, timeout)
         output += f"\neqy on {module}: {'equivalent' if proved else 'not proved equivalent'}\n{report}"
         if proved:
@@ -209,7 +208,7 @@ def main():
     if not rows:
         sys.exit("mutants_run: the table has no row to run")
     waivers = read_waivers()
-    EQUIVALENT_ROWS.update(read_equivalent())
+    claims = read_equivalent()
     WORK.mkdir(parents=True, exist_ok=True)
 
     # An unmodified copy must pass each target, or no mutant of it can be judged
@@ -223,7 +222,7 @@ def main():
     rows = [row for row in rows if passing[row["target"]]]
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: mutant(row, args.timeout, args.keep), rows))
+        outcomes = list(pool.map(lambda row: mutant(row, claims, args.timeout, args.keep), rows))
 
     counts = {}
     with (WORK / "results.tsv").open("w") as results:
@@ -242,7 +241,7 @@ def main():
             elif status == "waived":
                 print(f"WAIVED: {label} survives {row['target']} ({waivers[row['id']]})")
             elif status == "not-applied":
-                print(f"FAIL: {label} not applied, no line of the file reads: {row['old']}")
+                print(f"FAIL: {label} not applied, its old text is not found once nearest its line: {row['old']}")
             else:
                 print(f"FAIL: {label} {status} ({row['target']}, {log})")
 
