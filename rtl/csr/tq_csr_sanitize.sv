@@ -322,9 +322,13 @@ module tq_csr_sanitize
   assign ceiling_x4 = ACT_LIMIT_W'(ceiling_q) << 2;
   assign faw_rounds = ceiling_quotient + CEIL_W'(ceiling_remainder != '0);
   assign faw_acts = ACT_LIMIT_W'(faw_rounds) << 2;
-  assign share_limit = at_most(
-      at_most(pair_min_q[0], pair_min_q[1]), at_most(pair_min_q[2], pair_min_q[3])
-  );
+
+  always_comb begin
+    share_limit = pair_min_q[0];
+    for (int unsigned p = 1; p < NUM_SUBCH * NUM_RANKS / 2; p++) begin
+      share_limit = at_most(share_limit, pair_min_q[p]);
+    end
+  end
 
   always_comb begin
     next = work_q;

@@ -120,6 +120,15 @@ module tq_energy_sum
   logic [ BG_SUM_W-1:0] bg_sum_q;
   logic                 last2_q;
 
+  logic [BG_SUM_W-1:0] bg_sum;
+
+  always_comb begin
+    bg_sum = '0;
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      bg_sum += BG_SUM_W'(pair_weight_q[p]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmd_sum_q <= '0;
@@ -128,8 +137,7 @@ module tq_energy_sum
     end else begin
       cmd_sum_q <= (CMD_SUM_W'(lane_weight_q[0]) + CMD_SUM_W'(lane_weight_q[1])) +
           (CMD_SUM_W'(lane_weight_q[2]) + CMD_SUM_W'(lane_weight_q[3]));
-      bg_sum_q <= (BG_SUM_W'(pair_weight_q[0]) + BG_SUM_W'(pair_weight_q[1])) +
-          (BG_SUM_W'(pair_weight_q[2]) + BG_SUM_W'(pair_weight_q[3]));
+      bg_sum_q <= bg_sum;
       last2_q <= last1_q;
     end
   end

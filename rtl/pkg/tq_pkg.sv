@@ -5,7 +5,11 @@ package tq_pkg;
   localparam int unsigned NUM_SUBCH = 2;
   localparam int unsigned NUM_CAND = 4;
   localparam int unsigned NUM_PASS = 2;
-  localparam int unsigned NUM_RANKS = 4;  // per subchannel
+  // The layout runs at two ranks per subchannel, set by this define (syn/config.mk).
+`ifndef TQ_RANKS_PER_SUBCH
+`define TQ_RANKS_PER_SUBCH 4
+`endif
+  localparam int unsigned NUM_RANKS = `TQ_RANKS_PER_SUBCH;  // per subchannel
   localparam int unsigned NUM_DIMMS = 2;
   localparam int unsigned RANKS_PER_DIMM = NUM_RANKS / NUM_DIMMS;
   localparam int unsigned NUM_BG = 8;
