@@ -5,14 +5,17 @@ package tq_pkg;
   localparam int unsigned NUM_SUBCH = 2;
   localparam int unsigned NUM_CAND = 4;
   localparam int unsigned NUM_PASS = 2;
-  // The layout runs at two ranks per subchannel, set by this define (syn/config.mk).
+  // The layout runs at reduced sizes, set by these defines (syn/config.mk).
 `ifndef TQ_RANKS_PER_SUBCH
 `define TQ_RANKS_PER_SUBCH 4
+`endif
+`ifndef TQ_BANK_GROUPS
+`define TQ_BANK_GROUPS 8
 `endif
   localparam int unsigned NUM_RANKS = `TQ_RANKS_PER_SUBCH;  // per subchannel
   localparam int unsigned NUM_DIMMS = 2;
   localparam int unsigned RANKS_PER_DIMM = NUM_RANKS / NUM_DIMMS;
-  localparam int unsigned NUM_BG = 8;
+  localparam int unsigned NUM_BG = `TQ_BANK_GROUPS;
   localparam int unsigned BANKS_PER_BG = 4;
   localparam int unsigned NUM_BANKS = NUM_BG * BANKS_PER_BG;  // per rank
   localparam int unsigned NUM_SLOTS = 8;  // DRAM clocks per controller cycle
