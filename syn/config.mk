@@ -8,6 +8,11 @@ TQ_ROOT               := $(abspath $(dir $(DESIGN_CONFIG))/..)
 export VERILOG_FILES   = $(addprefix $(TQ_ROOT)/,$(shell cat $(PNR_FILE_LIST)))
 export SDC_FILE        = $(TQ_ROOT)/syn/tq.sdc
 
+# REDUCED SIZES
+# The full-size block is past 40,000 cells, so the layout runs two ranks per subchannel and two
+# bank groups per rank. make synth times the full-size block beside this build.
+export VERILOG_DEFINES = -D TQ_RANKS_PER_SUBCH=2 -D TQ_BANK_GROUPS=2
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
