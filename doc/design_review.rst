@@ -31,9 +31,11 @@ Review of the plan
      - A rank owes refresh and its read cap is empty. A read is throttled, the precharge the refresh
        needs is held behind it, and this repeats until the rank is urgent.
      - high
-     - Reads and writes of a rank with a raised refresh request are exempt and charged.
-     - ``test_gate`` (col_exempt honoured); ``test_ref`` pull-in cases; ``test_top_ref_pullin``;
-       ``test_top_ref_urgent_exempt``
+     - Reads and writes of an urgent rank are exempt and charged, and the debt is repaid. A pull-in
+       request exempts nothing (see C1).
+     - ``test_gate`` (col_exempt honoured); ``test_ref``; ``test_top_ref_urgent_exempt`` (a
+       precharge of an urgent rank offered at most twice); ``test_top_ref_bound_bw``,
+       ``test_top_ref_bound_bw_hot``
    * - R3
      - A rank sleeps in self-refresh past 2^31 clocks and a 32-bit stamp compare blocks or wrongly
        passes its activates.
@@ -144,9 +146,10 @@ Second set of cases
      - The exemption time-out expires while a rank is urgent, so a throttled read holds the
        precharge that the refresh needs until the starvation bound.
      - high
-     - Only the pull-in exemption times out. An urgent exemption lasts until the refresh passes.
+     - An urgent exemption has no time-out and lasts until the refresh passes. The pull-in request,
+       which still times out, no longer exempts anything.
      - ``test_ref`` urgent with no time-out; ``test_top_ref_urgent_exempt``; ``make formal``
-       (``formal_refresh_guard``)
+       (``formal_refresh_guard``, exemption equal to urgent)
    * - S5
      - Rank 1's write is throttled while its reads pass, and each read clears the per-rank age, so
        the write never reaches the bound.
@@ -184,3 +187,56 @@ Found while writing the specification
      - medium
      - The count ``n`` for the allow permits includes every activate passed earlier in the offer.
      - ``test_gate`` permit cases with n = 2
+   * - F3
+     - A two-cycle command offered in slot 7 takes slot 0 of the next offer on the CA bus, and a
+       command that the next offer puts in slot 0 collides with it, whether or not the first passed.
+     - high
+     - Scheduler obligation 1 covers the boundary: after a two-cycle candidate in slot 7 the next
+       offer leaves slot 0 empty. The gate's bound checker asserts it on the offers and on the PHY
+       lanes. The closest pair of activates across a cycle boundary on one subchannel is therefore
+       slot 7 and slot 1.
+     - ``test_gate`` (``test_slot7_spill``, both properties must fire); ``test_top_faw_boundary``
+
+Changes after the build
+-----------------------
+
+These were found by reading the first complete RTL and its measured results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With no temperature source tREFI halves and ranks owe refresh often. Each pull-in exempted
+       the rank's reads for EXEMPT_TIMEOUT cycles and credit debt below the floor was forgotten, so
+       about 85 % of capped reads passed exempt.
+     - high
+     - Only the urgent state exempts reads and writes. Exempt, forced and minimum-share passes are
+       charged and the debt is repaid in full, and the specification bounds the overrun over any
+       interval. The emergency credits keep their debt only while the emergency level is high. The
+       sanitizer clamps a minimum share or starvation bound that contradicts the caps.
+     - ``test_top_ref_bound_bw``, ``test_top_ref_bound_bw_hot``, ``test_top_ref_bound_act``,
+       ``test_top_ref_bound_act_hot`` (every term of the bound counted); ``test_top_bw_cap``;
+       ``test_budget`` (debt repaid, emergency floor); ``test_csr``; ``test_reg``
+   * - C2
+     - The 12-tap filter spans about half an estimation period of bursty power, so the one smoothed
+       sample the PI stepped on was 5 to 9 % off the period mean and the loop never settled within
+       3 %.
+     - medium
+     - The controller steps on the period mean of the accepted power, held between samples and
+       converted with EST_RECIP on the shared multiplier like the estimate.
+     - ``test_loopchk`` (NumPy model of the mean and the step); ``test_loop``;
+       ``test_top_pwr_cap``, ``test_top_pwr_cap_mixed`` (target still missed, see the README)
+   * - C3
+     - The filters started from zero, so after reset or when a DIMM left the lost state the first
+       eleven smoothed temperatures read low and the thermal step was too low for a few samples.
+     - medium
+     - A stream's filter state is seeded from its first accepted sample after reset, a stale
+       timeout or a bad run, so the first smoothed value equals that sample.
+     - ``test_fir`` (SciPy ``lfilter`` with seeded initial conditions, 0 LSB);
+       ``test_top_therm_reset_step``, ``test_top_therm_lost_step``

@@ -327,6 +327,12 @@ input checker in the testbench and the bound checker of the gate assert them:
    activate again, and it must do so when the rank is urgent or its refresh management is requested.
    The commands queued behind the activate on its bank go behind the refresh with it.
 
+Rule 1 reaches across the offer boundary. A two-cycle candidate in slot 7 is still in flight when
+the next offer is made, and its second word takes slot 0 of that offer, so the next offer of the
+subchannel leaves slot 0 empty whether or not the candidate passes. The bound checker of the gate
+asserts this on the offers, and asserts on the PHY lanes that a two-cycle command in slot 7 is
+never followed by a command in slot 0 in the next cycle.
+
 Rule 5 is needed because an activate to a bank at RAAMMT can only pass after the refresh or refresh
 management that lowers the count, and a budget-throttled activate would otherwise hold an urgent
 refresh behind it. A refresh needs all banks closed, and a left-out activate has not opened its
@@ -388,9 +394,10 @@ Exempt and throttled classes
 
 Only activates, reads and writes are ever throttled. Refresh (all-bank and same-bank), refresh
 management, precharge of every kind, ``MODE``, ``PDE``, ``SRE``, ``EXIT`` and ``UNKNOWN`` are exempt.
-While a rank's refresh request is raised (pull-in or urgent), its reads and writes are exempt too.
-Exempt, forced and minimum-share commands are still charged to the budgets and credits, which may go
-negative and are repaid.
+While a rank is urgent (``ref_if.col_exempt``, the same flop as ``hint_urgent_o``), its reads and
+writes are exempt too. The pull-in request exempts nothing. Exempt, forced and minimum-share
+commands are still charged to the budgets and credits. A credit goes into debt for them and repays
+it at its rate, and an activate window keeps every activate until its bucket drops out.
 
 The throttle permits are registered in the cycle before the decision. ``n`` below counts the
 activates (or reads, or writes) of the subchannel that passed earlier in the same offer, exempt and
@@ -403,6 +410,53 @@ forced ones included, plus one for the candidate itself.
   ``emer_rank_ok`` for an activate (even under the minimum share), ``emer_rd_allow >= n`` for a read
   and ``emer_wr_allow >= n`` for a write. Emergency therefore only tightens, and it acts from the
   first decision after qualification.
+
+Passes beyond the caps
+~~~~~~~~~~~~~~~~~~~~~~
+
+A throttle holds its kind of pass to its limit except for three classes of pass, which the
+testbench can tell apart at the ports. A pass leaves the decision in cycle ``u`` and is on the PHY
+lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Class
+     - Pass
+     - Bound
+   * - Urgent ``U``
+     - A read or write to rank ``r`` on the PHY lanes in cycle ``u + 1`` with ``hint_urgent_o`` of
+       ``r`` high in cycle ``u``.
+     - At most 2 per subchannel per cycle in which a rank of it is urgent. A scheduler that keeps
+       rule 5 sends the refresh once the rank is urgent, and that ends the urgent cycles.
+   * - Forced ``F``
+     - A pass with outcome ``PASS_FORCED`` (counted by FORCED_PASSES).
+     - Two forced passes to one bank are at least ``2E + 3`` cycles apart (``E`` of the starvation
+       guard, unchanged between them), so a bank gets at most ``ceil(T / (2E + 3))`` in ``T`` cycles.
+   * - Minimum share ``M``
+     - An activate of rank ``r`` that is one of the first MIN_SHARE activates of ``r`` in the window.
+     - At most MIN_SHARE per rank per window (the largest MIN_SHARE in force during it).
+
+Every other pass of a throttled class is one the throttle permitted, and no charge is ever dropped.
+The following then holds for every interval and every throttle. An interval ends after cycle ``b``,
+and its count includes the passes of cycles ``a`` to ``b``.
+
+- Reads (or writes) of subchannel ``s`` over ``T = b - a + 1`` cycles, with ``R`` the largest rate
+  and ``D`` the largest depth in force from ``a - 1`` to ``b``, are at most
+  ``R * T / 256 + D + U + F``. ``U`` and ``F`` count the reads (or writes) of ``s`` in the
+  interval. The emergency credits obey the same bound at the emergency rate over every interval
+  in which the qualified emergency level is high in each cycle from ``a`` to ``b``. An emergency
+  credit carries at most ``D`` commands of debt into the rise, which can only lower the count.
+- Activates of a rank, a subchannel or the channel in a window of 16 buckets (as the budget counts
+  it) are at most ``L + M + F``. ``L`` is the largest limit of that scope in force during the
+  window, ``M`` and ``F`` count the activates of the scope in the window, and ``M`` is the sum over
+  its ranks. A rank's own count also obeys ``max(L, MIN_SHARE) + F``.
+
+The credit bound assumes that no credit reached its saturation value (see `Read and write
+credits (tq_cas_limit)`_), which takes a debt of 32,768 commands and is flagged by the bound checker.
+The first three offers after reset are left out whole, so the reset value of a credit never lets a
+command through before the first update.
 
 Starvation guard
 ~~~~~~~~~~~~~~~~
@@ -419,22 +473,28 @@ reached, the next tick falls at once.
   outcome ``PASS_FORCED``.
 - The age returns to 0 when an activate, read or write to the bank passes, forced or not.
 
-A bank therefore expires between ``3E`` and ``4E`` cycles, at most STARVE_BOUND cycles, after its
-first throttle leave-out. A command that is the oldest of its bank passes at most STARVE_BOUND
-cycles plus one replay (8 cycles) plus its activate timing after its first throttle leave-out. A
-command queued behind others of its bank waits for them first, so its bound is the sum over the
-commands ahead of it, counting a refresh that rule 5 put ahead of it as one of them. Passes of the exempt classes (refresh, precharge and the rest) and passes
-to other banks never reset a bank's age. A read or write that passes because of the refresh
-exemption does reset it.
+A bank whose first throttle leave-out is in cycle ``j`` is therefore expired from a cycle between
+``j + 2E + 2`` and ``j + 3E + 1``, which is at most STARVE_BOUND cycles later. A command
+that is the oldest of its bank passes at most STARVE_BOUND cycles plus one replay (8 cycles) plus
+its activate timing after its first throttle leave-out. A command queued behind others of its bank
+waits for them first, so its bound is the sum over the commands ahead of it, counting a refresh
+that rule 5 put ahead of it as one of them. Passes of the exempt classes (refresh, precharge and
+the rest) and passes to other banks never reset a bank's age. A read or write that passes because
+its rank is urgent does reset it.
+
+A forced pass clears the age, and a leave-out in the next offer starts it again, so the next forced
+pass to the same bank comes ``2E + 3`` cycles after the last one at the earliest, provided E is not
+changed in between. The sanitizer keeps STARVE_BOUND long enough for the programmed read and
+write caps (see `Registers`_).
 
 Refresh and activate state at the gate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 tq_ref_guard raises a rank's pull-in request when the rank owes refresh and was stalled by a throttle,
-and its urgent flag when the debt reaches the postponement limit. Either exempts the rank's reads and
-writes. A pull-in exemption ends when the refresh passes or after EXEMPT_TIMEOUT cycles. An urgent
-exemption has no time-out and lasts until the refresh passes, so a precharge that a pending refresh
-needs waits behind a throttled read for at most one replay.
+and its urgent flag when the debt reaches the postponement limit. The pull-in request is only a hint
+to the scheduler. The urgent flag exempts the rank's reads and writes with no time-out, until the
+refresh that brings the debt below POSTPONE passes. A precharge that an urgent refresh needs
+therefore waits behind a throttled read for at most one replay.
 
 Activate timing
 ---------------
@@ -481,7 +541,7 @@ Ports
    * - ``cfg_if.cfg``
      - in
      - record
-     - TREFI, POSTPONE, PULLIN, EXEMPT_TIMEOUT, RAAIMT, RAAMMT, REF_DEC and TEMP_HIGH.
+     - TREFI, POSTPONE, PULLIN, PULLIN_TIMEOUT, RAAIMT, RAAMMT, REF_DEC and TEMP_HIGH.
    * - ``issue_if.lane``
      - in
      - 2x2
@@ -501,7 +561,7 @@ Ports
    * - ``ref_if.col_exempt``
      - out
      - 2x4
-     - ``urgent`` or ``pullin`` of the rank. Its reads and writes pass unthrottled.
+     - ``urgent`` of the rank. Its reads and writes pass unthrottled.
    * - ``ref_if.act_block``
      - out
      - 2x4x32
@@ -547,7 +607,7 @@ after the update at the end of cycle ``t``. The outputs in cycle ``t+1`` are:
    * - ``pullin``
      - ``req(t+1)``, the pull-in request below.
    * - ``col_exempt``
-     - ``urgent | pullin`` of the same cycle.
+     - ``urgent`` of the same cycle. The pull-in request plays no part in it.
    * - ``act_block[b]``
      - ``raa[b](t+1) >= RAAMMT``.
    * - ``rfm_req``
@@ -634,15 +694,17 @@ With ``up`` equal to 1 on a tick and ``pay`` the refreshes paid in the cycle, th
 A rank that is urgent stays urgent until enough refreshes are paid to bring its debt below
 POSTPONE, or until POSTPONE is raised above the debt. With a debt at POSTPONE and no tick in the
 same cycle, the refresh that passes in cycle ``t`` clears ``urgent`` and ``col_exempt`` in cycle
-``t+1``, because the same payment also drops the pull-in request. A debt above POSTPONE shows that
-a refresh is late, and it needs more than one refresh to clear.
+``t+1``. A debt above POSTPONE shows that a refresh is late, and it needs more than one refresh to
+clear.
 
 Pull-in request
 ~~~~~~~~~~~~~~~
 
-The pull-in request of a rank is raised when the rank owes refresh and a throttle held it back, and
-it times out after EXEMPT_TIMEOUT cycles. It is decided at the end of cycle ``t`` in this order,
-the first matching row giving the result:
+The pull-in request of a rank is raised when the rank owes refresh and a throttle held it back. It
+tells the scheduler that a refresh pulled in now costs little, and it exempts nothing. A request
+that stays raised for PULLIN_TIMEOUT cycles without a refresh drops and waits for the next tREFI
+tick. It is decided at the end of cycle ``t`` in this order, the first matching row giving the
+result:
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +718,7 @@ the first matching row giving the result:
      - 0
      - 0
      - 0
-   * - ``req`` is 1 and ``age >= EXEMPT_TIMEOUT``
+   * - ``req`` is 1 and ``age >= PULLIN_TIMEOUT``
      - 0
      - 0
      - 1
@@ -678,13 +740,13 @@ the first matching row giving the result:
      - ``lockout``
 
 ``debt`` in the fourth row is the value in cycle ``t``, before the update. A request raised in
-cycle ``t`` therefore reads 1 from cycle ``t+1`` for exactly EXEMPT_TIMEOUT cycles, unless a
+cycle ``t`` therefore reads 1 from cycle ``t+1`` for exactly PULLIN_TIMEOUT cycles, unless a
 refresh pays debt first. The refresh that passes in cycle ``t`` drops the request in cycle ``t+1``.
 
 After a time-out the request stays down until the rank's timer ticks or a refresh of the rank is
-paid. A stall in the cycle after that tick or payment can raise it again. The time-out applies only
-to the pull-in request. ``urgent`` follows the debt alone, so a rank at POSTPONE keeps
-``col_exempt`` with no time-out until its refresh is paid.
+paid. A stall in the cycle after that tick or payment can raise it again. ``urgent`` follows the
+debt alone and has no time-out, so a rank at POSTPONE keeps ``col_exempt`` until its refresh is
+paid, whatever the pull-in request does.
 
 RAA counts
 ~~~~~~~~~~
@@ -756,15 +818,15 @@ register values (POSTPONE 4, RAAIMT 32, RAAMMT 96):
    * - Output
      - First cycle after reset
    * - ``urgent``, ``col_exempt``, ``rfm_req``
-     - 1 for every rank
+     - 1 for every rank (debt 4 at POSTPONE 4)
    * - ``act_block``
      - 1 for every bank
    * - ``pullin``
      - 0
 
 From the end of that cycle on, the live configuration is used. A reset is therefore the worst case:
-every rank is urgent, and no activate passes to a bank before a refresh or refresh management
-covers it.
+every rank is urgent, its reads and writes are exempt until its first refresh passes, and no
+activate passes to a bank before a refresh or refresh management covers it.
 
 Events in one cycle
 ~~~~~~~~~~~~~~~~~~~
@@ -781,6 +843,10 @@ Events in one cycle
      - The debt is unchanged and ``urgent`` stays 0.
    * - Refresh paid and a stall
      - The request drops (first row of the pull-in table).
+   * - Refresh paid at a debt of POSTPONE, no tick
+     - ``urgent`` and ``col_exempt`` drop in the next cycle.
+   * - Pull-in time-out while urgent
+     - The request drops and ``lockout`` is set. ``col_exempt`` stays 1.
    * - Time-out and a tick
      - The request drops and ``lockout`` is set. The next tick or payment clears it.
    * - Two REFsb completing a set
@@ -794,7 +860,7 @@ Limits
 ~~~~~~
 
 The guard accepts any value on ``cfg_if.cfg``, and the rules above hold for all of them. The
-register sanitizer keeps TREFI at 64 or more, POSTPONE 1 to 8, PULLIN 0 to 8, EXEMPT_TIMEOUT 1 or
+register sanitizer keeps TREFI at 64 or more, POSTPONE 1 to 8, PULLIN 0 to 8, PULLIN_TIMEOUT 1 or
 more and RAAIMT <= RAAMMT.
 
 Structure
@@ -804,7 +870,7 @@ The guard contains one ``tq_ref_rank`` and one ``tq_ref_raa`` per rank. Every ne
 formed from state before the issue bus settles, so the lanes only select among results:
 
 - ``tq_ref_rank`` forms the debt and ``urgent`` for 0, 1 and 2 payments, and the pull-in state for
-  a cycle with no payment. The lane decode picks one.
+  a cycle with no payment. The lane decode picks one. ``col_exempt`` is the ``urgent`` flop itself.
 - ``tq_ref_raa`` forms, for each bank, the count after each of the four outcomes (none, activate,
   RFM, refresh). ``act_block`` and ``rfm_req`` after each outcome are compared on the present count
   against shifted thresholds, which are shared by all banks (``RAAMMT - 1`` after an activate, and
@@ -843,7 +909,9 @@ Counting
 An activate is counted when it is on a lane of the issue bus (``valid`` set, class ``ACT``). Exempt,
 forced and minimum-share passes are counted like any other. The gate passes at most one activate per
 rank per cycle, and the unit relies on that. Counting does not depend on MODE, so the sums are
-current in monitor-only mode and a mode change loses nothing.
+current in monitor-only mode and a mode change loses nothing. A commit changes only the limits and
+the bucket length, and an emergency changes only the permits, so an activate leaves a window only
+when its bucket drops out or at reset.
 
 Number the buckets since reset: bucket 0 starts in the first cycle with ``rst_n`` high, and bucket
 ``k + 1`` starts in the cycle after the ``k``-th ``bucket_end`` cycle. The ``bucket`` input must be
@@ -1006,7 +1074,9 @@ Credits
 
 A credit is a signed number with 8 fraction bits, so 256 is one command. Each credit has a rate
 ``R`` in tokens per cycle (512 is two commands per cycle) and a depth ``D`` in commands, which sets
-both its cap ``D * 256`` and its floor ``-D * 256``.
+its cap ``D * 256``. Below zero the credit is a debt, which is repaid at the rate. The normal
+credits keep a debt in full in every mode. The emergency credits keep it in full only while the
+qualified emergency level is high.
 
 .. list-table::
    :header-rows: 1
@@ -1028,23 +1098,59 @@ both its cap ``D * 256`` and its floor ``-D * 256``.
      - ``cfg.wr_depth[s]``
 
 Reads and writes are counted from ``issue_if.lane`` (``valid`` set, class ``RD`` or ``WR``). No
-other input of the issue bus is used, and MODE is not read.
+other input of the issue bus is used, and MODE is not read. The qualified emergency level
+``therm_if.emergency`` is the registered level that the gate uses in the same cycle, and it selects
+the lower limit of the emergency credits.
 
 The credit ``C`` always holds what is available to the decisions of the next cycle. In cycle ``t``,
-with ``p`` the number of reads (or writes) of the subchannel on the issue bus, the credit is charged
-first, floored, refilled and then capped:
+with ``p`` the number of reads (or writes) of the subchannel on the issue bus, the credit is charged,
+refilled and then limited:
 
 .. math::
 
-   C(t+1) = \min\left(D \cdot 256,\ \max(-D \cdot 256,\ C(t) - 256 p) + R\right)
+   C(t+1) = \min\left(D \cdot 256,\ \max(F(t),\ C(t) - 256 p + R)\right)
 
-``R`` and ``D`` are the values in cycle ``t``. Every read or write on a lane of the issue bus is
-charged, exempt and forced ones included, so ``p`` is 0, 1 or 2. The normal and the emergency credit
-of a kind are charged by the same passes. Both run in every mode, so the emergency permits are
-current when the emergency level rises.
+``R``, ``D`` and the lower limit ``F`` are the values in cycle ``t``:
 
-Debt below the floor is forgotten. After the last charge of any burst, a credit therefore permits a
-command again within ``ceil((D + 1) * 256 / R)`` cycles (768 cycles at ``D = 2`` and ``R = 1``).
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Credit
+     - ``F(t)``
+   * - Normal read or write
+     - ``-2^23``
+   * - Emergency, ``therm_if.emergency`` high in cycle ``t``
+     - ``-2^23``
+   * - Emergency, ``therm_if.emergency`` low in cycle ``t``
+     - ``R - D * 256``
+
+Every read or write on a lane of the issue bus is charged, exempt and forced ones included, so ``p``
+is 0, 1 or 2. The normal and the emergency credit of a kind are charged by the same passes. Both
+run in every mode, so the emergency permits are current when the emergency level rises.
+
+A credit that owes ``k`` tokens after its last charge permits a command again after
+``ceil((k + 256) / R)`` cycles. Exempt and forced passes therefore delay later permitted passes by
+as much as they took. The bound of `Passes beyond the caps`_ holds over any interval for the normal
+credits, and over any interval in emergency for the emergency credits.
+
+Outside emergency the gate does not use the emergency permits, but reads and writes pass at the
+normal rate, far above the emergency rate. A kept debt would grow without limit there and, at the
+rise, hold the emergency permits at 0 for as many cycles as it takes to repay. The floor
+``R - D * 256`` keeps the same update as ``max(-D * 256, C(t) - 256 p) + R``, so the credit holds
+at most the last ``D`` commands of debt. At a rise the first emergency decision therefore sees a
+credit of at least ``R - D * 256``, and with no passes a permit of 1 follows after at most
+``ceil(256 (D + 1) / R) - 1`` cycles. From the first update in emergency the debt is kept in full
+again. A fall of the level brings the debt down to the floor in the first update outside
+emergency.
+
+The lower limit ``-2^23`` (a debt of 32,768 commands) is a saturation value, not a floor that the
+bound relies on. A normal credit reaches it only when exempt and forced passes have outrun its
+refill by that much since it was last positive, and an emergency credit only when this happens in
+emergency. The bounds above do not rule this out, because forced passes to many starving banks can
+outrun a slow rate for as long as the starvation lasts. Should it happen, the credit stays at the
+limit and the charges beyond it are lost, so the credit bound no longer holds for intervals that
+include them. The bound checker flags a credit at the limit.
 
 Permits
 ~~~~~~~
@@ -1071,8 +1177,10 @@ Depth changes
 ~~~~~~~~~~~~~
 
 A commit that lowers a depth acts in the first update after the active registers change. A credit
-above the new cap comes down to the cap in that update, and one below the new floor comes up to the
-floor. A raised depth lets the credit fill at the rate, and nothing is added at once.
+above the new cap comes down to the cap in that update. A debt is kept whatever the depth. A raised
+depth lets the credit fill at the rate, and nothing is added at once. A commit or a mode change
+never clears a debt. Outside emergency the floor of an emergency credit follows the depth and
+rate of each update, so a lowered depth also cuts its debt.
 
 Reset
 ~~~~~
@@ -1085,15 +1193,18 @@ cycle with ``rst_n`` low, the first cycle with ``rst_n`` high included.
 Ranges
 ~~~~~~
 
-Depths run from 2 to 1023 commands, so a credit stays within plus or minus 261,888 and fits in 20
-signed bits with room for one refill. Rates above 512 are not produced by the limit combiner or the
-sanitizer. The unit adds whatever rate it is given, and the permit is still at most 2.
+A credit is 24 signed bits, from ``-2^23`` to the largest cap of 261,888 (depth 1023). The update
+is formed in 25 bits, so ``C(t) - 256 p + R`` never wraps before it is limited. Rates above 512 are
+not produced by the limit combiner or the sanitizer. The unit adds whatever rate it is given, and
+the permit is still at most 2.
 
 Timing
 ~~~~~~
 
 For each possible charge (0, 1 or 2 commands) the next credit and its permit are computed from the
-registered credit, the rate and the depth. The issue bus only selects one of the three.
+registered credit, the rate, the depth and the lower limit. The lower limit is selected by the
+registered emergency level ahead of the compare. The issue bus only selects one of the three, so
+neither the wider credit nor the emergency floor adds to the decision loop.
 
 Power loop and limit combiner (tq_cap_loop)
 -------------------------------------------
@@ -1101,8 +1212,10 @@ Power loop and limit combiner (tq_cap_loop)
 tq_cap_loop turns the enabled limit sources into the activate limits and column rates that
 tq_act_budget and tq_cas_limit enforce. It contains three parts:
 
-- the PI controller (tq_cap_pi), which steps once per estimation period on the selected power
-  source and produces a requested loop fraction;
+- the PI controller (tq_cap_pi), which steps once per estimation period on the mean power of the
+  period and produces a requested loop fraction;
+- the period mean (tq_cap_mean), which adds up the accepted telemetry power over each estimation
+  period and converts the total into milliwatts;
 - the limit combiner (tq_cap_combine), which ramps the requested fraction into the applied fraction,
   scales the ceilings by it, takes the minimum over the enabled sources and ramps every limit;
 - one shared tq_mult, used by both.
@@ -1122,12 +1235,14 @@ Interfaces
    * - Signal
      - Dir
      - Use
-   * - ``cfg_if.cfg``, ``cfg_if.commit``, ``cfg_if.bucket_end``
+   * - ``cfg_if.cfg``, ``cfg_if.commit``, ``cfg_if.bucket_end``, ``cfg_if.period_end``
      - in
-     - Active registers, commit pulse and the last cycle of every bucket.
-   * - ``telem_if.pwr_src``, ``telem_if.pwr_mw``, ``telem_if.src_switch``
+     - Active registers, commit pulse, and the last cycle of every bucket and of every estimation
+       period.
+   * - ``telem_if.pwr_src``, ``telem_if.pwr_raw``, ``telem_if.src_switch``
      - in
-     - Selected power source, smoothed telemetry power and the source change pulse.
+     - Selected power source, last accepted unfiltered telemetry power (held between samples) and
+       the source change pulse. The smoothed ``pwr_mw`` is not used by the loop.
    * - ``energy_if.est_valid``, ``energy_if.est_mw``
      - in
      - Period estimate pulse and the estimated power of the last completed period.
@@ -1150,7 +1265,7 @@ Interfaces
 
 Register fields read by the unit are MODE, BUCKET_LEN, the rank, subchannel and channel activate
 limits, RD_CAP and WR_CAP rates, RAMP, EMER_ACT_LIMIT, EMER_COL_RATE, THERM_ACT_LIMIT,
-THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG and PI_LIMITS. All of them are taken from the active
+THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG, PI_LIMITS and EST_RECIP. All of them are taken from the active
 set in the cycle they are used.
 
 Ceilings
@@ -1294,13 +1409,70 @@ ceiling exactly.
 
 The combiner remembers the ``f`` and BUCKET_LEN of its last multiply. A scale multiply is issued in
 cycle ``t`` when either differs from ``f(t)`` or BUCKET_LEN in cycle ``t`` and the controller does
-not issue in that cycle (the controller has priority). Its product is back in ``t+2`` and the buffer
-holds the four new values (with ``f`` for ``S_rate``) from ``t+3``. A fraction change visible in
-cycle ``a`` therefore reaches ``T`` in ``a+4`` and, when it tightens, ``limit_if`` in ``a+5``, or up
-to two cycles later when the controller holds the multiplier. Multiplies run only when the fraction
+not issue in that cycle (the controller has priority, for its gain passes and its mean passes
+alike). Its product is back in ``t+2`` and the buffer holds the four new values (with ``f`` for
+``S_rate``) from ``t+3``. A fraction change visible in cycle ``a`` therefore reaches ``T`` in
+``a+4`` and, when it tightens, ``limit_if`` in ``a+5``, or up to four cycles later when the
+controller holds the multiplier (two mean passes followed by the two gain passes of a step that a
+source switch started). Multiplies run only when the fraction
 or the window changes, at most once per loop update plus once per bucket while ``A`` ramps. After
 reset the buffer holds the full-scale values of the reset BUCKET_LEN and the remembered values match
 them, so no multiply is issued until ``A`` or BUCKET_LEN changes.
+
+Period mean
+~~~~~~~~~~~
+
+The controller measures power as the mean over each estimation period, so a measurement is never
+a single sample of bursty power. The periods are those of the energy estimator: a period runs from
+the cycle after the previous ``cfg_if.period_end``, or from cycle 1, up to and including the next
+``period_end`` cycle. Every cycle contributes ``telem_if.pwr_raw``, the last accepted telemetry
+sample, which tq_telem holds between samples. A period that ends in cycle ``m`` is converted as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Value
+     - Rule
+   * - ``S``
+     - 36-bit sum. ``S(t+1) = 0`` when ``period_end`` is 1 in cycle ``t``, otherwise
+       ``S(t+1) = min(2^36 - 1, S(t) + pwr_raw(t))``. ``S`` resets to 0.
+   * - ``T``
+     - Period total, ``min(2^36 - 1, S(m) + pwr_raw(m))``, registered at the end of cycle ``m``.
+   * - ``R``
+     - EST_RECIP in cycle ``m``, ``floor(2^32 / EST_PERIOD)``, registered with ``T``.
+   * - ``Q``
+     - ``floor(T * R / 2^32)``, registered at the end of cycle ``m+4``.
+   * - ``MP``
+     - Period mean, ``min(Q, 0xFFFF)`` milliwatts, registered at the end of cycle ``m+5``. It
+       resets to 0.
+
+The conversion is that of the energy estimator. ``T`` goes through the shared multiplier twice, with
+the low half ``R[15:0]`` issued in cycle ``m+1`` and the high half ``R[31:16]`` in cycle ``m+2``.
+With ``LO`` and ``HI`` the two products, back in ``m+3`` and ``m+4``, ``Q = (HI + (LO >> 16)) >> 16``,
+which equals the formula above exactly. Both passes are issued when the period is whole (below),
+in every mode and for every source, and in no other case. The longest period (0xFFFFF cycles at
+0xFFFF mW) stays below the saturation of ``S``, which only acts on a period that a commit
+stretches. Such a period, or one that a commit shortens, reads off in proportion, like the
+estimate.
+
+A period is whole when ``src_switch`` is 0 in every one of its cycles and it is not the first
+period after reset. A flag ``W`` keeps this: ``W(t+1) = 1`` when ``period_end(t)`` is 1, otherwise
+``W(t+1) = 0`` when ``src_switch(t)`` is 1, otherwise ``W(t+1) = W(t)``, and ``W`` resets to 0. The
+period ending in ``m`` is whole when ``W(m)`` is 1 and ``src_switch(m)`` is 0. A switch, a fallback
+included, therefore restarts the mean: the period it falls in gives no mean, and the next period
+is the first one measured on the new source.
+
+A flag ``V`` says that ``MP`` may be used:
+
+- ``V(t+1) = 0`` when ``src_switch(t)`` or ``period_end(t)`` is 1;
+- otherwise ``V(t+1) = 1`` when ``t = m+5`` for a whole period ending in ``m`` and ``src_switch``
+  was 0 in cycles ``m+1`` to ``m+4``;
+- otherwise ``V(t+1) = V(t)``.
+
+``V`` resets to 0. With the estimator's ``est_valid`` in ``m+11``, the step of a whole period with
+no switch after it finds ``MP`` and ``V = 1`` five cycles before it starts.
 
 PI controller
 ~~~~~~~~~~~~~
@@ -1327,8 +1499,10 @@ in progress is also dropped, with no update pulse, in a cycle in which MODE bit 
 Step
 ^^^^
 
-The source ``pwr_src`` and the measurement ``M`` are sampled in cycle ``s``. ``M`` is
-``telem_if.pwr_mw`` for ``SRC_TELEM`` and ``energy_if.est_mw`` for ``SRC_EST``. Then, with ``L``
+The source ``pwr_src`` and the measurement ``M`` are sampled in cycle ``s``. ``M`` is the period
+mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is 0, all in cycle
+``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last completed period.
+Then, with ``L``
 PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
@@ -1392,11 +1566,63 @@ no step is pending or in progress.
 Source switch
 ^^^^^^^^^^^^^
 
-A switch in cycle ``s`` starts a step in ``s`` on the new source, and ``loop_if.update`` follows in
-``s+8``. When that step tightens the fraction, the scale multiply is issued in ``s+8`` (the
+A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
+to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The mean
+restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
+also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that. When that step tightens the fraction, the scale multiply is issued in ``s+8`` (the
 controller does not issue then) and the limits change on ``limit_if`` in ``s+13``. With the
 telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the estimator is in control of
 the limits within STALE + 15 cycles.
+
+The mean passes and the gain passes never meet on the multiplier. A gain pass in ``m+1`` or ``m+2``
+needs a step start in ``m-2`` to ``m``. With period ends at least 64 cycles apart only a source
+switch in that period can start a step there, directly or by holding an ``est_valid`` pending, and
+the switch makes the period ending in ``m`` not whole, so no mean pass is issued. The bound checker
+asserts it.
+
+Gain rule
+^^^^^^^^^
+
+Near its operating point we treat the DRAM power as linear in the applied fraction, with slope
+``G`` in milliwatts per unit fraction (the change of the period mean when ``f`` would go from 0 to
+65536). ``U`` is counted in units of 2^-28 of full scale, so an error of ``e`` mW moves the
+integral by ``KI * e`` of those units and the power by ``KI * G * e / 2^28``. The loop gains per
+period are therefore
+
+.. math::
+
+   k_I = \frac{K_I \, G}{2^{28}},\qquad k_P = \frac{K_P \, G}{2^{28}}
+
+A step measures the period that ended 11 cycles earlier, and its fraction reaches ``limit_if``
+24 cycles after that period end. The activate sums then need about half a window to follow. With
+``N`` the estimation period and ``W`` the window, a share ``a = 1 - (24 + W/2) / N`` of the next
+period runs at the new fraction, and the error of the period means follows
+
+.. math::
+
+   e_{n+1} = e_n - a\,(k_I e_n + k_P (e_n - e_{n-1}))
+             - (1 - a)\,(k_I e_{n-1} + k_P (e_{n-1} - e_{n-2}))
+
+With ``a`` near 1 and ``k_P = 0`` the error falls by ``1 - k_I`` per period, without overshoot up to
+``k_I = 1``. The proportional term only adds a root near ``-k_P`` in this plant, so it rings and
+does not speed anything up. Noise in the period mean reaches the power scaled by about
+``sqrt(k_I / (2 - k_I))``. We therefore set the gains as follows:
+
+- ``N`` is at least ``5 * (24 + W/2)``, so ``a`` is at least 0.8;
+- ``KI = 2^27 / G_max``, which gives ``k_I = 0.5`` at the steepest slope expected and keeps
+  ``k_I`` at or below 1 while the real slope is within twice the estimate;
+- ``KP = KI / 8``, so the ring stays below 2 % of the error;
+- after the setpoint ramp (``ceil(|ΔL| / SETPOINT_STEP)`` steps) an error ``e_0`` falls below 3 %
+  of the limit ``L`` within ``log(0.03 L / e_0) / log(1 - k_I)`` periods.
+
+``G`` comes from the energy weights and the traffic. When the read rate binds, as with read
+traffic at a high row-hit rate, the fraction ``x`` lets ``4x`` reads and about ``4x * ACT/RD`` activates
+per cycle through the channel, so ``G = 0.32 * 4 * (EW_CMD0.RD + (ACT/RD) * EW_CMD0.ACT)`` mW. With
+RD at 3000 pJ, ACT at 4000 pJ and 0.57 activates per read this gives ``G = 6758`` mW, ``KI =
+0x4D95`` and ``KP = 0x09B3``. With the reset weights and reads, writes and activates all at their
+scaled rates, ``G`` is at most ``0.32 * 4 * (1200 + 1400 + 2000) = 5888`` mW, which gives
+``KI = 0x5900`` and ``KP = 0x0B20``. Note that ``G`` falls toward 0 where no scaled limit binds,
+so the loop is slowest just below the uncapped power.
 
 Checking against a model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1407,8 +1633,10 @@ same ``bucket_end`` cycles and the same ``H``), computes every value on the same
 rounding. At every ``loop_if.update`` it then matches exactly:
 ``model_A - 1 < loop_if.frac <= model_A``. We state the tolerance as 1 LSB of ``loop_if.frac``.
 
-The combiner model is integer and cycle exact from the equations for ``T``, ``L``, ``A`` and the
-scale buffer.
+The period mean model is integer and cycle exact from the rules for ``S``, ``T``, ``Q``, ``MP``,
+``W`` and ``V``, and it gives the ``M`` that the controller model takes. The combiner model is
+integer and cycle exact from the equations for ``T``, ``L``, ``A`` and the scale buffer, with the
+multiplier taken by the controller in the cycles of its mean and gain passes.
 
 Bound checker
 ~~~~~~~~~~~~~
@@ -1424,7 +1652,9 @@ tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
   next commit, source switch, safe level or clear MODE bit 2, ``loop_if.frac`` is not above
   FRAC_MAX and does not fall while it is below FRAC_MIN;
 - the multiplier answers every issue two cycles later with the same tag and the exact product, and
-  the controller and the combiner never issue in the same cycle.
+  no two of the gain passes, the mean passes and the combiner issue in the same cycle;
+- a new ``MP`` of a period that ran exactly EST_PERIOD cycles with no commit in it lies between the
+  smallest ``pwr_raw`` of the period less 16 and the largest.
 
 Telemetry
 ---------
@@ -1655,9 +1885,22 @@ sample rate and stays below -35 dB from 0.2 and below -41 dB from 0.22. The samp
 the used samples of the stream, not of the clock.
 
 The filter output is ``y[n] = round(sum(h[k] * x[n-k]) / 1024)``, where ``x[n]`` is the ``n``-th
-used sample of the stream and ``round`` is round to nearest, ties to even. The delay lines reset to
-zero, so the first 11 outputs after reset include zero inputs. Nothing else restarts the filter.
-After a stale period or a bad run it simply continues with the next used sample.
+used sample of the stream and ``round`` is round to nearest, ties to even.
+
+A used sample that finds the reference of its stream invalid restarts the filter. That is the first
+used sample after reset, after a stale expiry and after the start of a bad run, so a DIMM that
+returns from the lost state and the power stream after a fallback both restart with their first
+used sample. The restart sample ``x[r]`` stands for every earlier input of the run, ``x[n] = x[r]``
+for ``n < r``, so its own output is ``x[r]`` exactly and no output mixes samples from before the
+restart. Each stream restarts alone, and a restart of one DIMM leaves the other DIMM's delay line
+as it was.
+
+In the transposed form the restart loads delay ``k`` (k = 0 to 10) with ``x[r]`` times the sum of
+taps ``k+1`` to 11, which is the state after a constant input. These partial sums come from the
+products of the graph with at most three adders and a multiplexer in front of the delay registers.
+``make test_fir`` compares every output with SciPy ``lfilter`` run from the initial state
+``lfilter_zi`` times the restart sample, and found no difference (0 LSB) over 20,000 samples per
+stream and 2 seeds, with about 180 restarts per stream.
 
 Shift-and-add graph
 ^^^^^^^^^^^^^^^^^^^
@@ -1763,7 +2006,7 @@ Reset
    * - Estimate usable
      - No
    * - Filter delay lines
-     - 0
+     - Not reset. The first used sample of each stream restarts its filter.
 
 Strobes in the reset cycles are ignored, and samples in the unit's pipeline when reset begins are
 lost.
@@ -2096,7 +2339,7 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,STEP1,14:12,RO,0,Thermal step of DIMM 1
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,12:0,W1C,0,Clamp flags 32 to 44
+   0x010,CLAMP_FLAGS1,FLAGS,15:0,W1C,0,Clamp flags 32 to 47
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
    0x018,INT_STATUS,CAUSE,9:0,W1C,0,Interrupt causes (see the interrupt table)
    0x01C,INT_ENABLE,ENABLE,9:0,RW,0,Interrupt enables
@@ -2109,7 +2352,7 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x110,RANK_ACT_LIMIT0..7,LIMIT,15:0,RW,1024,Activates per window of rank (register index subchannel*4+rank). Zero becomes 1; above C becomes C; above its subchannel limit becomes that limit
    0x130,SUBCH_ACT_LIMIT0..1,LIMIT,15:0,RW,2048,Activates per window of a subchannel. Zero becomes 1; above 2C becomes 2C; above the channel limit becomes the channel limit
    0x138,CHAN_ACT_LIMIT,LIMIT,15:0,RW,4096,Activates per window of the channel. Zero becomes 1; above 4C becomes 4C
-   0x13C,MIN_SHARE,SHARE,15:0,RW,8,Activates per window always permitted to a rank with work. Zero becomes 1; above the smallest rank limit becomes that limit
+   0x13C,MIN_SHARE,SHARE,15:0,RW,8,Activates per window always permitted to a rank with work. Zero becomes 1; above the smallest rank limit becomes that limit; 4 x SHARE above the smaller subchannel limit becomes that limit / 4 rounded down and at least 1; 8 x SHARE above the channel limit becomes the channel limit / 8 the same way
    0x140,RD_CAP0..1,RATE,9:0,RW,512,Read credit per cycle of a subchannel. Zero becomes 1; above 512 becomes 512
    0x140,RD_CAP0..1,DEPTH,25:16,RW,64,Read credit bucket depth in commands. Below 2 becomes 2
    0x148,WR_CAP0..1,RATE,9:0,RW,512,Write credit per cycle. Zero becomes 1; above 512 becomes 512
@@ -2120,11 +2363,11 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x158,EMER_ACT_LIMIT,LIMIT,15:0,RW,16,Activates per window of each rank under emergency. Zero becomes 1; above C becomes C
    0x15C,EMER_COL_RATE,RD_RATE,9:0,RW,64,Read credit per cycle under emergency. Zero becomes 1; above 512 becomes 512
    0x15C,EMER_COL_RATE,WR_RATE,25:16,RW,64,Write credit per cycle under emergency. Same rule
-   0x160,STARVE_BOUND,BOUND,15:0,RW,1024,Starvation bound in cycles. Below 16 becomes 16
+   0x160,STARVE_BOUND,BOUND,15:0,RW,1024,Starvation bound in cycles. Below 16 becomes 16; below ceil(1024 / the smallest RD_CAP or WR_CAP rate) becomes that value
    0x164,REF_CFG0,TREFI,15:0,RW,1248,Refresh interval in cycles. Below 64 becomes 64
    0x164,REF_CFG0,POSTPONE,19:16,RW,4,Postponement limit in refreshes. Zero becomes 1; above 8 becomes 8
    0x164,REF_CFG0,PULLIN,23:20,RW,4,Pull-in limit in refreshes. Above 8 becomes 8
-   0x168,REF_CFG1,EXEMPT_TIMEOUT,15:0,RW,256,Cycles a pull-in exemption lasts. Zero becomes 1
+   0x168,REF_CFG1,PULLIN_TIMEOUT,15:0,RW,256,Cycles a pull-in request stays raised without a refresh. Zero becomes 1
    0x16C,RAA_CFG0,RAAIMT,8:0,RW,32,Refresh management threshold. Zero becomes 1
    0x16C,RAA_CFG0,RAAMMT,24:16,RW,96,Activate block threshold. Below RAAIMT becomes RAAIMT
    0x170,RAA_CFG1,REF_DEC,8:0,RW,32,RAA decrement per refresh. Above RAAMMT becomes RAAMMT
@@ -2197,6 +2440,43 @@ THERM_UP after the one below it. MIN_SHARE is compared with the smallest of the 
 Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
 plus 1" of THERM_UP wraps in 16 bits, so software must keep the thresholds below 0x7FFF.
 
+Consistency rules
+~~~~~~~~~~~~~~~~~
+
+Three rules check MIN_SHARE and STARVE_BOUND against the budgets and caps they must fit, on values
+already sanitized by the rules of their own rows. Each has its own clamp flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Flag
+     - Clamp
+     - Reason
+   * - 45
+     - MIN_SHARE above ``floor(S / 4)`` becomes ``max(1, floor(S / 4))``, with ``S`` the smaller of
+       the two sanitized subchannel limits.
+     - The four minimum shares of a subchannel pass whatever the subchannel permit says, so they
+       must fit in its limit.
+   * - 46
+     - Then MIN_SHARE above ``floor(CHAN_ACT_LIMIT / 8)`` becomes ``max(1, floor(CHAN_ACT_LIMIT /
+       8))``.
+     - The same for the eight ranks of the channel, whose subchannel limits can add up to more than
+       the channel limit.
+   * - 47
+     - STARVE_BOUND below ``ceil(1024 / Rmin)`` becomes that value, with ``Rmin`` the smallest of the
+       four sanitized RD_CAP and WR_CAP rates.
+     - At rate ``Rmin`` a credit serves one command every ``256 / Rmin`` cycles, so a shorter bound
+       forces passes as soon as each of the four ranks of a subchannel has one read or write waiting.
+
+The rules are applied in the order of the table, after the MIN_SHARE rule of its row, and the rule
+of flag 47 after the STARVE_BOUND rule of its row. A subchannel limit below 4 leaves MIN_SHARE at
+1, which still lets the four ranks exceed that limit by up to 3 per window. The rule of flag 47 uses
+the programmed caps, whatever MODE is. The thermal, power and emergency rates can be lower, and then
+forced passes take the column bandwidth that the bound allows. Activates are left out of it, because
+a throttled activate waits for its bucket to drop out, which takes up to one window whatever the
+limit is.
+
 Clamp flags
 ~~~~~~~~~~~
 
@@ -2236,7 +2516,7 @@ Clamp flags
    * - 26, 27, 28
      - TREFI, POSTPONE, PULLIN
    * - 29
-     - EXEMPT_TIMEOUT
+     - PULLIN_TIMEOUT
    * - 30, 31, 32
      - RAAIMT, RAAMMT, REF_DEC
    * - 33
@@ -2263,9 +2543,14 @@ Clamp flags
      - TT_TIMING or TT_RUNS
    * - 44
      - PD_IDLE
+   * - 45, 46
+     - MIN_SHARE against the subchannel and the channel limits
+   * - 47
+     - STARVE_BOUND against the read and write caps
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
-of a shared bit are set once.
+of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
+counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2.
 
 Interrupts
 ~~~~~~~~~~
@@ -2451,6 +2736,10 @@ and one pending event is written per cycle in round-robin order, so entries of o
 written over several cycles and keep their time. A second event of a source that arrives before
 its pending one is written is lost, and sets OVERFLOW.
 
+Two forced passes to one rank in the same cycle, one on each lane of the subchannel, come from two
+sources. Their entries have the same time, code and argument and can be written in either order,
+and the loss of one says nothing about the other.
+
 Changes from the plan
 ---------------------
 
@@ -2462,7 +2751,14 @@ Changes from the plan
 - Offers 1 to 3 after reset are left out whole.
 - The starvation guard keeps an age per bank rather than per rank, so a pass of another bank of the
   rank no longer resets the age of a starving command.
-- An urgent refresh exemption has no time-out. Only the pull-in exemption times out.
+- Only an urgent rank's reads and writes are exempt, until its refresh passes and with no time-out.
+  The pull-in request is a hint and exempts nothing. In a bandwidth-cap run with the halved tREFI of
+  a lost temperature source, the pull-in exemption of the plan let most capped reads through. The
+  plan's EXEMPT_TIMEOUT is PULLIN_TIMEOUT, the time a pull-in request stays raised.
+- Exempt, forced and minimum-share passes leave a debt in a read or write credit, which is repaid at
+  the rate. The plan's floor at minus the depth forgot the rest.
+- The sanitizer checks MIN_SHARE against the subchannel and channel limits and STARVE_BOUND against
+  the read and write caps (clamp flags 45 to 47).
 - The reciprocal of the estimation period is computed by the sanitizer from the sanitized period and
   committed with it. Software does not program it.
 - The channel headroom split gives the last unit to the subchannel whose withheld flag is older when

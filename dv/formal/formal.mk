@@ -1,8 +1,14 @@
 FORMAL_BUILD := $(BUILD)/formal
 SBY          ?= sby
 
-# sby exits nonzero on a time-out or an undecided proof, so run_test.sh reports it as a failure
-formal_run    = scripts/run_test.sh $(TEST_LOGS) formal_$(1) $(SBY) -f -d $(FORMAL_BUILD)/$(1) $(2)
+# sby exits nonzero on a time-out or an undecided proof, so run_test.sh reports it as a failure.
+# formal_result.sh then prints the method, depth and time, and fails only when it finds no result.
+# The old result is removed first, so a run that never starts cannot show it.
+formal_run    = { rm -rf $(FORMAL_BUILD)/$(1); \
+                  scripts/run_test.sh $(TEST_LOGS) formal_$(1) $(SBY) -f -d $(FORMAL_BUILD)/$(1) $(2); \
+                  run_status=$$?; \
+                  dv/formal/formal_result.sh formal_$(1) $(FORMAL_BUILD)/$(1) || run_status=1; \
+                  test $$run_status -eq 0; }
 
 .PHONY: formal formal_faw formal_order formal_refresh
 

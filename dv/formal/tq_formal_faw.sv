@@ -5,32 +5,43 @@ module tq_formal_faw
     input logic clk,
     input logic rst_n,
 
-    // Free issue bus, ranks 0 and 1 only
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0]             lane_valid,
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0]             lane_act,
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0]             lane_rank,
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0][  BG_W-1:0] lane_bg,
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0][  BA_W-1:0] lane_ba,
-    input logic   [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] lane_slot,
-    input cmd_class_e [NUM_SUBCH-1:0][NUM_PASS-1:0]         lane_other  // class when not an activate
+    // Free issue bus
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0] lane_valid,
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0] lane_act,
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] lane_rank,
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0][BG_W-1:0] lane_bg,
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0][BA_W-1:0] lane_ba,
+    input logic [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] lane_slot,
+    input cmd_class_e [NUM_SUBCH-1:0][NUM_PASS-1:0] lane_other,  // class when not an activate
+
+    // Free timebase and commits
+    input logic                   bucket_end,
+    input logic                   window_end,
+    input logic                   period_end,
+    input logic                   commit_request,
+    input logic [     DIST_W-1:0] tfaw,
+    input logic [     DIST_W-1:0] trrd_s,
+    input logic [     DIST_W-1:0] trrd_l,
+    input logic [    BOUND_W-1:0] starve_bound,
+    input logic [    TREFI_W-1:0] trefi,
+    input logic [REF_LIMIT_W-1:0] postpone_limit,
+    input logic [REF_LIMIT_W-1:0] pullin_limit,
+    input logic [  TIMEOUT_W-1:0] pullin_timeout,
+    input logic [      RAA_W-1:0] raaimt,
+    input logic [      RAA_W-1:0] raammt,
+    input logic [      RAA_W-1:0] raa_ref_dec,
+    input logic [     TEMP_W-1:0] temp_high
 );
 
-  // SMALL WINDOWS
-  localparam logic [DIST_W-1:0] TFAW = 40;
-  localparam logic [DIST_W-1:0] TRRD_S = 8;
-  localparam logic [DIST_W-1:0] TRRD_L = 12;
-
   localparam int unsigned FAW_DEPTH = 4;
-  localparam int unsigned FORMAL_RANKS = 2;
-  localparam int unsigned AGE_W = 6;
+  localparam int unsigned REM_W = DIST_W + 1;
+  localparam int unsigned AGE_W = REM_W;
+  localparam int unsigned GAP_W = REM_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
-  // The reset state stands for activates at time 0 with every timing at 255. Decision cycle d
-  // (0 is the first with rst_n high) holds offer d - 1, whose slot k is at 8 * (d - 2) + k.
-  localparam int unsigned RESET_DUE = 255;
-  localparam int unsigned FIRST_TIME_CYCLE = 2;
-  localparam int unsigned CYCLE_MAX = (RESET_DUE / NUM_SLOTS) + FIRST_TIME_CYCLE + 1;
-  localparam int unsigned CYCLE_W = $clog2(CYCLE_MAX + 1);
+  // Reset stands for four activates at slot 0 of offer 1 with every timing at 255. Offer 1 is
+  // decided two cycles after reset, so the entries start at age 0 with a gap of 255 + 16.
+  localparam logic [GAP_W-1:0] RESET_GAP = GAP_W'(255 + 2 * NUM_SLOTS);
 
   // INITIAL RESET
   logic started = 1'b0;
@@ -46,17 +57,29 @@ module tq_formal_faw
   tq_issue_if issue_if ();
   tq_faw_if faw_if ();
 
-  always_comb begin
-    cfg_if.cfg        = '0;
-    cfg_if.cfg.tfaw   = TFAW;
-    cfg_if.cfg.trrd_s = TRRD_S;
-    cfg_if.cfg.trrd_l = TRRD_L;
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
+  tq_formal_cfg u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_end    (bucket_end),
+      .window_end    (window_end),
+      .period_end    (period_end),
+      .commit_request(commit_request),
+      .tfaw          (tfaw),
+      .trrd_s        (trrd_s),
+      .trrd_l        (trrd_l),
+      .starve_bound  (starve_bound),
+      .trefi         (trefi),
+      .postpone_limit(postpone_limit),
+      .pullin_limit  (pullin_limit),
+      .pullin_timeout(pullin_timeout),
+      .raaimt        (raaimt),
+      .raammt        (raammt),
+      .raa_ref_dec   (raa_ref_dec),
+      .temp_high     (temp_high),
+      .cfg_if        (cfg_if)
+  );
 
+  always_comb begin
     issue_if.outcome  = '0;
     issue_if.stalled  = '0;
     issue_if.offered  = '0;
@@ -64,14 +87,14 @@ module tq_formal_faw
     issue_if.charged  = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        issue_if.lane[s][l]        = '0;
-        issue_if.lane[s][l].valid  = lane_valid[s][l];
-        issue_if.lane[s][l].cls    = lane_act[s][l] ? CLS_ACT : lane_other[s][l];
-        issue_if.lane[s][l].rank   = {1'b0, lane_rank[s][l]};
-        issue_if.lane[s][l].bg     = lane_bg[s][l];
-        issue_if.lane[s][l].ba     = lane_ba[s][l];
-        issue_if.lane[s][l].slot   = lane_slot[s][l];
-        issue_if.lane[s][l].index  = CAND_W'(l);
+        issue_if.lane[s][l]       = '0;
+        issue_if.lane[s][l].valid = lane_valid[s][l];
+        issue_if.lane[s][l].cls   = lane_act[s][l] ? CLS_ACT : lane_other[s][l];
+        issue_if.lane[s][l].rank  = lane_rank[s][l];
+        issue_if.lane[s][l].bg    = lane_bg[s][l];
+        issue_if.lane[s][l].ba    = lane_ba[s][l];
+        issue_if.lane[s][l].slot  = lane_slot[s][l];
+        issue_if.lane[s][l].index = CAND_W'(l);
       end
     end
   end
@@ -92,9 +115,11 @@ module tq_formal_faw
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         act[s][l] = rst_n && lane_valid[s][l] && lane_act[s][l];
-        if (act[s][l]) begin
-          assume ({1'b0, lane_slot[s][l]} >=
-                  faw_if.first_slot[s][{1'b0, lane_rank[s][l]}][lane_bg[s][l]]);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          for (int g = 0; g < NUM_BG; g++) begin
+            if (act[s][l] && lane_rank[s][l] == RANK_W'(r) && lane_bg[s][l] == BG_W'(g))
+              assume ({1'b0, lane_slot[s][l]} >= faw_if.first_slot[s][r][g]);
+          end
         end
         if (lane_valid[s][l] && !lane_act[s][l]) assume (lane_other[s][l] != CLS_ACT);
       end
@@ -103,111 +128,121 @@ module tq_formal_faw
   end
 
   // HISTORY
-  // Ages are DRAM clocks from each activate to slot 0 of this cycle's decision, saturating.
-  logic [CYCLE_W-1:0] cycle;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][FAW_DEPTH-1:0][AGE_W-1:0] faw_age;  // oldest first
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][NUM_BG-1:0][AGE_W-1:0] bg_age;
+  // Age in DRAM clocks from each activate to slot 0 of this cycle's decision, with the gap in force
+  // when it passed, so a commit does not rescale a distance already running. Ages saturate above
+  // every gap.
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][FAW_DEPTH-1:0][AGE_W-1:0] faw_age;  // oldest first
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][FAW_DEPTH-1:0][GAP_W-1:0] faw_gap;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][    AGE_W-1:0]            rrds_age;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][    GAP_W-1:0]            rrds_gap;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][   NUM_BG-1:0][AGE_W-1:0] rrdl_age;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][   NUM_BG-1:0][GAP_W-1:0] rrdl_gap;
 
   function automatic logic [AGE_W-1:0] grow(input logic [AGE_W-1:0] age);
     return (age > AGE_MAX - AGE_W'(NUM_SLOTS)) ? AGE_MAX : age + AGE_W'(NUM_SLOTS);
   endfunction
 
+  // Lane of each rank's activate, taken apart with constant indices only
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]             hit;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ AGE_W-1:0] hit_age;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BG-1:0] hit_bg;
+
+  always_comb begin
+    hit     = '0;
+    hit_age = '0;
+    hit_bg  = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int l = 0; l < NUM_PASS; l++) begin
+          if (act[s][l] && lane_rank[s][l] == RANK_W'(r)) begin
+            hit[s][r]     = 1'b1;
+            hit_age[s][r] = AGE_W'(NUM_SLOTS) - AGE_W'(lane_slot[s][l]);
+            for (int g = 0; g < NUM_BG; g++) hit_bg[s][r][g] = lane_bg[s][l] == BG_W'(g);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle   <= '0;
-      faw_age <= '1;
-      bg_age  <= '1;
+      faw_age  <= '0;
+      rrds_age <= '0;
+      rrdl_age <= '0;
+      faw_gap  <= {(NUM_SUBCH * NUM_RANKS * FAW_DEPTH) {RESET_GAP}};
+      rrds_gap <= {(NUM_SUBCH * NUM_RANKS) {RESET_GAP}};
+      rrdl_gap <= {(NUM_SUBCH * NUM_RANKS * NUM_BG) {RESET_GAP}};
     end else begin
-      if (cycle < CYCLE_W'(CYCLE_MAX)) cycle <= cycle + 1'b1;
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        for (int r = 0; r < FORMAL_RANKS; r++) begin
-          logic hit;
-          logic [SLOT_W-1:0] slot;
-          logic [BG_W-1:0] bg;
-          hit  = 1'b0;
-          slot = '0;
-          bg   = '0;
-          for (int l = 0; l < NUM_PASS; l++) begin
-            if (act[s][l] && lane_rank[s][l] == 1'(r)) begin
-              hit  = 1'b1;
-              slot = lane_slot[s][l];
-              bg   = lane_bg[s][l];
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (hit[s][r]) begin
+            for (int e = 0; e + 1 < FAW_DEPTH; e++) begin
+              faw_age[s][r][e] <= grow(faw_age[s][r][e+1]);
+              faw_gap[s][r][e] <= faw_gap[s][r][e+1];
+            end
+            faw_age[s][r][FAW_DEPTH-1] <= hit_age[s][r];
+            faw_gap[s][r][FAW_DEPTH-1] <= GAP_W'(cfg_if.cfg.tfaw);
+            rrds_age[s][r]             <= hit_age[s][r];
+            rrds_gap[s][r]             <= GAP_W'(cfg_if.cfg.trrd_s);
+          end else begin
+            for (int e = 0; e < FAW_DEPTH; e++) faw_age[s][r][e] <= grow(faw_age[s][r][e]);
+            rrds_age[s][r] <= grow(rrds_age[s][r]);
+          end
+
+          for (int g = 0; g < NUM_BG; g++) begin
+            if (hit[s][r] && hit_bg[s][r][g]) begin
+              rrdl_age[s][r][g] <= hit_age[s][r];
+              rrdl_gap[s][r][g] <= GAP_W'(cfg_if.cfg.trrd_l);
+            end else begin
+              rrdl_age[s][r][g] <= grow(rrdl_age[s][r][g]);
             end
           end
-          for (int e = 0; e < FAW_DEPTH; e++) faw_age[s][r][e] <= grow(faw_age[s][r][e]);
-          for (int g = 0; g < NUM_BG; g++) bg_age[s][r][g] <= grow(bg_age[s][r][g]);
-          if (hit) begin
-            for (int e = 0; e + 1 < FAW_DEPTH; e++) faw_age[s][r][e] <= grow(faw_age[s][r][e+1]);
-            faw_age[s][r][FAW_DEPTH-1] <= AGE_W'(NUM_SLOTS) - AGE_W'(slot);
-            bg_age[s][r][bg] <= AGE_W'(NUM_SLOTS) - AGE_W'(slot);
+        end
+      end
+    end
+  end
+
+  // DISTANCE LEFT
+  // From slot 0 of this cycle's decision to the end of the gap an earlier activate started, in
+  // DRAM clocks. An activate keeps the gap when it goes at or after the slot this gives.
+  function automatic logic [REM_W-1:0] left(input logic [AGE_W-1:0] age,
+                                            input logic [GAP_W-1:0] gap);
+    return (REM_W'(gap) > REM_W'(age)) ? REM_W'(gap) - REM_W'(age) : '0;
+  endfunction
+
+  function automatic logic kept(input logic [AGE_W-1:0] age, input logic [GAP_W-1:0] gap,
+                                input logic [SLOT_W-1:0] slot);
+    return left(age, gap) <= REM_W'(slot);
+  endfunction
+
+  // PROPERTIES AND INDUCTION LEMMAS
+  // A fifth activate keeps tFAW from the fourth-latest, tRRD_S from the rank's latest and tRRD_L
+  // from the latest of its bank group, each as it was when that activate passed. The lemmas say
+  // that each tracker distance is exactly what the history leaves. The first slots are formed
+  // from the distances in one cycle, so they need no lemma of their own.
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+      always_comb begin
+        for (int l = 0; l < NUM_PASS; l++) begin
+          if (act[s][l] && lane_rank[s][l] == RANK_W'(r)) begin
+            assert (kept(faw_age[s][r][0], faw_gap[s][r][0], lane_slot[s][l]));
+            assert (kept(rrds_age[s][r], rrds_gap[s][r], lane_slot[s][l]));
+            for (int g = 0; g < NUM_BG; g++) begin
+              if (lane_bg[s][l] == BG_W'(g))
+                assert (kept(rrdl_age[s][r][g], rrdl_gap[s][r][g], lane_slot[s][l]));
+            end
           end
         end
-      end
-    end
-  end
-
-  // PROPERTIES
-  // A fifth activate keeps tFAW from the fourth-latest, tRRD_S from the rank's latest and tRRD_L
-  // from the latest of its bank group. None is legal before time 255 after reset.
-  always_comb begin
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int l = 0; l < NUM_PASS; l++) begin
-        if (act[s][l]) begin
-          assert (32'(faw_age[s][lane_rank[s][l]][0]) + 32'(lane_slot[s][l]) >= 32'(TFAW));
-          assert (32'(faw_age[s][lane_rank[s][l]][FAW_DEPTH-1]) + 32'(lane_slot[s][l]) >=
-                  32'(TRRD_S));
-          assert (32'(bg_age[s][lane_rank[s][l]][lane_bg[s][l]]) + 32'(lane_slot[s][l]) >=
-                  32'(TRRD_L));
-          assert (NUM_SLOTS * 32'(cycle) + 32'(lane_slot[s][l]) >=
-                  NUM_SLOTS * FIRST_TIME_CYCLE + RESET_DUE);
-        end
-      end
-    end
-  end
-
-  // INDUCTION LEMMAS
-  // The tracker's distances are never shorter than the history asks for. Without these the
-  // induction would have to run past the whole reset distance of 34 cycles.
-  localparam int unsigned REM_W = DIST_W + 1;
-  localparam int unsigned RESET_REM = RESET_DUE + NUM_SLOTS * FIRST_TIME_CYCLE;
-
-  function automatic logic [REM_W-1:0] need(input logic [DIST_W-1:0] gap,
-                                            input logic [AGE_W-1:0] age,
-                                            input logic [REM_W-1:0] floor_need);
-    logic [REM_W-1:0] after;
-    after = (REM_W'(age) < REM_W'(gap)) ? REM_W'(gap) - REM_W'(age) : '0;
-    return (after > floor_need) ? after : floor_need;
-  endfunction
-
-  function automatic logic [FIRST_SLOT_W-1:0] clip(input logic [REM_W-1:0] rem);
-    return (rem > REM_W'(NUM_SLOTS)) ? FIRST_SLOT_W'(NUM_SLOTS) : rem[FIRST_SLOT_W-1:0];
-  endfunction
-
-  logic [REM_W-1:0] reset_need;
-
-  assign reset_need = (cycle < CYCLE_W'(CYCLE_MAX)) ?
-      REM_W'(RESET_REM - NUM_SLOTS * 32'(cycle)) : '0;
-
-  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
-    for (genvar r = 0; r < FORMAL_RANKS; r++) begin : g_rank
-      logic [FAW_DEPTH-1:0][REM_W-1:0] faw_need;
-      logic [REM_W-1:0] rrds_need;
-      logic [NUM_BG-1:0][REM_W-1:0] rrdl_need;
-
-      always_comb begin
-        for (int e = 0; e < FAW_DEPTH; e++) faw_need[e] = need(TFAW, faw_age[s][r][e], reset_need);
-        rrds_need = need(TRRD_S, faw_age[s][r][FAW_DEPTH-1], reset_need);
-        for (int g = 0; g < NUM_BG; g++) rrdl_need[g] = need(TRRD_L, bg_age[s][r][g], reset_need);
 
         if (rst_n) begin
-          for (int e = 0; e < FAW_DEPTH; e++)
-            assert (u_faw.g_subch[s].g_rank[r].u_rank.faw_q[e] >= faw_need[e]);
-          assert (u_faw.g_subch[s].g_rank[r].u_rank.rrds_q >= rrds_need);
+          for (int e = 0; e < FAW_DEPTH; e++) begin
+            assert (u_faw.g_subch[s].g_rank[r].u_rank.faw_q[e] ==
+                    left(faw_age[s][r][e], faw_gap[s][r][e]));
+          end
+          assert (u_faw.g_subch[s].g_rank[r].u_rank.rrds_q == left(rrds_age[s][r], rrds_gap[s][r]));
           for (int g = 0; g < NUM_BG; g++) begin
-            assert (u_faw.g_subch[s].g_rank[r].u_rank.rrdl_q[g] >= rrdl_need[g]);
-            assert (u_faw.g_subch[s].g_rank[r].u_rank.first_q[g] >= clip(faw_need[0]));
-            assert (u_faw.g_subch[s].g_rank[r].u_rank.first_q[g] >= clip(rrds_need));
-            assert (u_faw.g_subch[s].g_rank[r].u_rank.first_q[g] >= clip(rrdl_need[g]));
+            assert (u_faw.g_subch[s].g_rank[r].u_rank.rrdl_q[g] ==
+                    left(rrdl_age[s][r][g], rrdl_gap[s][r][g]));
           end
         end
       end

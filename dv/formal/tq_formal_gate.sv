@@ -1,46 +1,61 @@
-// Formal harness of tq_gate with free candidates and free permits on ranks 0 and 1.
+// Formal harness of tq_gate with free candidates, free permits and free commits.
 module tq_formal_gate
   import tq_pkg::*;
 #(
-    parameter int unsigned PROOF = 0,  // 0 order and lanes, 1 refresh-class passes
-    parameter int unsigned FORMAL_BANKS = 4
+    parameter int unsigned PROOF = 0  // 0 order and lanes, 1 refresh-class passes
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Candidates, cut to two ranks and FORMAL_BANKS banks
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                valid,
-    input cmd_class_e [NUM_SUBCH-1:0][NUM_CAND-1:0]          cls,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                rank,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][FORMAL_BANKS-1:0] scope,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BG_W-1:0]      bg,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BA_W-1:0]      ba,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0]    slot,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                two_cycle,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]      ca0,
-    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]      ca1,
+    // Candidates
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0]                valid,
+    input cmd_class_e [NUM_SUBCH-1:0][NUM_CAND-1:0]                cls,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][   RANK_W-1:0] rank,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][NUM_BANKS-1:0] scope,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     BG_W-1:0] bg,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     BA_W-1:0] ba,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][   SLOT_W-1:0] slot,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0]                two_cycle,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     CA_W-1:0] ca0,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     CA_W-1:0] ca1,
 
     // Permits
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BG-1:0][FIRST_SLOT_W-1:0] first_slot,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                rank_ok,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                min_share_ok,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  subch_allow,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  chan_allow,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                emer_rank_ok,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  rd_allow,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  wr_allow,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  emer_rd_allow,
-    input logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  emer_wr_allow,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                col_exempt,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
-    input logic                                               emergency
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][   NUM_BG-1:0][FIRST_SLOT_W-1:0] first_slot,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  rank_ok,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  min_share_ok,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  subch_allow,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  chan_allow,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  emer_rank_ok,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  rd_allow,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  wr_allow,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  emer_rd_allow,
+    input logic [NUM_SUBCH-1:0][  ALLOW_W-1:0]                                  emer_wr_allow,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  col_exempt,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                   act_block,
+    input logic                                                                 emergency,
+
+    // Free timebase and commits
+    input logic                   bucket_end,
+    input logic                   window_end,
+    input logic                   period_end,
+    input logic                   commit_request,
+    input logic [     DIST_W-1:0] tfaw,
+    input logic [     DIST_W-1:0] trrd_s,
+    input logic [     DIST_W-1:0] trrd_l,
+    input logic [    BOUND_W-1:0] starve_bound,
+    input logic [    TREFI_W-1:0] trefi,
+    input logic [REF_LIMIT_W-1:0] postpone_limit,
+    input logic [REF_LIMIT_W-1:0] pullin_limit,
+    input logic [  TIMEOUT_W-1:0] pullin_timeout,
+    input logic [      RAA_W-1:0] raaimt,
+    input logic [      RAA_W-1:0] raammt,
+    input logic [      RAA_W-1:0] raa_ref_dec,
+    input logic [     TEMP_W-1:0] temp_high
 );
 
-  localparam int unsigned FORMAL_RANKS = 2;
   localparam int unsigned HOLD_OFFERS = 3;
   localparam int unsigned LAST_RESET_CYCLE = 4;  // offer 3 is decided 4 cycles after reset
   localparam int unsigned COUNT_W = 3;
-  localparam logic [BOUND_W-1:0] STARVE_BOUND = 16;
 
   localparam int unsigned PROOF_ORDER = 0;
   localparam int unsigned PROOF_REFRESH = 1;
@@ -72,10 +87,10 @@ module tq_formal_gate
         cand[s][c]           = '0;
         cand[s][c].valid     = valid[s][c];
         cand[s][c].cls       = cls[s][c];
-        cand[s][c].rank      = {1'b0, rank[s][c]};
+        cand[s][c].rank      = rank[s][c];
         cand[s][c].bg        = bg[s][c];
         cand[s][c].ba        = ba[s][c];
-        cand[s][c].scope     = NUM_BANKS'(scope[s][c]);
+        cand[s][c].scope     = scope[s][c];
         cand[s][c].slot      = slot[s][c];
         cand[s][c].two_cycle = two_cycle[s][c];
         cand[s][c].ca0       = ca0[s][c];
@@ -84,36 +99,50 @@ module tq_formal_gate
     end
   end
 
+  tq_formal_cfg u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_end    (bucket_end),
+      .window_end    (window_end),
+      .period_end    (period_end),
+      .commit_request(commit_request),
+      .tfaw          (tfaw),
+      .trrd_s        (trrd_s),
+      .trrd_l        (trrd_l),
+      .starve_bound  (starve_bound),
+      .trefi         (trefi),
+      .postpone_limit(postpone_limit),
+      .pullin_limit  (pullin_limit),
+      .pullin_timeout(pullin_timeout),
+      .raaimt        (raaimt),
+      .raammt        (raammt),
+      .raa_ref_dec   (raa_ref_dec),
+      .temp_high     (temp_high),
+      .cfg_if        (cfg_if)
+  );
+
   always_comb begin
-    cfg_if.cfg              = '0;
-    cfg_if.cfg.starve_bound = STARVE_BOUND;
-    cfg_if.commit           = 1'b0;
-    cfg_if.bucket_end       = 1'b0;
-    cfg_if.window_end       = 1'b0;
-    cfg_if.period_end       = 1'b0;
-    cfg_if.bucket           = '0;
+    cand_if.cand            = cand;
+    cand_if.now             = '0;
 
-    cand_if.cand = cand;
-    cand_if.now  = '0;
+    faw_if.first_slot       = first_slot;
 
-    faw_if.first_slot = first_slot;
+    budget_if.rank_ok       = rank_ok;
+    budget_if.min_share_ok  = min_share_ok;
+    budget_if.subch_allow   = subch_allow;
+    budget_if.chan_allow    = chan_allow;
+    budget_if.emer_rank_ok  = emer_rank_ok;
 
-    budget_if.rank_ok      = rank_ok;
-    budget_if.min_share_ok = min_share_ok;
-    budget_if.subch_allow  = subch_allow;
-    budget_if.chan_allow   = chan_allow;
-    budget_if.emer_rank_ok = emer_rank_ok;
+    cas_if.rd_allow         = rd_allow;
+    cas_if.wr_allow         = wr_allow;
+    cas_if.emer_rd_allow    = emer_rd_allow;
+    cas_if.emer_wr_allow    = emer_wr_allow;
 
-    cas_if.rd_allow      = rd_allow;
-    cas_if.wr_allow      = wr_allow;
-    cas_if.emer_rd_allow = emer_rd_allow;
-    cas_if.emer_wr_allow = emer_wr_allow;
-
-    ref_if.col_exempt = col_exempt;
-    ref_if.act_block  = act_block;
-    ref_if.pullin     = '0;
-    ref_if.urgent     = '0;
-    ref_if.rfm_req    = '0;
+    ref_if.col_exempt       = col_exempt;
+    ref_if.act_block        = act_block;
+    ref_if.pullin           = '0;
+    ref_if.urgent           = '0;
+    ref_if.rfm_req          = '0;
 
     therm_if.emergency      = emergency;
     therm_if.emergency_rise = 1'b0;
@@ -173,20 +202,26 @@ module tq_formal_gate
 
   // The gate counts the same window. Checked as a lemma, since the induction would otherwise
   // start from a count that takes more steps to wrap than its depth.
+  localparam int unsigned STARTUP_CYCLES = LAST_RESET_CYCLE + 1;
+
   always_comb begin
-    if (rst_n) assert (u_gate.reset_phase == reset_offer);
+    if (rst_n) begin
+      assert (u_gate.reset_phase == reset_offer);
+      assert (32'(u_gate.startup_count) ==
+              ((32'(high_count) < STARTUP_CYCLES) ? 32'(high_count) : STARTUP_CYCLES));
+    end
   end
 
   // LEAVE-OUTS OF THE LAST THREE OFFERS
-  logic [NUM_SUBCH-1:0][HOLD_OFFERS-1:0][FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] left_out;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] held;
+  logic [NUM_SUBCH-1:0][HOLD_OFFERS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] left_out;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       left_out <= '0;
     end else begin
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        logic [FORMAL_RANKS-1:0][FORMAL_BANKS-1:0] offer_left_out;
+        logic [NUM_RANKS-1:0][NUM_BANKS-1:0] offer_left_out;
         offer_left_out = '0;
         for (int c = 0; c < NUM_CAND; c++) begin
           if (valid[s][c] && !passed[s][c]) offer_left_out[rank[s][c]] |= scope[s][c];
@@ -201,6 +236,26 @@ module tq_formal_gate
     held = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int k = 0; k < HOLD_OFFERS; k++) held[s] |= left_out[s][k];
+    end
+  end
+
+  // The gate's countdown of each bank follows the latest of its leave-outs. Checked as a lemma, so
+  // the induction need not run through three offers to learn the hold table.
+  localparam int unsigned HOLD_W = $clog2(HOLD_OFFERS + 1);
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_hold
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+      for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+        logic [HOLD_W-1:0] count;
+
+        always_comb begin
+          count = '0;
+          for (int k = HOLD_OFFERS - 1; k >= 0; k--) begin
+            if (left_out[s][k][r][b]) count = HOLD_W'(HOLD_OFFERS - k);
+          end
+          if (rst_n) assert (u_gate.g_subch[s].u_hold.count[r][b] == count);
+        end
+      end
     end
   end
 
@@ -232,7 +287,7 @@ module tq_formal_gate
             valid_q[s][count] <= 1'b1;
             ca0_q[s][count]   <= ca0[s][c];
             ca1_q[s][count]   <= ca1[s][c];
-            cs_q[s][count]    <= {1'b0, rank[s][c]};
+            cs_q[s][count]    <= rank[s][c];
             slot_q[s][count]  <= slot[s][c];
           end
           if (passed[s][c]) count++;
@@ -305,8 +360,7 @@ module tq_formal_gate
               blocked = 1'b1;
             if (passed[s][e]) earlier++;
           end
-          if (valid[s][c] && refresh_class && !blocked && earlier < NUM_PASS)
-            assert (passed[s][c]);
+          if (valid[s][c] && refresh_class && !blocked && earlier < NUM_PASS) assert (passed[s][c]);
         end
       end
     end

@@ -1,31 +1,40 @@
-// Formal harness of tq_ref_guard with free issue-bus traffic on ranks 0 and 1.
+// Formal harness of tq_ref_guard with free issue-bus traffic, temperatures and commits.
 module tq_formal_ref
   import tq_pkg::*;
-#(
-    parameter int unsigned FORMAL_RANKS = 2
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    // Free issue bus and stalls, ranks 0 and 1 only
-    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_valid,
-    input cmd_class_e [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_cls,
-    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0]            lane_rank,
-    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0][BG_W-1:0]  lane_bg,
-    input logic       [NUM_SUBCH-1:0][NUM_PASS-1:0][BA_W-1:0]  lane_ba,
-    input logic       [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]        stalled,
+    // Free issue bus and stalls
+    input logic       [NUM_SUBCH-1:0][ NUM_PASS-1:0]             lane_valid,
+    input cmd_class_e [NUM_SUBCH-1:0][ NUM_PASS-1:0]             lane_cls,
+    input logic       [NUM_SUBCH-1:0][ NUM_PASS-1:0][RANK_W-1:0] lane_rank,
+    input logic       [NUM_SUBCH-1:0][ NUM_PASS-1:0][  BG_W-1:0] lane_bg,
+    input logic       [NUM_SUBCH-1:0][ NUM_PASS-1:0][  BA_W-1:0] lane_ba,
+    input logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0]             stalled,
 
     // Free temperature, which halves the refresh interval when hot
     input logic [NUM_DIMMS-1:0]             temp_lost,
-    input logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_raw
-);
+    input logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_raw,
 
-  // SMALL WINDOWS
-  localparam logic [TREFI_W-1:0] TREFI = 8;
-  localparam logic [REF_LIMIT_W-1:0] POSTPONE = 2;
-  localparam logic [REF_LIMIT_W-1:0] PULLIN = 2;
-  localparam logic [TIMEOUT_W-1:0] EXEMPT_TIMEOUT = 3;
-  localparam logic [TEMP_W-1:0] TEMP_HIGH = 16'h0550;
+    // Free timebase and commits
+    input logic                   bucket_end,
+    input logic                   window_end,
+    input logic                   period_end,
+    input logic                   commit_request,
+    input logic [     DIST_W-1:0] tfaw,
+    input logic [     DIST_W-1:0] trrd_s,
+    input logic [     DIST_W-1:0] trrd_l,
+    input logic [    BOUND_W-1:0] starve_bound,
+    input logic [    TREFI_W-1:0] trefi,
+    input logic [REF_LIMIT_W-1:0] postpone_limit,
+    input logic [REF_LIMIT_W-1:0] pullin_limit,
+    input logic [  TIMEOUT_W-1:0] pullin_timeout,
+    input logic [      RAA_W-1:0] raaimt,
+    input logic [      RAA_W-1:0] raammt,
+    input logic [      RAA_W-1:0] raa_ref_dec,
+    input logic [     TEMP_W-1:0] temp_high
+);
 
   // INITIAL RESET
   logic started = 1'b0;
@@ -42,34 +51,41 @@ module tq_formal_ref
   tq_telem_if telem_if ();
   tq_ref_if ref_if ();
 
-  always_comb begin
-    cfg_if.cfg                = '0;
-    cfg_if.cfg.trefi          = TREFI;
-    cfg_if.cfg.postpone_limit = POSTPONE;
-    cfg_if.cfg.pullin_limit   = PULLIN;
-    cfg_if.cfg.exempt_timeout = EXEMPT_TIMEOUT;
-    cfg_if.cfg.temp_high      = TEMP_HIGH;
-    cfg_if.cfg.raaimt         = 9'd32;
-    cfg_if.cfg.raammt         = 9'd96;
-    cfg_if.cfg.raa_ref_dec    = 9'd32;
-    cfg_if.commit             = 1'b0;
-    cfg_if.bucket_end         = 1'b0;
-    cfg_if.window_end         = 1'b0;
-    cfg_if.period_end         = 1'b0;
-    cfg_if.bucket             = '0;
+  tq_formal_cfg u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_end    (bucket_end),
+      .window_end    (window_end),
+      .period_end    (period_end),
+      .commit_request(commit_request),
+      .tfaw          (tfaw),
+      .trrd_s        (trrd_s),
+      .trrd_l        (trrd_l),
+      .starve_bound  (starve_bound),
+      .trefi         (trefi),
+      .postpone_limit(postpone_limit),
+      .pullin_limit  (pullin_limit),
+      .pullin_timeout(pullin_timeout),
+      .raaimt        (raaimt),
+      .raammt        (raammt),
+      .raa_ref_dec   (raa_ref_dec),
+      .temp_high     (temp_high),
+      .cfg_if        (cfg_if)
+  );
 
+  always_comb begin
     issue_if.outcome  = '0;
     issue_if.offered  = '0;
     issue_if.withheld = '0;
     issue_if.charged  = '0;
     issue_if.stalled  = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      issue_if.stalled[s] = NUM_RANKS'(stalled[s]);
+      issue_if.stalled[s] = stalled[s];
       for (int l = 0; l < NUM_PASS; l++) begin
         issue_if.lane[s][l]       = '0;
         issue_if.lane[s][l].valid = lane_valid[s][l];
         issue_if.lane[s][l].cls   = lane_cls[s][l];
-        issue_if.lane[s][l].rank  = {1'b0, lane_rank[s][l]};
+        issue_if.lane[s][l].rank  = lane_rank[s][l];
         issue_if.lane[s][l].bg    = lane_bg[s][l];
         issue_if.lane[s][l].ba    = lane_ba[s][l];
         issue_if.lane[s][l].index = CAND_W'(l);
@@ -105,42 +121,44 @@ module tq_formal_ref
   localparam int unsigned SUM_W = DEBT_W + 2;
   localparam logic signed [SUM_W-1:0] DEBT_MAX = 15;
   localparam logic signed [DEBT_W-1:0] DEBT_RESET = 4;  // POSTPONE reset value
-  localparam logic signed [SUM_W-1:0] DEBT_FLOOR = -$signed(SUM_W'(PULLIN));
-  localparam logic signed [SUM_W-1:0] DEBT_LIMIT = $signed(SUM_W'(POSTPONE));
 
-  logic [NUM_DIMMS-1:0][TREFI_W-1:0] interval;
+  logic signed [SUM_W-1:0] debt_floor;
 
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][BANKS_PER_BG-1:0] bank_set;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][     TREFI_W-1:0] timer;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   in_sr;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][      DEBT_W-1:0] debt;  // signed
+  assign debt_floor = -$signed(SUM_W'(cfg_if.cfg.pullin_limit));
 
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][BANKS_PER_BG-1:0] bank_set_next;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][     TREFI_W-1:0] timer_next;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   in_sr_next;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0][      DEBT_W-1:0] debt_next;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0]                   paid;
+  logic [NUM_DIMMS-1:0][  TREFI_W-1:0]                   interval;
+
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][     TREFI_W-1:0] timer;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                   in_sr;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][      DEBT_W-1:0] debt;  // signed
+
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set_next;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][     TREFI_W-1:0] timer_next;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                   in_sr_next;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][      DEBT_W-1:0] debt_next;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                   paid;
 
   always_comb begin
     for (int d = 0; d < NUM_DIMMS; d++) begin
-      interval[d] = (temp_lost[d] || $signed(temp_raw[d]) > $signed(TEMP_HIGH)) ?
-          TREFI >> 1 : TREFI;
+      interval[d] = (temp_lost[d] || $signed(temp_raw[d]) > $signed(cfg_if.cfg.temp_high)) ?
+          cfg_if.cfg.trefi >> 1 : cfg_if.cfg.trefi;
     end
 
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int r = 0; r < FORMAL_RANKS; r++) begin
-        int                       pay;
-        logic                     tick;
-        logic                     entered;
-        logic signed [SUM_W-1:0]  owed;
-        logic signed [SUM_W-1:0]  raw;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        int                      pay;
+        logic                    tick;
+        logic                    entered;
+        logic signed [SUM_W-1:0] owed;
+        logic signed [SUM_W-1:0] raw;
 
         pay                 = 0;
         entered             = 1'b0;
         bank_set_next[s][r] = bank_set[s][r];
         in_sr_next[s][r]    = in_sr[s][r];
         for (int l = 0; l < NUM_PASS; l++) begin
-          if (lane_valid[s][l] && lane_rank[s][l] == 1'(r)) begin
+          if (lane_valid[s][l] && lane_rank[s][l] == RANK_W'(r)) begin
             if (lane_cls[s][l] == CLS_REF_AB) begin
               pay++;
               bank_set_next[s][r] = '0;
@@ -164,19 +182,23 @@ module tq_formal_ref
         timer_next[s][r] = (in_sr[s][r] || entered || tick) ? '0 : timer[s][r] + 1'b1;
 
         owed = SUM_W'($signed(debt[s][r]));
-        raw  = owed + SUM_W'(tick) - SUM_W'(pay);
+        raw = owed + SUM_W'(tick) - SUM_W'(pay);
         if (raw > DEBT_MAX) debt_next[s][r] = DEBT_W'(DEBT_MAX);
-        else if (raw < DEBT_FLOOR && pay > int'(tick))
-          debt_next[s][r] = (owed < DEBT_FLOOR) ? debt[s][r] : DEBT_W'(DEBT_FLOOR);
+        else if (raw < debt_floor && pay > int'(tick))
+          debt_next[s][r] = (owed < debt_floor) ? debt[s][r] : DEBT_W'(debt_floor);
         else debt_next[s][r] = DEBT_W'(raw);
       end
     end
   end
 
   // HISTORY
-  logic                                   was_running;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0] urgent_before;
-  logic [NUM_SUBCH-1:0][FORMAL_RANKS-1:0] paid_before;
+  // POSTPONE of the two cycles before, since urgent is decided on the value a cycle earlier and a
+  // commit that raises it may end urgent with no payment.
+  logic                                  was_running;
+  logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_before;
+  logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] paid_before;
+  logic [REF_LIMIT_W-1:0]                postpone_before;
+  logic [REF_LIMIT_W-1:0]                postpone_twice;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,41 +206,41 @@ module tq_formal_ref
       bank_set      <= '0;
       timer         <= '0;
       in_sr         <= '0;
-      debt          <= {(NUM_SUBCH * FORMAL_RANKS) {DEBT_RESET}};
+      debt          <= {(NUM_SUBCH * NUM_RANKS) {DEBT_RESET}};
       urgent_before <= '0;
       paid_before   <= '0;
     end else begin
-      was_running <= 1'b1;
-      bank_set    <= bank_set_next;
-      timer       <= timer_next;
-      in_sr       <= in_sr_next;
-      debt        <= debt_next;
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        urgent_before[s] <= ref_if.urgent[s][FORMAL_RANKS-1:0];
-        paid_before[s]   <= paid[s];
-      end
+      was_running   <= 1'b1;
+      bank_set      <= bank_set_next;
+      timer         <= timer_next;
+      in_sr         <= in_sr_next;
+      debt          <= debt_next;
+      urgent_before <= ref_if.urgent;
+      paid_before   <= paid;
     end
+    postpone_before <= cfg_if.cfg.postpone_limit;
+    postpone_twice  <= postpone_before;
   end
 
   // PROPERTIES
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
-    for (genvar r = 0; r < FORMAL_RANKS; r++) begin : g_rank
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
       always_comb begin
         if (rst_n) begin
           // debt counted as the notes describe
           assert (u_guard.debt[s][r] == debt[s][r]);
 
-          // urgent at or above POSTPONE
-          if (SUM_W'($signed(debt[s][r])) >= DEBT_LIMIT) assert (ref_if.urgent[s][r]);
-
-          // reads and writes stay exempt while urgent
-          if (ref_if.urgent[s][r]) assert (ref_if.col_exempt[s][r]);
-
-          // urgent and the exemption end only with a refresh payment
-          if (was_running && urgent_before[s][r] && !paid_before[s][r]) begin
+          // urgent at or above the POSTPONE in force when the debt was formed
+          if ($signed(SUM_W'($signed(debt[s][r]))) >= $signed(SUM_W'(postpone_before)))
             assert (ref_if.urgent[s][r]);
-            assert (ref_if.col_exempt[s][r]);
-          end
+
+          // reads and writes exempt exactly while urgent
+          assert (ref_if.col_exempt[s][r] == ref_if.urgent[s][r]);
+
+          // urgent ends only with a refresh payment or a raised POSTPONE
+          if (was_running && urgent_before[s][r] && !paid_before[s][r] &&
+              postpone_before <= postpone_twice)
+            assert (ref_if.urgent[s][r]);
 
           // timer, self-refresh and same-bank set, lemmas for the induction
           assert (u_guard.g_subch[s].g_rank[r].u_rank.timer == timer[s][r]);

@@ -6,9 +6,13 @@ REF_SEEDS_ref_raa            := 1 2
 REF_SEEDS_ref_watchdog       := 1 2
 REF_SEEDS_ref_temperature    := 1 2
 REF_SEEDS_ref_reset          := 1 2
+REF_SEEDS_ref_bound_bw       := 1
+REF_SEEDS_ref_bound_bw_hot   := 2
+REF_SEEDS_ref_bound_act      := 1
+REF_SEEDS_ref_bound_act_hot  := 2
 
 REF_NAMES   := ref_throttle_modes ref_pullin ref_urgent_exempt ref_raa ref_watchdog ref_temperature \
-               ref_reset
+               ref_reset ref_bound_bw ref_bound_bw_hot ref_bound_act ref_bound_act_hot
 REF_TARGETS := $(addprefix test_top_,$(REF_NAMES))
 TOP_TESTS   += $(REF_TARGETS)
 

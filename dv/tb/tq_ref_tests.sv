@@ -28,9 +28,14 @@ package tq_ref_test_pkg;
 
     // statistics
     longint hint_checked, first_cycle_checked;
-    longint n_stall, n_stall_col, n_raa_left, n_ref_pass, n_ref_in_pullin, n_col_exempt_pass;
-    longint n_pullin_rise, n_urgent_rise, n_rfm_pass, n_pre_urgent;
+    longint n_stall, n_stall_col, n_stall_in_pullin, n_raa_left, n_ref_pass, n_ref_in_pullin, n_col_exempt_pass;
+    longint n_pullin_rise, n_urgent_rise, n_rfm_pass, n_pre_urgent, n_pre_behind_col;
     int max_pre_offers;
+
+    // precharges offered to an urgent rank: offers decided while it was urgent, by command, and the
+    // offer of the latest throttled read or write to each bank
+    int pre_urgent_offers[int unsigned];
+    longint col_stall_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
     bit prev_urgent[NUM_SUBCH][NUM_RANKS], prev_pullin[NUM_SUBCH][NUM_RANKS];
     longint last_rise[NUM_SUBCH][NUM_RANKS];
     int spacing[NUM_DIMMS][$];
@@ -47,7 +52,11 @@ package tq_ref_test_pkg;
     endfunction
 
     function void clear_history();
-      foreach (left_n[s, r, b]) left_n[s][r][b] = -100;
+      foreach (left_n[s, r, b]) begin
+        left_n[s][r][b] = -100;
+        col_stall_at[s][r][b] = -1;
+      end
+      pre_urgent_offers.delete();
       foreach (last_rise[s, r]) begin
         last_rise[s][r] = -1;
         prev_urgent[s][r] = 1'b0;
@@ -101,7 +110,7 @@ package tq_ref_test_pkg;
         m.trefi = next_cfg.trefi;
         m.postpone = next_cfg.postpone;
         m.pullin = next_cfg.pullin;
-        m.exempt_timeout = next_cfg.exempt_timeout;
+        m.pullin_timeout = next_cfg.pullin_timeout;
         m.raaimt = next_cfg.raaimt;
         m.raammt = next_cfg.raammt;
         m.ref_dec = next_cfg.ref_dec;
@@ -158,14 +167,14 @@ package tq_ref_test_pkg;
         cmd_class_e cls;
         logic [NUM_BANKS-1:0] scope;
         int r, bank;
-        bit acc, held = 1'b0, order, width, request;
+        bit acc, held = 1'b0, order, width, urgent;
         if (!o.valid[s][j]) continue;
         cls = tq_decode(o.ca0[s][j]);
         scope = tq_scope(cls, o.ca0[s][j]);
         r = int'(o.cs[s][j]);
         bank = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
         acc = vif.sched_accept[s][j] === 1'b1;
-        request = m.urgent(s, r) || m.pullin_req(s, r);
+        urgent = m.urgent(s, r);
         for (int b = 0; b < NUM_BANKS; b++)
           if (scope[b] && left_n[s][r][b] >= n - 3 && left_n[s][r][b] < n) held = 1'b1;
         order = (left_scope[r] & scope) != '0;
@@ -175,6 +184,9 @@ package tq_ref_test_pkg;
           left_scope[r] |= scope;
           arm[r] |= scope;
         end
+        if (cls inside {CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB} && urgent && o.cmd[s][j] != null)
+          pre_urgent_offers[o.cmd[s][j].id] = pre_urgent_offers.exists(o.cmd[s][j].id) ?
+                                              pre_urgent_offers[o.cmd[s][j].id] + 1 : 1;
 
         if (acc) begin
           if (cls == CLS_ACT && m.raa[s][r][bank] >= m.raammt)
@@ -185,10 +197,16 @@ package tq_ref_test_pkg;
             if (m.pullin_req(s, r) && !m.urgent(s, r)) n_ref_in_pullin++;
           end
           if (cls inside {CLS_RFM_AB, CLS_RFM_SB}) n_rfm_pass++;
-          if (cls inside {CLS_RD, CLS_WR} && request) n_col_exempt_pass++;
-          if (cls inside {CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB} && m.urgent(s, r) && o.cmd[s][j] != null) begin
+          if (cls inside {CLS_RD, CLS_WR} && urgent) n_col_exempt_pass++;
+          if (cls inside {CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB} && urgent && o.cmd[s][j] != null) begin
+            tq_cmd x = o.cmd[s][j];
+            bit behind = 1'b0;
+            for (int b = 0; b < NUM_BANKS; b++)
+              if (scope[b] && col_stall_at[s][r][b] >= x.first_offer && x.first_offer >= 0) behind = 1'b1;
             n_pre_urgent++;
-            if (o.cmd[s][j].offers > max_pre_offers) max_pre_offers = o.cmd[s][j].offers;
+            if (behind) n_pre_behind_col++;
+            if (pre_urgent_offers[x.id] > max_pre_offers) max_pre_offers = pre_urgent_offers[x.id];
+            pre_urgent_offers.delete(x.id);
           end
           continue;
         end
@@ -202,9 +220,11 @@ package tq_ref_test_pkg;
         n_stall++;
         if (cls inside {CLS_RD, CLS_WR}) begin
           n_stall_col++;
-          if (request)
-            err(c, $sformatf("%s sub%0d r%0d left out by a throttle while the rank's refresh request is raised (urgent=%b pullin=%b)",
-                             cls.name(), s, r, m.urgent(s, r), m.pullin_req(s, r)));
+          col_stall_at[s][r][bank] = o.cycle;
+          if (m.pullin_req(s, r)) n_stall_in_pullin++;
+          if (urgent)
+            err(c, $sformatf("%s sub%0d r%0d left out by a throttle while the rank is urgent (pullin=%b)",
+                             cls.name(), s, r, m.pullin_req(s, r)));
         end
       end
       foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_n[s][r][b] = n;
@@ -234,8 +254,9 @@ package tq_ref_test_pkg;
     endfunction
 
     function void report(string name);
-      $display("MEASURED %s hint_cycles_checked=%0d first_cycle_checks=%0d stalls=%0d column_stalls=%0d raa_leave_outs=%0d",
-               name, hint_checked / (NUM_SUBCH * NUM_RANKS), first_cycle_checked, n_stall, n_stall_col, n_raa_left);
+      $display("MEASURED %s hint_cycles_checked=%0d first_cycle_checks=%0d stalls=%0d column_stalls=%0d column_stalls_in_pullin=%0d raa_leave_outs=%0d",
+               name, hint_checked / (NUM_SUBCH * NUM_RANKS), first_cycle_checked, n_stall, n_stall_col,
+               n_stall_in_pullin, n_raa_left);
       $display("MEASURED %s refresh_passes=%0d in_pullin=%0d rfm_passes=%0d urgent_rises=%0d pullin_rises=%0d column_passes_exempt=%0d ticks=%0d pullin_timeouts=%0d",
                name, n_ref_pass, n_ref_in_pullin, n_rfm_pass, n_urgent_rise, n_pullin_rise, n_col_exempt_pass,
                m.ticks, m.timeouts);
@@ -309,7 +330,7 @@ package tq_ref_test_pkg;
       reg_write(REG_EMER_ACT_LIMIT, 32'(c.emer_act));
       reg_write(REG_EMER_COL_RATE, {6'h0, 10'(c.emer_wr_rate), 6'h0, 10'(c.emer_rd_rate)});
       reg_write(REG_REF_CFG0, {8'h0, 4'(c.pullin), 4'(c.postpone), 16'(c.trefi)});
-      reg_write(REG_REF_CFG1, 32'(c.exempt_timeout));
+      reg_write(REG_REF_CFG1, 32'(c.pullin_timeout));
       reg_write(REG_RAA_CFG0, {7'h0, 9'(c.raammt), 7'h0, 9'(c.raaimt)});
       reg_write(REG_RAA_CFG1, 32'(c.ref_dec));
     endtask
@@ -413,7 +434,7 @@ package tq_ref_test_pkg;
       start();
       c = reset_cfg();
       c.mode = 1 << MODE_BWCAP;
-      c.exempt_timeout = seed % 2 ? 64 : 256;
+      c.pullin_timeout = seed % 2 ? 64 : 256;
       foreach (c.rd_rate[s]) begin
         c.rd_rate[s] = 16;
         c.rd_depth[s] = 2;
@@ -442,8 +463,9 @@ package tq_ref_test_pkg;
     endtask
   endclass
 
-  // REF_URGENT_EXEMPT: an urgent rank's reads and writes pass a tight column cap, so the precharge
-  // its refresh needs waits at most one replay, with the pull-in exemption at its shortest
+  // REF_URGENT_EXEMPT: an urgent rank's reads and writes pass a tight column cap, so a precharge
+  // that its refresh needs, held behind a throttled read, waits at most one replay once the rank
+  // is urgent. The pull-in request is kept short, so most refreshes wait for urgency.
   class test_ref_urgent_exempt extends tq_ref_test;
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -468,7 +490,7 @@ package tq_ref_test_pkg;
       start();
       c = reset_cfg();
       c.mode = 1 << MODE_BWCAP;
-      c.exempt_timeout = 1;
+      c.pullin_timeout = 1;
       foreach (c.rd_rate[s]) begin
         c.rd_rate[s] = 4;
         c.rd_depth[s] = 2;
@@ -479,12 +501,16 @@ package tq_ref_test_pkg;
       write_limits(c);
       commit_cfg(c);
       env.run_traffic(cfg.traffic_cycles);
-      $display("MEASURED %s column_stalls=%0d column_passes_with_request=%0d precharges_while_urgent=%0d max_offers_of_such_precharge=%0d",
-               name, mon.n_stall_col, mon.n_col_exempt_pass, mon.n_pre_urgent, mon.max_pre_offers);
+      $display("MEASURED %s column_stalls=%0d column_passes_while_urgent=%0d precharges_while_urgent=%0d behind_a_throttled_column=%0d max_offers_while_urgent=%0d",
+               name, mon.n_stall_col, mon.n_col_exempt_pass, mon.n_pre_urgent, mon.n_pre_behind_col,
+               mon.max_pre_offers);
       if (mon.n_stall_col == 0) fail("the column cap never withheld a read or write");
-      if (mon.n_col_exempt_pass == 0) fail("no read or write passed on a refresh request");
+      if (mon.n_col_exempt_pass == 0) fail("no read or write passed while its rank was urgent");
       if (mon.n_pre_urgent == 0) fail("no precharge passed while its rank was urgent");
-      if (mon.max_pre_offers > 2) fail($sformatf("a precharge of an urgent rank was offered %0d times", mon.max_pre_offers));
+      if (mon.n_pre_behind_col == 0) fail("no precharge of an urgent rank waited behind a throttled read or write");
+      if (mon.max_pre_offers > 2)
+        fail($sformatf("a precharge of an urgent rank was offered %0d times while the rank was urgent, more than one replay",
+                       mon.max_pre_offers));
       close("urgent exemption");
     endtask
   endclass
@@ -803,6 +829,164 @@ package tq_ref_test_pkg;
     endtask
   endclass
 
+  // REF_BOUND_*: saturating traffic under the bandwidth cap or the static activate budget at the
+  // reset PULLIN_TIMEOUT, with no temperature source (tREFI halved) or with both DIMMs reporting
+  // above TEMP_HIGH. Every pass on the PHY lanes is counted against the bounds of the caps, with
+  // the urgent, forced and minimum-share passes counted apart.
+  class test_ref_bound extends tq_ref_test;
+    bit budget;
+    bit hot;
+    int bucket_len = 32;
+    longint measure_cycles = 24000;
+    int starve_bound = 512;
+    longint samples;
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed, bit budget,
+                 bit hot);
+      super.new(name, vif, avif, seed);
+      this.budget = budget;
+      this.hot = hot;
+      starve_bound = budget ? 1024 : 512;
+    endfunction
+
+    virtual function void configure();
+      cfg.traffic_cycles = measure_cycles;
+      cfg.budget_cycles = 200000;
+      cfg.watchdog = 4000;
+      cfg.density = 4;
+      cfg.p_full = 90;
+      cfg.p_idle = 0;
+      cfg.req_rate = 100;
+      cfg.req_burst = 3;
+      cfg.p_row_hit = budget ? 5 : 90;
+      cfg.p_ap = budget ? 80 : 5;
+      cfg.p_write = 40;
+      cfg.ref_lazy = 1;
+      cfg.p_pd = 0;
+      cfg.p_sr = 0;
+    endfunction
+
+    // Samples of both DIMMs every 8 cycles, 88 C and a little above. No two in a row are equal, so
+    // none is stuck, and the first is taken as it is because there is no reference yet.
+    task drive_hot();
+      forever begin
+        for (int d = 0; d < NUM_DIMMS; d++) begin
+          pwr_vif.temp_valid = 1'b1;
+          pwr_vif.temp_dimm = 1'(d);
+          pwr_vif.temp_sample = 16'h0580 + 16'(samples % 8);
+          pwr_vif.temp_status = 16'h0;
+          env.wait_cycles(1);
+          pwr_vif.temp_valid = 1'b0;
+          env.wait_cycles(3);
+        end
+        samples++;
+      end
+    endtask
+
+    virtual task body();
+      tq_active_cfg c;
+      string label = {budget ? "act_budget" : "bw_cap", hot ? "_hot" : "_no_source"};
+      bit [31:0] forced_before, forced_after, status;
+      longint model_forced, first, last, first_bucket, last_bucket, urgent_passes = 0, forced_columns = 0;
+      int rank_limit[NUM_SUBCH][NUM_RANKS], subch_limit[NUM_SUBCH];
+      int rate[NUM_SUBCH][2], depth[NUM_SUBCH][2];
+      start();
+      if (hot) begin
+        fork
+          drive_hot();
+        join_none
+      end
+
+      // limits under test
+      c = reset_cfg();
+      if (budget) begin
+        c.mode = 1 << MODE_BUDGET;
+        foreach (c.rank_limit[s, r]) c.rank_limit[s][r] = $urandom_range(14, 8);
+        foreach (c.subch_limit[s]) c.subch_limit[s] = $urandom_range(40, 32);
+        c.chan_limit = $urandom_range(70, 60);
+        c.min_share = 3;
+      end else begin
+        c.mode = 1 << MODE_BWCAP;
+        foreach (c.rd_rate[s]) begin
+          c.rd_rate[s] = $urandom_range(32, 16);
+          c.rd_depth[s] = $urandom_range(8, 2);
+          c.wr_rate[s] = $urandom_range(24, 12);
+          c.wr_depth[s] = $urandom_range(8, 2);
+        end
+      end
+      stop_traffic();
+      reg_write(REG_WINDOW, bucket_len);
+      reg_write(REG_EST_PERIOD, 20'hFFFFF);
+      reg_write(REG_STARVE_BOUND, starve_bound);
+      write_limits(c);
+      commit_cfg(c);
+      env.starve_bound = starve_bound;
+
+      // the bounds take the active set as the sanitizer left it
+      c = env.model.cfg;
+      rank_limit = c.rank_limit;
+      subch_limit = c.subch_limit;
+      foreach (rate[s]) begin
+        rate[s] = '{c.rd_rate[s], c.wr_rate[s]};
+        depth[s] = '{c.rd_depth[s], c.wr_depth[s]};
+      end
+      $display("INFO %s %s mode=%0d window=%0d starve_bound=%0d pullin_timeout=%0d min_share=%0d chan_limit=%0d",
+               name, label, c.mode, 16 * c.bucket_len, c.starve_bound, c.pullin_timeout, c.min_share, c.chan_limit);
+
+      // traffic, with the forced passes counted by the block and by the model
+      reg_read(REG_FORCED_PASSES, forced_before);
+      model_forced = env.model.phy_forced;
+      env.model.clear_columns();
+      first = env.cycle;
+      first_bucket = env.model.bucket_of(env.commit_cycle + 1) + NUM_BUCKETS - 1;
+      fork
+        env.run_traffic(measure_cycles);
+        begin
+          env.wait_cycles(4000);
+          reg_read(REG_STATUS, status);
+        end
+      join
+      last = env.cycle - LATENCY - 2;
+      last_bucket = env.model.tb.bucket - 1;
+      reg_read(REG_FORCED_PASSES, forced_after);
+      model_forced = env.model.phy_forced - model_forced;
+
+      // the bounds, term by term
+      $display("MEASURED %s %s cycles=%0d forced_passes_block=%0d forced_passes_model=%0d temperature_samples=%0d status_temp_lost=%0d",
+               name, label, last - first + 1, forced_after - forced_before, model_forced, samples, status[5:4]);
+      if (budget) begin
+        int most_share, most_forced;
+        void'(window_bound(label, rank_limit, subch_limit, c.chan_limit, c.min_share, first_bucket, last_bucket,
+                           most_share, most_forced));
+        if (env.model.n_throttle[0][0] + env.model.n_throttle[1][0] == 0) fail("no activate was throttled");
+        if (most_share == 0) fail("no window held a minimum-share activate, the M term was not exercised");
+        if (model_forced == 0) fail("no activate was forced, the F term was not exercised");
+      end else begin
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          for (int k = 0; k < 2; k++) begin
+            real unexplained, per_cycle;
+            void'(credit_bound(label, s, k, rate[s][k], depth[s][k], first, last, unexplained, per_cycle));
+            if (env.model.n_throttle[s][k+1] == 0) fail($sformatf("%s sub %0d: the cap of kind %0d never bound", label, s, k));
+            for (longint t = first; t <= last; t++) begin
+              urgent_passes += env.model.col_urgent_at(s, k, t);
+              forced_columns += env.model.col_forced_at(s, k, t);
+            end
+          end
+        end
+        $display("MEASURED %s %s column_passes_urgent=%0d column_passes_forced=%0d", name, label, urgent_passes,
+                 forced_columns);
+        if (urgent_passes == 0) fail("no read or write passed while its rank was urgent, the U term was not exercised");
+        if (forced_columns == 0) fail("no read or write was forced, the F term was not exercised");
+      end
+      if (32'(forced_after - forced_before) != 32'(model_forced))
+        fail($sformatf("FORCED_PASSES rose by %0d, the model forced %0d passes on the PHY lanes", forced_after - forced_before,
+                       model_forced));
+      if (hot && status[5:4] != 2'b00) fail($sformatf("STATUS.TEMP_LOST reads %b with temperatures driven", status[5:4]));
+      if (!hot && status[5:4] != 2'b11) fail($sformatf("STATUS.TEMP_LOST reads %b with no temperature source", status[5:4]));
+      close(label);
+    endtask
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_ref_throttle_modes t1;
@@ -812,6 +996,7 @@ package tq_ref_test_pkg;
     test_ref_watchdog t5;
     test_ref_temperature t6;
     test_ref_reset t7;
+    test_ref_bound t8;
     case (name)
       "ref_throttle_modes": begin t1 = new(name, vif, avif, seed); return t1; end
       "ref_pullin": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -820,6 +1005,10 @@ package tq_ref_test_pkg;
       "ref_watchdog": begin t5 = new(name, vif, avif, seed); return t5; end
       "ref_temperature": begin t6 = new(name, vif, avif, seed); return t6; end
       "ref_reset": begin t7 = new(name, vif, avif, seed); return t7; end
+      "ref_bound_bw": begin t8 = new(name, vif, avif, seed, 1'b0, 1'b0); return t8; end
+      "ref_bound_bw_hot": begin t8 = new(name, vif, avif, seed, 1'b0, 1'b1); return t8; end
+      "ref_bound_act": begin t8 = new(name, vif, avif, seed, 1'b1, 1'b0); return t8; end
+      "ref_bound_act_hot": begin t8 = new(name, vif, avif, seed, 1'b1, 1'b1); return t8; end
       default: return null;
     endcase
   endfunction

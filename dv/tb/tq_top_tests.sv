@@ -139,7 +139,7 @@ package tq_top_test_pkg;
       c.trefi = field(set, REG_REF_CFG0, 0, 16);
       c.postpone = field(set, REG_REF_CFG0, 16, 4);
       c.pullin = field(set, REG_REF_CFG0, 20, 4);
-      c.exempt_timeout = field(set, REG_REF_CFG1, 0, 16);
+      c.pullin_timeout = field(set, REG_REF_CFG1, 0, 16);
       c.raaimt = field(set, REG_RAA_CFG0, 0, 9);
       c.raammt = field(set, REG_RAA_CFG0, 16, 9);
       c.ref_dec = field(set, REG_RAA_CFG1, 0, 9);
@@ -187,6 +187,136 @@ package tq_top_test_pkg;
     task play(string file);
       env.play({cases, "/", file});
     endtask
+
+    // PASSES BEYOND THE CAPS
+    // Every read (k 0) or write (k 1) of subchannel s on the PHY lanes in cycles first..last,
+    // against R * T / 256 + D + U + F over every interval in that range. Sums are kept in 1/256
+    // of a command, so the check is exact. The worst interval of plain overrun (passes less
+    // R * T / 256) is reported with its own U and F.
+    function bit credit_bound(string label, int s, int k, int rate, int depth, longint first, longint last,
+                              output real unexplained, output real per_cycle);
+      longint x = 0, x_low = 0, worst = 0;
+      longint y = 0, y_low = 0, over = 0;
+      longint y_low_at = first - 1, over_first = first, over_last = first - 1;
+      longint n = 0, u = 0, f = 0, urgent_cycles = 0, over_u = 0, over_f = 0;
+      string kind = k == 0 ? "read" : "write";
+      bit ok = 1'b1;
+      for (longint t = first; t <= last; t++) begin
+        int p = env.model.col_at(s, k, t), pu = env.model.col_urgent_at(s, k, t);
+        int pf = env.model.col_forced_at(s, k, t);
+        n += p;
+        u += pu;
+        f += pf;
+        urgent_cycles += env.model.urgent_at(s, t);
+        x += 256 * (p - pu - pf) - rate;
+        if (x - x_low > worst) worst = x - x_low;
+        if (x < x_low) x_low = x;
+        y += 256 * p - rate;
+        if (y - y_low > over) begin
+          over = y - y_low;
+          over_first = y_low_at + 1;
+          over_last = t;
+        end
+        if (y < y_low) begin
+          y_low = y;
+          y_low_at = t;
+        end
+      end
+      for (longint t = over_first; t <= over_last; t++) begin
+        over_u += env.model.col_urgent_at(s, k, t);
+        over_f += env.model.col_forced_at(s, k, t);
+      end
+      unexplained = real'(worst) / 256.0;
+      per_cycle = real'(n) / real'(last - first + 1);
+      $display("MEASURED %s %s sub=%0d %s rate=%0d depth=%0d cycles=%0d passes=%0d urgent=%0d forced=%0d urgent_cycles=%0d per_cycle=%0.4f target=%0.4f",
+               name, label, s, kind, rate, depth, last - first + 1, n, u, f, urgent_cycles,
+               real'(n) / real'(last - first + 1), real'(rate) / 256.0);
+      $display("MEASURED %s %s sub=%0d %s worst_overrun=%0.2f over_cycles=%0d..%0d with urgent=%0d forced=%0d bound=%0.2f unexplained_over_rate=%0.2f depth=%0d",
+               name, label, s, kind, real'(over) / 256.0, over_first, over_last, over_u, over_f,
+               real'(depth + over_u + over_f), real'(worst) / 256.0, depth);
+      if (last < first) begin
+        fail($sformatf("%s: no cycle to measure", label));
+        return 1'b0;
+      end
+      if (over > 256 * (depth + over_u + over_f)) begin
+        fail($sformatf("%s sub %0d %ss: %0.2f commands over R * T / 256 in cycles %0d..%0d, bound D + U + F = %0d + %0d + %0d",
+                       label, s, kind, real'(over) / 256.0, over_first, over_last, depth, over_u, over_f));
+        ok = 1'b0;
+      end
+      if (worst > 256 * depth) begin
+        fail($sformatf("%s sub %0d %ss: passes other than urgent and forced ran %0.2f commands ahead of the rate in some interval, depth %0d",
+                       label, s, kind, real'(worst) / 256.0, depth));
+        ok = 1'b0;
+      end
+      if (u > 2 * urgent_cycles) begin
+        fail($sformatf("%s sub %0d %ss: %0d urgent passes in %0d cycles with a rank urgent, more than 2 per cycle",
+                       label, s, kind, u, urgent_cycles));
+        ok = 1'b0;
+      end
+      if (env.model.cas.saturated != 0) begin
+        fail($sformatf("%s: a credit reached its saturation value in %0d updates, the bound does not apply",
+                       label, env.model.cas.saturated));
+        ok = 1'b0;
+      end
+      return ok;
+    endfunction
+
+    // Activates in every window of 16 buckets ending with buckets first..last, for every rank,
+    // subchannel and the channel, against L + M + F. M counts the first MIN_SHARE activates of
+    // each rank in the window and F the forced ones. A rank also obeys max(L, MIN_SHARE) + F.
+    function bit window_bound(string label, int rank_limit[NUM_SUBCH][NUM_RANKS], int subch_limit[NUM_SUBCH],
+                              int chan_limit, int share, longint first, longint last, output int most_share,
+                              output int most_forced);
+      int worst_rank = -1 << 30, worst_subch = -1 << 30, worst_chan = -1 << 30;
+      int most_m = 0, most_f = 0, windows = 0;
+      bit ok = 1'b1;
+      for (longint k = first; k <= last; k++) begin
+        int chan_n = 0, chan_m = 0, chan_f = 0;
+        windows++;
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          int sub_n = 0, sub_m = 0, sub_f = 0;
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            int n = env.model.window_acts(s, r, k), f = env.model.window_acts(s, r, k, 1);
+            int l = rank_limit[s][r] > share ? rank_limit[s][r] : share;
+            sub_n += n;
+            sub_m += n < share ? n : share;
+            sub_f += f;
+            if (n - rank_limit[s][r] > worst_rank) worst_rank = n - rank_limit[s][r];
+            if (n > l + f) begin
+              fail($sformatf("%s rank %0d.%0d: %0d activates in the window of bucket %0d, bound max(L, MIN_SHARE) + F = %0d + %0d",
+                             label, s, r, n, k, l, f));
+              ok = 1'b0;
+            end
+          end
+          if (sub_n - subch_limit[s] > worst_subch) worst_subch = sub_n - subch_limit[s];
+          if (sub_m > most_m) most_m = sub_m;
+          if (sub_f > most_f) most_f = sub_f;
+          if (sub_n > subch_limit[s] + sub_m + sub_f) begin
+            fail($sformatf("%s subchannel %0d: %0d activates in the window of bucket %0d, bound L + M + F = %0d + %0d + %0d",
+                           label, s, sub_n, k, subch_limit[s], sub_m, sub_f));
+            ok = 1'b0;
+          end
+          chan_n += sub_n;
+          chan_m += sub_m;
+          chan_f += sub_f;
+        end
+        if (chan_n - chan_limit > worst_chan) worst_chan = chan_n - chan_limit;
+        if (chan_n > chan_limit + chan_m + chan_f) begin
+          fail($sformatf("%s channel: %0d activates in the window of bucket %0d, bound L + M + F = %0d + %0d + %0d",
+                         label, chan_n, k, chan_limit, chan_m, chan_f));
+          ok = 1'b0;
+        end
+      end
+      $display("MEASURED %s %s windows=%0d most_over_limit rank=%0d subch=%0d chan=%0d most_share_per_subch=%0d most_forced_per_subch=%0d",
+               name, label, windows, worst_rank, worst_subch, worst_chan, most_m, most_f);
+      most_share = most_m;
+      most_forced = most_f;
+      if (windows == 0) begin
+        fail($sformatf("%s: no whole window to measure", label));
+        ok = 1'b0;
+      end
+      return ok;
+    endfunction
 
     // Every case file whose name starts with prefix, from a list the build writes
     task play_all(string prefix, output int n);
@@ -765,7 +895,7 @@ package tq_top_test_pkg;
       base_setup();
       c = ceiling_c();
       share = $urandom_range(6, 3);
-      chan = $urandom_range(16, 8);
+      chan = 8 * share + $urandom_range(8);
       set_all_limits(c, 2 * c, chan, share);
       reg_write(REG_MODE, 1 << MODE_BUDGET);
       traffic_start();
@@ -901,10 +1031,10 @@ package tq_top_test_pkg;
       cfg.p_write = 45;
     endfunction
 
-    // Reads capped first, then writes, the other kind left at the full rate
+    // Reads capped first, then writes, the other kind left at the full rate. PULLIN_TIMEOUT and
+    // the temperature source stay at their reset state, so ranks owe refresh at the halved interval.
     virtual task body();
       base_setup();
-      reg_write(REG_REF_CFG1, 1);
       reg_write(REG_MODE, 1 << MODE_BWCAP);
       traffic_start();
       run_for(200);
@@ -919,7 +1049,7 @@ package tq_top_test_pkg;
           reg_write((k == 0 ? REG_WR_CAP0 : REG_RD_CAP0) + 12'(4 * s), {6'h0, 10'd64, 6'h0, 10'd512});
         end
         reg_commit();
-        start = env.commit_cycle + 1;
+        start = env.commit_cycle + 8;
         env.model.clear_columns();
         run_for(6000);
         stop = env.cycle - 2;
@@ -930,30 +1060,16 @@ package tq_top_test_pkg;
       check_activity();
     endtask
 
-    // Passes that only the refresh exemption or the guard allowed are charged and can take the
-    // credit down to minus DEPTH, so the others never run more than DEPTH ahead of the rate in any
-    // interval. The first burst after the commit takes the full depth.
+    // Every pass is charged and the debt is repaid, so over any interval the passes are at most
+    // R * T / 256 + D plus the urgent and forced passes. The first burst after the commit takes the
+    // full depth. Counting starts once the tighter rate has reached the credit.
     task measure(int s, int k, int rate, int depth, longint start, longint stop);
-      longint n = 0, exempt = 0;
-      real cum = 0.0, low = 0.0, excess = 0.0, per_cycle, plain;
+      real unexplained, per_cycle;
       string kind = k == 0 ? "read" : "write";
-      for (longint t = start; t <= stop; t++) begin
-        int passes = env.model.col_at(s, k, t), free = env.model.col_exempt_at(s, k, t);
-        n += passes;
-        exempt += free;
-        cum += passes - free - real'(rate) / 256.0;
-        if (cum - low > excess) excess = cum - low;
-        if (cum < low) low = cum;
-      end
-      per_cycle = real'(n) / real'(stop - start + 1);
-      plain = real'(n - exempt) / real'(stop - start + 1);
-      $display("MEASURED %s seed=%0d sub=%0d %s rate=%0d depth=%0d per_cycle=%0.4f unexempt_per_cycle=%0.4f target=%0.4f burst_over_rate=%0.1f exempt=%0d",
-               name, seed, s, kind, rate, depth, per_cycle, plain, real'(rate) / 256.0, excess, exempt);
-      if (excess > depth + 1)
-        fail($sformatf("sub %0d %ss ran %0.1f commands ahead of the rate, depth %0d", s, kind, excess, depth));
+      void'(credit_bound("bw_cap", s, k, rate, depth, start, stop, unexplained, per_cycle));
       if (per_cycle < real'(rate) / 256.0 * 0.85)
         fail($sformatf("sub %0d %s rate %0.4f, the cap %0.4f never bound", s, kind, per_cycle, real'(rate) / 256.0));
-      if (excess >= depth - 1) full_burst = 1'b1;
+      if (unexplained >= depth - 1) full_burst = 1'b1;
     endtask
   endclass
 
@@ -1089,9 +1205,11 @@ package tq_top_test_pkg;
       int bound = 16 * $urandom_range(8, 3);
       base_setup(bound);
       set_all_limits(2, 512, 1024, 1);
+
+      // caps of 24 and 22 keep ceil(1024 / rate) at 47 or less, so the sanitizer keeps the bound
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd8});
-        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd6});
+        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd24});
+        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd22});
       end
       reg_write(REG_PI_LIMITS, {16'hFFFF, 16'h0100});
       reg_write(REG_PI_CFG, {16'h0100, 16'd500});
@@ -1102,6 +1220,8 @@ package tq_top_test_pkg;
       reg_write(REG_EMER_COL_RATE, {6'h0, 10'd4, 6'h0, 10'd4});
       reg_write(REG_MODE, 0);
       reg_commit();
+      if (active(REG_STARVE_BOUND, 0, 16) != bound)
+        fail($sformatf("active STARVE_BOUND reads %0d, programmed %0d", active(REG_STARVE_BOUND, 0, 16), bound));
       traffic_start();
       for (int phase = 0; phase < 5 && !env.stop; phase++) begin
         longint forced_before[3], over_before = env.over_bound;

@@ -199,6 +199,13 @@ task random_stim();
       set_field(12'h110 + 4 * i, 0, 16, near(get_field(12'h130 + 4 * (i / 4), 0, 16), 16));
   if ($urandom_range(0, 2) == 0)
     set_field(12'h13C, 0, 16, near(get_field(12'h110 + 4 * $urandom_range(0, 7), 0, 16), 16));
+  if ($urandom_range(0, 2) == 0)
+    set_field(12'h13C, 0, 16, near(get_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16) / 4, 16));
+  if ($urandom_range(0, 2) == 0) set_field(12'h13C, 0, 16, near(get_field(12'h138, 0, 16) / 8, 16));
+  if ($urandom_range(0, 2) == 0) begin
+    int rate = get_field(12'h140 + 4 * $urandom_range(0, 3), 0, 10);
+    if (rate > 0) set_field(12'h160, 0, 16, near((1024 + rate - 1) / rate, 16));
+  end
   if ($urandom_range(0, 2) == 0) set_field(12'h16C, 16, 9, near(get_field(12'h16C, 0, 9), 9));
   if ($urandom_range(0, 2) == 0) set_field(12'h170, 0, 9, near(get_field(12'h16C, 16, 9), 9));
   if ($urandom_range(0, 2) == 0)
@@ -256,7 +263,7 @@ task directed_stim(rule_e rule);
     RULE_POSTPONE_ZERO: set_field(12'h164, 16, 4, 0);
     RULE_POSTPONE_HIGH: set_field(12'h164, 16, 4, $urandom_range(9, 15));
     RULE_PULLIN_HIGH: set_field(12'h164, 20, 4, $urandom_range(9, 15));
-    RULE_EXEMPT_ZERO: set_field(12'h168, 0, 16, 0);
+    RULE_PULLIN_TIMEOUT_ZERO: set_field(12'h168, 0, 16, 0);
     RULE_RAAIMT_ZERO: set_field(12'h16C, 0, 9, 0);
     RULE_RAAMMT_LOW: begin
       set_field(12'h16C, 0, 9, 200);
@@ -298,6 +305,15 @@ task directed_stim(rule_e rule);
       else set_field(12'h1DC, 16, 8, 0);
     RULE_TT_RUNS_ZERO: set_field(12'h1E0, $urandom_range(0, 1) * 8, 8, 0);
     RULE_PD_IDLE_ZERO: set_field(12'h1F8, 0, 16, 0);
+    // a subchannel limit of 8 to 31 leaves room for shares below the reset MIN_SHARE of 8
+    RULE_SHARE_SUBCH: set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(8, 31));
+    // a channel limit of 32 to 63 fits the subchannel shares but not the eight of the channel
+    RULE_SHARE_CHAN: set_field(12'h138, 0, 16, $urandom_range(32, 63));
+    RULE_STARVE_CAP: begin
+      int rate = $urandom_range(1, 32);
+      set_field(12'h140 + 4 * $urandom_range(0, 3), 0, 10, rate);
+      set_field(12'h160, 0, 16, $urandom_range(16, (1024 + rate - 1) / rate - 1));
+    end
     default: ;
   endcase
 endtask

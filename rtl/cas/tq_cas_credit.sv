@@ -3,20 +3,23 @@ module tq_cas_credit
   import tq_pkg::*;
 #(
     parameter int unsigned FRACTION_W = 8,
-    parameter int unsigned CREDIT_W   = DEPTH_W + FRACTION_W + 2,
+    parameter int unsigned CREDIT_W   = 24,
     parameter int unsigned CHARGE_W   = 2
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic        [  RATE_W-1:0] rate,
     input  logic        [ DEPTH_W-1:0] depth,
-    input  logic        [CHARGE_W-1:0] charge,  // commands passed this cycle, 0..2
+    input  logic                       keep_debt,  // else the floor is rate - cap
+    input  logic        [CHARGE_W-1:0] charge,     // commands passed this cycle, 0..2
     output logic        [ ALLOW_W-1:0] allow,
     output logic signed [CREDIT_W-1:0] credit
 );
 
   localparam int unsigned MAX_CHARGE = NUM_PASS;
-  localparam logic signed [CREDIT_W-1:0] ONE = CREDIT_W'(1 << FRACTION_W);
+  localparam int unsigned SUM_W = CREDIT_W + 1;
+  localparam logic signed [SUM_W-1:0] ONE = SUM_W'(1 << FRACTION_W);
+  localparam logic signed [SUM_W-1:0] SATURATED = -(SUM_W'(1) << (CREDIT_W - 1));
 
   // Full at the reset depth of RD_CAP and WR_CAP, whatever depth is applied later
   localparam int unsigned RESET_DEPTH = 64;
@@ -26,27 +29,27 @@ module tq_cas_credit
   logic        [ ALLOW_W-1:0] allow_q;
 
   // BOUNDS
-  logic signed [CREDIT_W-1:0] cap;
-  logic signed [CREDIT_W-1:0] floor_refilled;
-  logic signed [CREDIT_W-1:0] refilled;
+  logic signed [   SUM_W-1:0] cap;
+  logic signed [   SUM_W-1:0] refilled;
+  logic signed [   SUM_W-1:0] floor_level;
 
-  assign cap            = signed'(CREDIT_W'({depth, FRACTION_W'(0)}));
-  assign floor_refilled = signed'(CREDIT_W'(rate)) - cap;
-  assign refilled       = credit_q + signed'(CREDIT_W'(rate));
+  assign cap         = signed'(SUM_W'({depth, FRACTION_W'(0)}));
+  assign refilled    = SUM_W'(credit_q) + signed'(SUM_W'(rate));
+  assign floor_level = keep_debt ? SATURATED : signed'(SUM_W'(rate)) - cap;
 
   // OUTCOMES
-  // max(floor, c - k) + rate is taken as max(floor + rate, c + rate - k), so the adds run in
-  // parallel and the charge only touches the bits above the fraction.
+  // With keep_debt set a debt is kept in full, the lower limit only stops a wrap and the checker
+  // flags a credit that reaches it. With keep_debt clear at most depth commands of debt are kept.
   logic signed [CREDIT_W-1:0] credit_next[MAX_CHARGE+1];
   logic        [ ALLOW_W-1:0] allow_next [MAX_CHARGE+1];
 
   always_comb begin
     for (int unsigned k = 0; k <= MAX_CHARGE; k++) begin
-      logic signed [CREDIT_W-1:0] level;
-      level = refilled - ONE * signed'(CREDIT_W'(k));
-      if (level < floor_refilled) level = floor_refilled;
+      logic signed [SUM_W-1:0] level;
+      level = refilled - ONE * signed'(SUM_W'(k));
+      if (level < floor_level) level = floor_level;
       if (level > cap) level = cap;
-      credit_next[k] = level;
+      credit_next[k] = level[CREDIT_W-1:0];
       if (level >= ONE * 2) allow_next[k] = ALLOW_W'(NUM_PASS);
       else if (level >= ONE) allow_next[k] = ALLOW_W'(1);
       else allow_next[k] = '0;

@@ -63,6 +63,46 @@ module tq_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) (pending && !commit) |=> pending)
   else $error("pending cleared without a commit");
 
+  // CONSISTENCY OF THE ACTIVE SET
+  // The reset values obey the rules too, so these hold in every cycle.
+  function automatic logic share_fits(input logic [ACT_LIMIT_W-1:0] share,
+                                      input logic [NUM_SUBCH-1:0][ACT_LIMIT_W-1:0] subch,
+                                      input logic [ACT_LIMIT_W-1:0] chan);
+    int smallest;
+    int per_chan;
+    smallest = int'(subch[0]);
+    for (int s = 1; s < NUM_SUBCH; s++) begin
+      if (int'(subch[s]) < smallest) smallest = int'(subch[s]);
+    end
+    smallest = (smallest / NUM_RANKS > 1) ? smallest / NUM_RANKS : 1;
+    per_chan = (int'(chan) / (NUM_SUBCH * NUM_RANKS) > 1) ? int'(chan) / (NUM_SUBCH * NUM_RANKS) : 1;
+    return int'(share) <= smallest && int'(share) <= per_chan;
+  endfunction
+
+  function automatic logic bound_serves(input logic [BOUND_W-1:0] bound,
+                                        input logic [NUM_SUBCH-1:0][RATE_W-1:0] rd_rate,
+                                        input logic [NUM_SUBCH-1:0][RATE_W-1:0] wr_rate);
+    int slowest;
+    slowest = int'(rd_rate[0]);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (int'(rd_rate[s]) < slowest) slowest = int'(rd_rate[s]);
+      if (int'(wr_rate[s]) < slowest) slowest = int'(wr_rate[s]);
+    end
+    return int'(bound) * slowest >= NUM_RANKS * 256;
+  endfunction
+
+  a_share_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) share_fits(
+      cfg.min_share, cfg.subch_act_limit, cfg.chan_act_limit
+  ))
+  else $error("MIN_SHARE of the active set does not fit the subchannel or channel limit");
+
+  a_bound_serves :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_serves(
+      cfg.starve_bound, cfg.rd_rate, cfg.wr_rate
+  ))
+  else $error("STARVE_BOUND of the active set is shorter than the caps can serve");
+
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pending |-> (pending_age_q < AGE_W'(SANITIZE_MAX + int'(cfg.bucket_len))))

@@ -1,26 +1,26 @@
-// Urgent refresh and its column exemption last until a refresh is paid, as in the formal proof.
+// Urgent refresh, the column exemption that follows it, and both lasting until a refresh is paid.
 module tq_formal_props_ref
   import tq_pkg::*;
 #(
     parameter int unsigned DEBT_W = 5
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic   [REF_LIMIT_W-1:0]                         postpone_limit,
-    input issue_t [  NUM_SUBCH-1:0][ NUM_PASS-1:0]          lane,
-    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0][DEBT_W-1:0] debt,  // signed
-    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0]          urgent,
-    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0]          col_exempt
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic   [REF_LIMIT_W-1:0]                            postpone_limit,
+    input issue_t [  NUM_SUBCH-1:0][ NUM_PASS-1:0]             lane,
+    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0][DEBT_W-1:0] debt,            // signed
+    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0]             urgent,
+    input logic   [  NUM_SUBCH-1:0][NUM_RANKS-1:0]             col_exempt
 );
 
   // Failures are counted for testbenches that run on past the first one
-  int unsigned failures = 0;
+  int unsigned                                                  failures = 0;
 
   // REFRESH PAYMENTS
   // An REFab pays, and so does the REFsb that completes the set of four bank addresses.
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set_next;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                   paid;
+  logic        [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set;
+  logic        [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANKS_PER_BG-1:0] bank_set_next;
+  logic        [NUM_SUBCH-1:0][NUM_RANKS-1:0]                   paid;
 
   always_comb begin
     bank_set_next = bank_set;
@@ -43,12 +43,12 @@ module tq_formal_props_ref
 
   // HISTORY
   // The first cycle after reset shows the reset configuration, so the checks start one later.
-  logic                                was_running;
-  logic                                ran_twice;
-  logic [         REF_LIMIT_W-1:0]     postpone_before;
-  logic [         REF_LIMIT_W-1:0]     postpone_twice;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_before;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] paid_before;
+  logic                                  was_running;
+  logic                                  ran_twice;
+  logic [REF_LIMIT_W-1:0]                postpone_before;
+  logic [REF_LIMIT_W-1:0]                postpone_twice;
+  logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_before;
+  logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] paid_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,11 +83,12 @@ module tq_formal_props_ref
         $error("subchannel %0d rank %0d: debt %0d at POSTPONE and not urgent", s, r, owed);
       end
 
-      a_urgent_exempt :
-      assert property (@(posedge clk) disable iff (!rst_n) urgent[s][r] |-> col_exempt[s][r])
+      a_exempt_is_urgent :
+      assert property (@(posedge clk) disable iff (!rst_n) col_exempt[s][r] == urgent[s][r])
       else begin
         failures++;
-        $error("subchannel %0d rank %0d: urgent without the column exemption", s, r);
+        $error("subchannel %0d rank %0d: column exemption %0d while urgent is %0d", s, r,
+               col_exempt[s][r], urgent[s][r]);
       end
 
       // A raised POSTPONE may end urgent with no payment

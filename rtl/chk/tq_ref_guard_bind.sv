@@ -6,7 +6,7 @@ bind tq_ref_guard tq_ref_guard_chk #(
     .rst_n         (rst_n),
     .postpone_limit(cfg_if.cfg.postpone_limit),
     .pullin_limit  (cfg_if.cfg.pullin_limit),
-    .exempt_timeout(cfg_if.cfg.exempt_timeout),
+    .pullin_timeout(cfg_if.cfg.pullin_timeout),
     .raaimt        (cfg_if.cfg.raaimt),
     .raammt        (cfg_if.cfg.raammt),
     .lane          (lane),

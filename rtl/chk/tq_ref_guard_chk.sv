@@ -8,7 +8,7 @@ module tq_ref_guard_chk
     input logic rst_n,
     input logic [REF_LIMIT_W-1:0] postpone_limit,
     input logic [REF_LIMIT_W-1:0] pullin_limit,
-    input logic [TIMEOUT_W-1:0] exempt_timeout,
+    input logic [TIMEOUT_W-1:0] pullin_timeout,
     input logic [RAA_W-1:0] raaimt,
     input logic [RAA_W-1:0] raammt,
     input issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
@@ -65,7 +65,7 @@ module tq_ref_guard_chk
   end
 
   // PULL-IN RUN LENGTH
-  // A run may last as long as the longest EXEMPT_TIMEOUT seen while it ran.
+  // A run may last as long as the longest PULLIN_TIMEOUT seen while it ran.
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][LENGTH_W-1:0] run_length;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][LENGTH_W-1:0] run_limit;
 
@@ -74,11 +74,11 @@ module tq_ref_guard_chk
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!rst_n || !pullin[s][r]) begin
           run_length[s][r] <= '0;
-          run_limit[s][r]  <= LENGTH_W'(exempt_timeout);
+          run_limit[s][r]  <= LENGTH_W'(pullin_timeout);
         end else begin
           run_length[s][r] <= run_length[s][r] + 1'b1;
-          if (LENGTH_W'(exempt_timeout) > run_limit[s][r])
-            run_limit[s][r] <= LENGTH_W'(exempt_timeout);
+          if (LENGTH_W'(pullin_timeout) > run_limit[s][r])
+            run_limit[s][r] <= LENGTH_W'(pullin_timeout);
         end
       end
     end
@@ -148,12 +148,12 @@ module tq_ref_guard_chk
       assign counts_steady  = counts_step(raa_count[s][r], count_before[s][r]);
 
       // REQUEST FLAGS
-      a_exempt_is_or :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        col_exempt[s][r] == (urgent[s][r] || pullin[s][r]))
+      // The pull-in request exempts nothing
+      a_exempt_is_urgent :
+      assert property (@(posedge clk) disable iff (!rst_n) col_exempt[s][r] == urgent[s][r])
       else begin
         failures++;
-        $error("subchannel %0d rank %0d: col_exempt is not urgent or pullin", s, r);
+        $error("subchannel %0d rank %0d: col_exempt is not urgent", s, r);
       end
 
       a_urgent_level :
@@ -184,7 +184,7 @@ module tq_ref_guard_chk
       assert property (@(posedge clk) disable iff (!rst_n) run_length[s][r] <= run_limit[s][r])
       else begin
         failures++;
-        $error("subchannel %0d rank %0d: pull-in held past EXEMPT_TIMEOUT", s, r);
+        $error("subchannel %0d rank %0d: pull-in held past PULLIN_TIMEOUT", s, r);
       end
 
       // DEBT STEPS

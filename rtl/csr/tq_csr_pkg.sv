@@ -6,7 +6,7 @@ package tq_csr_pkg;
   localparam int unsigned NUM_WORDS = 63;  // 0x100 to 0x1F8
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
-  localparam int unsigned CLAMP_SUM_W = 7;  // fields clamped by one commit, 0 to 72
+  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 75
 
   typedef logic [NUM_WORDS-1:0][WORD_W-1:0] words_t;
 
@@ -158,7 +158,7 @@ package tq_csr_pkg;
     c.trefi          = w[W_REF_CFG0][15:0];
     c.postpone_limit = w[W_REF_CFG0][19:16];
     c.pullin_limit   = w[W_REF_CFG0][23:20];
-    c.exempt_timeout = w[W_REF_CFG1][15:0];
+    c.pullin_timeout = w[W_REF_CFG1][15:0];
     c.raaimt         = w[W_RAA_CFG0][8:0];
     c.raammt         = w[W_RAA_CFG0][24:16];
     c.raa_ref_dec    = w[W_RAA_CFG1][8:0];
@@ -240,7 +240,7 @@ package tq_csr_pkg;
     w[W_REF_CFG0][15:0]       = c.trefi;
     w[W_REF_CFG0][19:16]      = c.postpone_limit;
     w[W_REF_CFG0][23:20]      = c.pullin_limit;
-    w[W_REF_CFG1][15:0]       = c.exempt_timeout;
+    w[W_REF_CFG1][15:0]       = c.pullin_timeout;
     w[W_RAA_CFG0][8:0]        = c.raaimt;
     w[W_RAA_CFG0][24:16]      = c.raammt;
     w[W_RAA_CFG1][8:0]        = c.raa_ref_dec;

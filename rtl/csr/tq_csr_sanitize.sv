@@ -38,7 +38,7 @@ module tq_csr_sanitize
   localparam int unsigned F_TREFI = 31;
   localparam int unsigned F_POSTPONE = 32;
   localparam int unsigned F_PULLIN = 33;
-  localparam int unsigned F_EXEMPT = 34;
+  localparam int unsigned F_PULLIN_TIMEOUT = 34;
   localparam int unsigned F_RAAIMT = 35;
   localparam int unsigned F_RAAMMT = 36;
   localparam int unsigned F_REF_DEC = 37;
@@ -67,9 +67,21 @@ module tq_csr_sanitize
   localparam int unsigned F_PD_IDLE = 71;
   localparam int unsigned NUM_FIELDS = 72;
 
+  // Consistency rules count on their own, apart from the field's own rule
+  localparam int unsigned F_SHARE_SUBCH = 72;
+  localparam int unsigned F_SHARE_CHAN = 73;
+  localparam int unsigned F_STARVE_CAP = 74;
+  localparam int unsigned NUM_CHANGES = 75;
+
   localparam int unsigned GROUP_W = 8;
-  localparam int unsigned NUM_GROUPS = NUM_FIELDS / GROUP_W;
+  localparam int unsigned NUM_GROUPS = (NUM_CHANGES + GROUP_W - 1) / GROUP_W;
   localparam int unsigned GROUP_SUM_W = 4;
+
+  // The read and write caps must serve one command of every rank of a subchannel within the bound
+  localparam int unsigned SERVE_W = $clog2(NUM_RANKS) + 9;
+  localparam logic [SERVE_W-1:0] SERVE_TOKENS = SERVE_W'(NUM_RANKS * 256);
+  localparam int unsigned SHARE_SUBCH_SHIFT = $clog2(NUM_RANKS);
+  localparam int unsigned SHARE_CHAN_SHIFT = $clog2(NUM_SUBCH * NUM_RANKS);
 
   localparam int unsigned WINDOW_W = WINDOW_LEN_W;
   localparam int unsigned CEIL_W = 13;  // ceil(8 * W / TFAW) is at most 4096
@@ -104,8 +116,17 @@ module tq_csr_sanitize
     B_RANK,
     B_PAIR,
     B_SHARE,
+    B_SHARE_SUBCH,
+    B_SHARE_CHAN,
     B_DONE
   } limit_state_e;
+
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_DIVIDE,
+    C_BOUND,
+    C_DONE
+  } starve_state_e;
 
   // RULE HELPERS
   function automatic logic [15:0] at_least(input logic [15:0] value, input logic [15:0] low);
@@ -160,21 +181,21 @@ module tq_csr_sanitize
       d[F_RD_DEPTH0+s]    = (a.rd_depth[s] != b.rd_depth[s]);
       d[F_WR_DEPTH0+s]    = (a.wr_depth[s] != b.wr_depth[s]);
     end
-    d[F_CHAN_LIMIT] = (a.chan_act_limit != b.chan_act_limit);
-    d[F_MIN_SHARE]  = (a.min_share != b.min_share);
-    d[F_RAMP_ACT]   = (a.ramp_act != b.ramp_act);
-    d[F_RAMP_RATE]  = (a.ramp_rate != b.ramp_rate);
-    d[F_EMER_ACT]   = (a.emer_act_limit != b.emer_act_limit);
-    d[F_EMER_RD]    = (a.emer_rd_rate != b.emer_rd_rate);
-    d[F_EMER_WR]    = (a.emer_wr_rate != b.emer_wr_rate);
-    d[F_STARVE]     = (a.starve_bound != b.starve_bound);
-    d[F_TREFI]      = (a.trefi != b.trefi);
-    d[F_POSTPONE]   = (a.postpone_limit != b.postpone_limit);
-    d[F_PULLIN]     = (a.pullin_limit != b.pullin_limit);
-    d[F_EXEMPT]     = (a.exempt_timeout != b.exempt_timeout);
-    d[F_RAAIMT]     = (a.raaimt != b.raaimt);
-    d[F_RAAMMT]     = (a.raammt != b.raammt);
-    d[F_REF_DEC]    = (a.raa_ref_dec != b.raa_ref_dec);
+    d[F_CHAN_LIMIT]     = (a.chan_act_limit != b.chan_act_limit);
+    d[F_MIN_SHARE]      = (a.min_share != b.min_share);
+    d[F_RAMP_ACT]       = (a.ramp_act != b.ramp_act);
+    d[F_RAMP_RATE]      = (a.ramp_rate != b.ramp_rate);
+    d[F_EMER_ACT]       = (a.emer_act_limit != b.emer_act_limit);
+    d[F_EMER_RD]        = (a.emer_rd_rate != b.emer_rd_rate);
+    d[F_EMER_WR]        = (a.emer_wr_rate != b.emer_wr_rate);
+    d[F_STARVE]         = (a.starve_bound != b.starve_bound);
+    d[F_TREFI]          = (a.trefi != b.trefi);
+    d[F_POSTPONE]       = (a.postpone_limit != b.postpone_limit);
+    d[F_PULLIN]         = (a.pullin_limit != b.pullin_limit);
+    d[F_PULLIN_TIMEOUT] = (a.pullin_timeout != b.pullin_timeout);
+    d[F_RAAIMT]         = (a.raaimt != b.raaimt);
+    d[F_RAAMMT]         = (a.raammt != b.raammt);
+    d[F_REF_DEC]        = (a.raa_ref_dec != b.raa_ref_dec);
     for (int unsigned k = 1; k < THERM_STEPS; k++) begin
       d[F_THERM_UP1+k-1] = (a.therm_up[k] != b.therm_up[k]);
     end
@@ -210,9 +231,12 @@ module tq_csr_sanitize
   state_e state_q;
   period_state_e period_q;
   limit_state_e limit_q;
+  starve_state_e starve_q;
   cfg_t work_q;
   cfg_t next;
-  logic [NUM_FIELDS-1:0] changed_q;
+  logic [NUM_FIELDS-1:0] diff;
+  logic [NUM_CHANGES-1:0] changes;
+  logic [NUM_CHANGES-1:0] changed_q;
   logic [WINDOW_W-1:0] window_q;  // 16 x sanitized BUCKET_LEN
   logic [WINDOWS_W-1:0] windows_q;
   logic [PERIOD_W-1:0] multiple_q;  // EST_PERIOD rounded down to W
@@ -237,12 +261,19 @@ module tq_csr_sanitize
   logic [26:0] recip_quotient;
   logic [PERIOD_W-1:0] recip_remainder;
 
+  logic starve_start;
+  logic starve_done;
+  logic [SERVE_W-1:0] serve_quotient;
+  logic [RATE_W-1:0] serve_remainder;
+  logic [RATE_W-1:0] slowest_rate;
+
   logic [PERIOD_W-1:0] rounded_period;
   logic [WINDOWS_W-1:0] rounded_windows;
 
   assign period_start  = (state_q == S_TRRD_L);
   assign ceiling_start = (state_q == S_TFAW);
   assign recip_start   = (period_q == A_ROUND);
+  assign starve_start  = (state_q == S_TRRD_L);
 
   tq_csr_divide #(
       .DIVIDEND_W(PERIOD_W),
@@ -291,6 +322,30 @@ module tq_csr_sanitize
       .remainder(recip_remainder)
   );
 
+  // Rates are sanitized in S_LEN, so the divisor is at least 1
+  always_comb begin
+    slowest_rate = work_q.rd_rate[0];
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      slowest_rate = RATE_W'(at_most(16'(slowest_rate), 16'(work_q.rd_rate[s])));
+      slowest_rate = RATE_W'(at_most(16'(slowest_rate), 16'(work_q.wr_rate[s])));
+    end
+  end
+
+  tq_csr_divide #(
+      .DIVIDEND_W(SERVE_W + 1),
+      .DIVISOR_W (RATE_W),
+      .QUOTIENT_W(SERVE_W)
+  ) u_serve_divide (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (starve_start),
+      .dividend ({1'b0, SERVE_TOKENS}),
+      .divisor  (slowest_rate),
+      .done     (starve_done),
+      .quotient (serve_quotient),
+      .remainder(serve_remainder)
+  );
+
   // PERIOD ROUNDING
   // A period that rounds up past the field keeps the multiple below it, which is the largest
   // multiple of W that fits because the period itself fits.
@@ -316,12 +371,27 @@ module tq_csr_sanitize
   logic [ACT_LIMIT_W-1:0] share_limit;
   logic [     CEIL_W-1:0] faw_rounds;
   logic [ACT_LIMIT_W-1:0] faw_acts;
+  logic [ACT_LIMIT_W-1:0] subch_smallest;
+  logic [ACT_LIMIT_W-1:0] subch_share;
+  logic [ACT_LIMIT_W-1:0] chan_share;
+  logic [    BOUND_W-1:0] serve_cycles;
 
   assign ceiling = ACT_LIMIT_W'(ceiling_q);
   assign ceiling_x2 = ACT_LIMIT_W'(ceiling_q) << 1;
   assign ceiling_x4 = ACT_LIMIT_W'(ceiling_q) << 2;
   assign faw_rounds = ceiling_quotient + CEIL_W'(ceiling_remainder != '0);
   assign faw_acts = ACT_LIMIT_W'(faw_rounds) << 2;
+
+  always_comb begin
+    subch_smallest = work_q.subch_act_limit[0];
+    for (int unsigned s = 1; s < NUM_SUBCH; s++) begin
+      subch_smallest = at_most(subch_smallest, work_q.subch_act_limit[s]);
+    end
+  end
+
+  assign subch_share  = not_zero(subch_smallest >> SHARE_SUBCH_SHIFT);
+  assign chan_share   = not_zero(work_q.chan_act_limit >> SHARE_CHAN_SHIFT);
+  assign serve_cycles = BOUND_W'(serve_quotient) + BOUND_W'(serve_remainder != '0);
 
   always_comb begin
     share_limit = pair_min_q[0];
@@ -352,7 +422,7 @@ module tq_csr_sanitize
         next.trefi          = at_least(work_q.trefi, 16'd64);
         next.postpone_limit = REF_LIMIT_W'(at_most(not_zero(16'(work_q.postpone_limit)), 16'd8));
         next.pullin_limit   = REF_LIMIT_W'(at_most(16'(work_q.pullin_limit), 16'd8));
-        next.exempt_timeout = not_zero(work_q.exempt_timeout);
+        next.pullin_timeout = not_zero(work_q.pullin_timeout);
         next.raaimt         = RAA_W'(not_zero(16'(work_q.raaimt)));
         next.therm_up[1]    = above_previous(work_q.therm_up[1], work_q.therm_up[0]);
         for (int unsigned k = 0; k < THERM_STEPS; k++) begin
@@ -405,7 +475,7 @@ module tq_csr_sanitize
 
     // Activate limits against the ceiling, then against each other
     case (limit_q)
-      B_CHAN:  next.chan_act_limit = at_most(not_zero(work_q.chan_act_limit), ceiling_x4);
+      B_CHAN: next.chan_act_limit = at_most(not_zero(work_q.chan_act_limit), ceiling_x4);
       B_SUBCH: begin
         for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
           next.subch_act_limit[s] = at_most(
@@ -425,8 +495,34 @@ module tq_csr_sanitize
         end
       end
       B_SHARE: next.min_share = at_most(not_zero(work_q.min_share), share_limit);
+      B_SHARE_SUBCH: next.min_share = at_most(work_q.min_share, subch_share);
+      B_SHARE_CHAN: next.min_share = at_most(work_q.min_share, chan_share);
       default: ;
     endcase
+
+    // Starvation bound against the read and write caps
+    if (starve_q == C_BOUND) begin
+      next.starve_bound = at_least(work_q.starve_bound, serve_cycles);
+    end
+  end
+
+  // CHANGES
+  // A consistency rule records its change apart from the field's own rule.
+  always_comb begin
+    diff    = field_diff(work_q, next);
+    changes = NUM_CHANGES'(diff);
+    if (limit_q == B_SHARE_SUBCH) begin
+      changes[F_SHARE_SUBCH] = diff[F_MIN_SHARE];
+      changes[F_MIN_SHARE]   = 1'b0;
+    end
+    if (limit_q == B_SHARE_CHAN) begin
+      changes[F_SHARE_CHAN] = diff[F_MIN_SHARE];
+      changes[F_MIN_SHARE]  = 1'b0;
+    end
+    if (starve_q == C_BOUND) begin
+      changes[F_STARVE_CAP] = diff[F_STARVE];
+      changes[F_STARVE]     = 1'b0;
+    end
   end
 
   // SEQUENCE
@@ -435,6 +531,7 @@ module tq_csr_sanitize
       state_q  <= S_IDLE;
       period_q <= A_IDLE;
       limit_q  <= B_IDLE;
+      starve_q <= C_IDLE;
     end else begin
       case (state_q)
         S_IDLE:  if (start) state_q <= S_LEN;
@@ -442,16 +539,18 @@ module tq_csr_sanitize
         S_TRRD_L: begin
           state_q  <= S_TFAW;
           period_q <= A_DIVIDE;
+          starve_q <= C_DIVIDE;
         end
         S_TFAW: begin
           state_q <= S_RUN;
           limit_q <= B_DIVIDE;
         end
         S_RUN: begin
-          if ((period_q == A_DONE) && (limit_q == B_DONE)) begin
+          if ((period_q == A_DONE) && (limit_q == B_DONE) && (starve_q == C_DONE)) begin
             state_q  <= S_COUNT;
             period_q <= A_IDLE;
             limit_q  <= B_IDLE;
+            starve_q <= C_IDLE;
           end
         end
         S_COUNT: state_q <= S_SUM;
@@ -470,12 +569,20 @@ module tq_csr_sanitize
 
       case (limit_q)
         B_DIVIDE: if (ceiling_done) limit_q <= B_CEIL;
-        B_CEIL:   limit_q <= B_CHAN;
-        B_CHAN:   limit_q <= B_SUBCH;
-        B_SUBCH:  limit_q <= B_RANK;
-        B_RANK:   limit_q <= B_PAIR;
-        B_PAIR:   limit_q <= B_SHARE;
-        B_SHARE:  limit_q <= B_DONE;
+        B_CEIL: limit_q <= B_CHAN;
+        B_CHAN: limit_q <= B_SUBCH;
+        B_SUBCH: limit_q <= B_RANK;
+        B_RANK: limit_q <= B_PAIR;
+        B_PAIR: limit_q <= B_SHARE;
+        B_SHARE: limit_q <= B_SHARE_SUBCH;
+        B_SHARE_SUBCH: limit_q <= B_SHARE_CHAN;
+        B_SHARE_CHAN: limit_q <= B_DONE;
+        default: ;
+      endcase
+
+      case (starve_q)
+        C_DIVIDE: if (starve_done) starve_q <= C_BOUND;
+        C_BOUND:  starve_q <= C_DONE;
         default:  ;
       endcase
     end
@@ -488,7 +595,7 @@ module tq_csr_sanitize
       changed_q <= '0;
     end else begin
       work_q    <= next;
-      changed_q <= changed_q | field_diff(work_q, next);
+      changed_q <= changed_q | changes;
     end
     if (period_q == A_ROUND) begin
       windows_q <= rounded_windows;
@@ -515,15 +622,19 @@ module tq_csr_sanitize
   end
 
   // CLAMPED FIELD COUNT
-  logic [ NUM_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
-  logic [GROUP_SUM_W+1:0]                  quad_sum_a;
-  logic [GROUP_SUM_W+1:0]                  quad_sum_b;
+  logic [        NUM_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
+  logic [       GROUP_SUM_W+1:0]                  quad_sum_a;
+  logic [       GROUP_SUM_W+1:0]                  quad_sum_b;
+  logic [       GROUP_SUM_W+1:0]                  pair_sum;
+  logic [NUM_GROUPS*GROUP_W-1:0]                  changed_padded;
+
+  assign changed_padded = (NUM_GROUPS * GROUP_W)'(changed_q);
 
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_sum[g] = '0;
       for (int unsigned b = 0; b < GROUP_W; b++) begin
-        group_sum[g] = group_sum[g] + GROUP_SUM_W'(changed_q[g*GROUP_W+b]);
+        group_sum[g] = group_sum[g] + GROUP_SUM_W'(changed_padded[g*GROUP_W+b]);
       end
     end
   end
@@ -538,13 +649,13 @@ module tq_csr_sanitize
                     + (GROUP_SUM_W + 2)'(group_sum_q[2]) + (GROUP_SUM_W + 2)'(group_sum_q[3]);
   assign quad_sum_b = (GROUP_SUM_W + 2)'(group_sum_q[4]) + (GROUP_SUM_W + 2)'(group_sum_q[5])
                     + (GROUP_SUM_W + 2)'(group_sum_q[6]) + (GROUP_SUM_W + 2)'(group_sum_q[7]);
+  assign pair_sum = (GROUP_SUM_W + 2)'(group_sum_q[8]) + (GROUP_SUM_W + 2)'(group_sum_q[9]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if (state_q == S_SUM) begin
-      count_q <= CLAMP_SUM_W'(quad_sum_a) + CLAMP_SUM_W'(quad_sum_b)
-               + CLAMP_SUM_W'(group_sum_q[NUM_GROUPS-1]);
+      count_q <= CLAMP_SUM_W'(quad_sum_a) + CLAMP_SUM_W'(quad_sum_b) + CLAMP_SUM_W'(pair_sum);
     end
   end
 
@@ -574,7 +685,7 @@ module tq_csr_sanitize
     flags[CLF_TREFI]          = changed_q[F_TREFI];
     flags[CLF_POSTPONE]       = changed_q[F_POSTPONE];
     flags[CLF_PULLIN]         = changed_q[F_PULLIN];
-    flags[CLF_EXEMPT_TIMEOUT] = changed_q[F_EXEMPT];
+    flags[CLF_PULLIN_TIMEOUT] = changed_q[F_PULLIN_TIMEOUT];
     flags[CLF_RAAIMT]         = changed_q[F_RAAIMT];
     flags[CLF_RAAMMT]         = changed_q[F_RAAMMT];
     flags[CLF_RAA_REF_DEC]    = changed_q[F_REF_DEC];
@@ -590,6 +701,9 @@ module tq_csr_sanitize
     flags[CLF_TT_RANGE]       = |changed_q[F_TT_SLEW:F_TT_MIN];
     flags[CLF_TT_TIMING]      = |changed_q[F_TT_GOOD:F_TT_STALE];
     flags[CLF_PD_IDLE]        = changed_q[F_PD_IDLE];
+    flags[CLF_SHARE_SUBCH]    = changed_q[F_SHARE_SUBCH];
+    flags[CLF_SHARE_CHAN]     = changed_q[F_SHARE_CHAN];
+    flags[CLF_STARVE_CAP]     = changed_q[F_STARVE_CAP];
   end
 
   assign done    = (state_q == S_READY);

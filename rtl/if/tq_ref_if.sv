@@ -2,7 +2,7 @@
 interface tq_ref_if;
   import tq_pkg::*;
 
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] col_exempt;  // reads and writes pass unthrottled
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] col_exempt;  // urgent, so reads and writes pass unthrottled
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] act_block;  // bank at RAAMMT
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] pullin;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent;

@@ -189,7 +189,7 @@ package tq_pkg;
     logic [TREFI_W-1:0] trefi;
     logic [REF_LIMIT_W-1:0] postpone_limit;
     logic [REF_LIMIT_W-1:0] pullin_limit;
-    logic [TIMEOUT_W-1:0] exempt_timeout;
+    logic [TIMEOUT_W-1:0] pullin_timeout;
     logic [RAA_W-1:0] raaimt;
     logic [RAA_W-1:0] raammt;
     logic [RAA_W-1:0] raa_ref_dec;
@@ -358,7 +358,7 @@ package tq_pkg;
   localparam int unsigned CLF_TREFI = 26;
   localparam int unsigned CLF_POSTPONE = 27;
   localparam int unsigned CLF_PULLIN = 28;
-  localparam int unsigned CLF_EXEMPT_TIMEOUT = 29;
+  localparam int unsigned CLF_PULLIN_TIMEOUT = 29;
   localparam int unsigned CLF_RAAIMT = 30;
   localparam int unsigned CLF_RAAMMT = 31;
   localparam int unsigned CLF_RAA_REF_DEC = 32;
@@ -374,6 +374,9 @@ package tq_pkg;
   localparam int unsigned CLF_TT_RANGE = 42;
   localparam int unsigned CLF_TT_TIMING = 43;
   localparam int unsigned CLF_PD_IDLE = 44;
-  localparam int unsigned NUM_CLAMP_FLAGS = 45;
+  localparam int unsigned CLF_SHARE_SUBCH = 45;
+  localparam int unsigned CLF_SHARE_CHAN = 46;
+  localparam int unsigned CLF_STARVE_CAP = 47;
+  localparam int unsigned NUM_CLAMP_FLAGS = 48;
 
 endpackage

@@ -102,7 +102,6 @@ module tq_ref_guard
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]            act_block_q;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           urgent_q;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           pullin_q;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           col_exempt_q;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           rfm_req_q;
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
@@ -115,7 +114,7 @@ module tq_ref_guard
           .interval      (interval[r/RANKS_PER_DIMM]),
           .postpone_limit(cfg_if.cfg.postpone_limit),
           .pullin_limit  (cfg_if.cfg.pullin_limit),
-          .exempt_timeout(cfg_if.cfg.exempt_timeout),
+          .pullin_timeout(cfg_if.cfg.pullin_timeout),
           .ref_ab        (ref_ab[s][r]),
           .ref_sb        (ref_sb[s][r]),
           .sr_entry      (sr_entry[s][r]),
@@ -124,8 +123,7 @@ module tq_ref_guard
           .stalled       (stalled[s][r]),
           .debt          (debt[s][r]),
           .urgent        (urgent_q[s][r]),
-          .pullin        (pullin_q[s][r]),
-          .col_exempt    (col_exempt_q[s][r])
+          .pullin        (pullin_q[s][r])
       );
 
       tq_ref_raa u_raa (
@@ -157,7 +155,8 @@ module tq_ref_guard
   // OUTPUTS
   // The synchronous reset loads the flops only at the end of the first reset cycle, so rst_n
   // also forces the outputs to 0 for the whole reset.
-  assign ref_if.col_exempt = rst_n ? col_exempt_q : '0;
+  // Only an urgent rank is exempt. The pull-in request is a hint alone.
+  assign ref_if.col_exempt = rst_n ? urgent_q : '0;
   assign ref_if.act_block  = rst_n ? act_block_q : '0;
   assign ref_if.pullin     = rst_n ? pullin_q : '0;
   assign ref_if.urgent     = rst_n ? urgent_q : '0;

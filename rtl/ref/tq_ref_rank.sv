@@ -10,7 +10,7 @@ module tq_ref_rank
     input  logic        [    TREFI_W-1:0]           interval,        // TREFI, halved when hot
     input  logic        [REF_LIMIT_W-1:0]           postpone_limit,
     input  logic        [REF_LIMIT_W-1:0]           pullin_limit,
-    input  logic        [  TIMEOUT_W-1:0]           exempt_timeout,
+    input  logic        [  TIMEOUT_W-1:0]           pullin_timeout,
     input  logic        [   NUM_PASS-1:0]           ref_ab,          // per lane, to this rank
     input  logic        [   NUM_PASS-1:0]           ref_sb,
     input  logic        [   NUM_PASS-1:0]           sr_entry,
@@ -18,9 +18,8 @@ module tq_ref_rank
     input  logic        [   NUM_PASS-1:0][BA_W-1:0] ba,
     input  logic                                    stalled,
     output logic signed [     DEBT_W-1:0]           debt,
-    output logic                                    urgent,
-    output logic                                    pullin,
-    output logic                                    col_exempt
+    output logic                                    urgent,          // also the column exemption
+    output logic                                    pullin
 );
 
   localparam int unsigned SUM_W = DEBT_W + 1;
@@ -104,7 +103,7 @@ module tq_ref_rank
   logic [TIMEOUT_W-1:0] age_kept;
   logic                 lockout_kept;
 
-  assign timed_out = pullin && age >= exempt_timeout;
+  assign timed_out = pullin && age >= pullin_timeout;
   assign raise     = !pullin && stalled && debt > 0 && !lockout;
 
   always_comb begin
@@ -129,15 +128,14 @@ module tq_ref_rank
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      timer      <= '0;
-      in_sr      <= 1'b0;
-      set_seen   <= '0;
-      debt       <= DEBT_RESET;
-      pullin     <= 1'b0;
-      age        <= '0;
-      lockout    <= 1'b0;
-      urgent     <= URGENT_RESET;
-      col_exempt <= URGENT_RESET;
+      timer    <= '0;
+      in_sr    <= 1'b0;
+      set_seen <= '0;
+      debt     <= DEBT_RESET;
+      pullin   <= 1'b0;
+      age      <= '0;
+      lockout  <= 1'b0;
+      urgent   <= URGENT_RESET;
     end else begin
       timer    <= (in_sr || entered || tick) ? '0 : timer + 1'b1;
       in_sr    <= in_sr_next;
@@ -145,15 +143,13 @@ module tq_ref_rank
       debt     <= debt_option[pay];
       urgent   <= urgent_option[pay];
       if (paid) begin
-        pullin     <= 1'b0;
-        age        <= '0;
-        lockout    <= 1'b0;
-        col_exempt <= urgent_option[pay];
+        pullin  <= 1'b0;
+        age     <= '0;
+        lockout <= 1'b0;
       end else begin
-        pullin     <= pullin_kept;
-        age        <= age_kept;
-        lockout    <= lockout_kept;
-        col_exempt <= urgent_option[0] || pullin_kept;
+        pullin  <= pullin_kept;
+        age     <= age_kept;
+        lockout <= lockout_kept;
       end
     end
   end

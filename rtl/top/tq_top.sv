@@ -169,6 +169,7 @@ module tq_top
       .cfg_if  (cfg_if.unit),
       .issue_if(issue_if.unit),
       .limit_if(limit_if.unit),
+      .therm_if(therm_if.unit),
       .cas_if  (cas_if.cas)
   );
 

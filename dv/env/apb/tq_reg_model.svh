@@ -27,7 +27,7 @@ typedef enum int {
   RULE_EMER_ACT_ZERO, RULE_EMER_ACT_CEIL, RULE_EMER_RATE_ZERO, RULE_EMER_RATE_HIGH,
   RULE_STARVE_LOW,
   RULE_TREFI_LOW, RULE_POSTPONE_ZERO, RULE_POSTPONE_HIGH, RULE_PULLIN_HIGH,
-  RULE_EXEMPT_ZERO,
+  RULE_PULLIN_TIMEOUT_ZERO,
   RULE_RAAIMT_ZERO, RULE_RAAMMT_LOW, RULE_REF_DEC_HIGH,
   RULE_THERM_UP_ORDER, RULE_SAFE_STEP_HIGH,
   RULE_THERM_ACT_ZERO, RULE_THERM_ACT_CEIL, RULE_THERM_RATE_ZERO, RULE_THERM_RATE_HIGH,
@@ -36,6 +36,7 @@ typedef enum int {
   RULE_PT_MIN_HIGH, RULE_PT_SLEW_ZERO, RULE_PT_TIMING_ZERO, RULE_PT_RUNS_ZERO,
   RULE_TT_MIN_HIGH, RULE_TT_SLEW_ZERO, RULE_TT_TIMING_ZERO, RULE_TT_RUNS_ZERO,
   RULE_PD_IDLE_ZERO,
+  RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP,
   NUM_RULES
 } rule_e;
 
@@ -168,7 +169,7 @@ class tq_reg_model;
     field(12'h008, "STATUS", "STEP1", 14, 12, ACC_RO, 0, all);
     field(12'h008, "STATUS", "LOOP_SAFE", 15, 15, ACC_RO, 0, all);
     field(12'h00C, "CLAMP_FLAGS0", "FLAGS", 31, 0, ACC_W1C, 0);
-    field(12'h010, "CLAMP_FLAGS1", "FLAGS", 12, 0, ACC_W1C, 0);
+    field(12'h010, "CLAMP_FLAGS1", "FLAGS", 15, 0, ACC_W1C, 0);
     field(12'h014, "CLAMP_COUNT", "COUNT", 31, 0, ACC_WC, 0);
     // Causes other than CLAMP and COMMIT_DONE come from units these tests keep idle
     field(12'h018, "INT_STATUS", "CAUSE", 9, 0, ACC_W1C, 0, 32'h3FC);
@@ -205,7 +206,7 @@ class tq_reg_model;
     shadow(12'h164, "REF_CFG0", "TREFI", 15, 0, 1248);
     shadow(12'h164, "REF_CFG0", "POSTPONE", 19, 16, 4);
     shadow(12'h164, "REF_CFG0", "PULLIN", 23, 20, 4);
-    shadow(12'h168, "REF_CFG1", "EXEMPT_TIMEOUT", 15, 0, 256);
+    shadow(12'h168, "REF_CFG1", "PULLIN_TIMEOUT", 15, 0, 256);
     shadow(12'h16C, "RAA_CFG0", "RAAIMT", 8, 0, 32);
     shadow(12'h16C, "RAA_CFG0", "RAAMMT", 24, 16, 96);
     shadow(12'h170, "RAA_CFG1", "REF_DEC", 8, 0, 32);
@@ -527,6 +528,14 @@ class tq_reg_model;
     return bottom;
   endfunction
 
+  // A share above the fit becomes the fit, and never less than 1
+  local function int share_fit(int v, int fit, rule_e rule);
+    int top = fit < 1 ? 1 : fit;
+    if (v <= fit) return v;
+    if (v != top) work.rules[rule] = 1;
+    return top;
+  endfunction
+
   // Store one field, and flag and count it when the value changed
   local function void store(bit [11:0] addr, int lsb, int width, int flag, int raw, int result);
     put(addr, lsb, width, result);
@@ -555,7 +564,7 @@ class tq_reg_model;
   function void sanitize(input bit [31:0] shadow[64], output sanitized_t s);
     int bucket_len, w, trrd_s, trrd_l, tfaw, c, period, raw, r;
     int chan, subch[2], rank, smallest;
-    int raaimt, raammt, frac_min, frac_max;
+    int raaimt, raammt, frac_min, frac_max, rate_min;
     bit [15:0] prev_up, up, fixed, tmin, tmax;
 
     work.value = shadow;
@@ -621,6 +630,14 @@ class tq_reg_model;
     r = cap(floor_one(raw, RULE_SHARE_ZERO), smallest, RULE_SHARE_RANK);
     store(12'h13C, 0, 16, 16, raw, r);
 
+    // MIN_SHARE against the subchannel and channel limits, each with its own flag and count
+    raw = r;
+    r = share_fit(r, min2(subch[0], subch[1]) / 4, RULE_SHARE_SUBCH);
+    store(12'h13C, 0, 16, 45, raw, r);
+    raw = r;
+    r = share_fit(r, chan / 8, RULE_SHARE_CHAN);
+    store(12'h13C, 0, 16, 46, raw, r);
+
     // Credits
     for (int i = 0; i < 2; i++) begin
       rate_field(12'h140 + 4 * i, 0, 17 + i, RULE_CAP_RATE_ZERO, RULE_CAP_RATE_HIGH);
@@ -638,16 +655,21 @@ class tq_reg_model;
     rate_field(12'h15C, 0, 24, RULE_EMER_RATE_ZERO, RULE_EMER_RATE_HIGH);
     rate_field(12'h15C, 16, 24, RULE_EMER_RATE_ZERO, RULE_EMER_RATE_HIGH);
 
-    // Starvation, refresh and RAA
+    // Starvation, against the slowest programmed read or write cap, then refresh and RAA
     raw = get(12'h160, 0, 16);
-    store(12'h160, 0, 16, 25, raw, at_least(raw, 16, RULE_STARVE_LOW));
+    r = at_least(raw, 16, RULE_STARVE_LOW);
+    store(12'h160, 0, 16, 25, raw, r);
+    raw = r;
+    rate_min = 512;
+    for (int i = 0; i < 4; i++) rate_min = min2(rate_min, get(12'h140 + 4 * i, 0, 10));
+    store(12'h160, 0, 16, 47, raw, at_least(r, (1024 + rate_min - 1) / rate_min, RULE_STARVE_CAP));
     raw = get(12'h164, 0, 16);
     store(12'h164, 0, 16, 26, raw, at_least(raw, 64, RULE_TREFI_LOW));
     raw = get(12'h164, 16, 4);
     store(12'h164, 16, 4, 27, raw, cap(floor_one(raw, RULE_POSTPONE_ZERO), 8, RULE_POSTPONE_HIGH));
     raw = get(12'h164, 20, 4);
     store(12'h164, 20, 4, 28, raw, cap(raw, 8, RULE_PULLIN_HIGH));
-    one_field(12'h168, 0, 16, 29, RULE_EXEMPT_ZERO);
+    one_field(12'h168, 0, 16, 29, RULE_PULLIN_TIMEOUT_ZERO);
     raw = get(12'h16C, 0, 9);
     raaimt = floor_one(raw, RULE_RAAIMT_ZERO);
     store(12'h16C, 0, 9, 30, raw, raaimt);

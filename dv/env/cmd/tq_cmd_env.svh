@@ -415,8 +415,9 @@ class tq_cmd_env;
     else
       $display("SUMMARY %s seed=%0d cycles=%0d compared=%0d not_compared=%0d mismatches=%0d delayed=unchecked",
                name, cfg.seed, cycle, sb.compared, inexact_cycles, sb.mismatches);
-    $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d", name, model.hint_checked,
-             model.hint_errors, model.commit_errors);
+    $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d forced_spacings_checked=%0d forced_spacing_errors=%0d credit_saturated_cycles=%0d",
+             name, model.hint_checked, model.hint_errors, model.commit_errors, model.spacing_checked,
+             model.spacing_errors, model.cas.saturated);
     $display("SUMMARY %s offers_checked_for_obligations=%0d one_cycle_ca1_not_carried=%0d", name, obl.checked,
              sb.ca1_changed);
     $display("SUMMARY %s offered=%0d accepted=%0d phy=%0d left_out=%0d replays=%0d max_offers=%0d rule5=%0d resets=%0d zero_in_first_reset_cycle=%0d",
@@ -430,11 +431,11 @@ class tq_cmd_env;
              dram.count[0][CLS_SRE] + dram.count[1][CLS_SRE], dram.count[0][CLS_PDE] + dram.count[1][CLS_PDE],
              dram.count[0][CLS_MODE] + dram.count[1][CLS_MODE],
              dram.count[0][CLS_UNKNOWN] + dram.count[1][CLS_UNKNOWN], dram.max_debt);
-    $display("SUMMARY %s errors: scoreboard=%0d e2e=%0d dram=%0d sched=%0d obligations=%0d case=%0d hints=%0d commits=%0d env=%0d",
+    $display("SUMMARY %s errors: scoreboard=%0d e2e=%0d dram=%0d sched=%0d obligations=%0d case=%0d hints=%0d commits=%0d forced_spacing=%0d env=%0d",
              name, sb.mismatches, e2e.errors, dram.errors, sched_err, obl.errors, player.errors,
-             model.hint_errors, model.commit_errors, errors);
+             model.hint_errors, model.commit_errors, model.spacing_errors, errors);
     total = int'(sb.mismatches + e2e.errors + dram.errors + sched_err + obl.errors + player.errors +
-                 model.hint_errors + model.commit_errors + errors);
+                 model.hint_errors + model.commit_errors + model.spacing_errors + errors);
     return total;
   endfunction
 endclass

@@ -8,7 +8,7 @@ class tq_permits;
   bit emergency;
   bit emer_rank_ok[NUM_RANKS];
   int emer_rd_allow, emer_wr_allow;
-  bit ref_request[NUM_RANKS];            // pull-in or urgent
+  bit urgent[NUM_RANKS];                 // reads and writes exempt
   bit raa_block[NUM_RANKS][NUM_BANKS];   // bank at RAAMMT
 
   function new();
@@ -20,7 +20,7 @@ class tq_permits;
       min_share_ok[r] = 1'b1;
       rank_ok[r] = 1'b1;
       emer_rank_ok[r] = 1'b1;
-      ref_request[r] = 1'b0;
+      urgent[r] = 1'b0;
     end
     foreach (raa_block[r, b]) raa_block[r][b] = 1'b0;
     subch_allow = NUM_PASS;
@@ -131,11 +131,25 @@ class tq_cmd_ref_model;
   int age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   longint epoch_count;
 
-  // activates on the PHY per bucket since reset, reads and writes per decision cycle, and those
-  // that passed only by the refresh exemption or the starvation guard
+  // PASSES ON THE PHY LANES, BY DECISION CYCLE
+  // Activates per bucket since reset and reads and writes per cycle, each with the passes of the
+  // classes that may go beyond a cap: urgent (hint_urgent_o of the rank high in the decision
+  // cycle) and forced by the starvation guard
   int bucket_acts[NUM_SUBCH][NUM_RANKS][longint];
+  int bucket_forced[NUM_SUBCH][NUM_RANKS][longint];
   int col_pass[NUM_SUBCH][2][longint];
-  int col_exempt[NUM_SUBCH][2][longint];
+  int col_urgent[NUM_SUBCH][2][longint];
+  int col_forced[NUM_SUBCH][2][longint];
+  bit urgent_cycle[NUM_SUBCH][longint];  // some rank of the subchannel urgent
+
+  // forced passes predicted for the lanes of the decision being closed, and the spacing of two
+  // forced passes to one bank
+  logic [CA_W+RANK_W+SLOT_W-1:0] forced_lane[NUM_SUBCH][$];
+  longint forced_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  int forced_epoch[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  longint spacing_checked, spacing_errors;
+  longint closest_forced = -1;
+  longint phy_forced;  // forced passes of every kind since the start of the run
   longint cur_cycle;
   longint bucket_start[longint];
 
@@ -168,7 +182,11 @@ class tq_cmd_ref_model;
     epoch_count = 0;
     tb.reset();
     for (int s = 0; s < NUM_SUBCH; s++)
-      for (int r = 0; r < NUM_RANKS; r++) bucket_acts[s][r].delete();
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        bucket_acts[s][r].delete();
+        bucket_forced[s][r].delete();
+      end
+    foreach (forced_at[s, r, b]) forced_at[s][r][b] = -1;
     bucket_start.delete();
     budget.reset();
     cas.reset();
@@ -256,7 +274,7 @@ class tq_cmd_ref_model;
       else if (cls == CLS_ACT && (act_rank[rank] || t < first_legal(s, rank, bg))) out = OUT_TIMING;
       else if (cls == CLS_ACT && perm[s].raa_block[rank][bank]) out = OUT_RAA;
       else if (use_throttle && !tq_exempt_class(cls) &&
-               !(cls inside {CLS_RD, CLS_WR} && perm[s].ref_request[rank]) &&
+               !(cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]) &&
                !perm[s].permits(cls, rank, n_kind[kind] + 1))
         out = age[s][rank][bank] >= 4 ? OUT_PASS_FORCED : OUT_THROTTLE;
       else out = OUT_PASS;
@@ -366,6 +384,7 @@ class tq_cmd_ref_model;
   endfunction
 
   function void decide_offer(tq_offer o, tq_pred p, tq_outputs got);
+    foreach (forced_lane[s]) forced_lane[s].delete();
     for (int s = 0; s < NUM_SUBCH; s++) begin
       outcome_e res[NUM_CAND], free[NUM_CAND];
       bit ren[NUM_CAND], ren_free[NUM_CAND];
@@ -407,6 +426,7 @@ class tq_cmd_ref_model;
           p.out.ca1[s][lane] = o.ca1[s][j];
           p.out.cs[s][lane] = o.cs[s][j];
           p.out.slot[s][lane] = o.slot[s][j];
+          if (res[j] == OUT_PASS_FORCED) forced_lane[s].push_back({o.ca0[s][j], o.cs[s][j], o.slot[s][j]});
           lane++;
         end
       end
@@ -448,11 +468,6 @@ class tq_cmd_ref_model;
         if (cls inside {CLS_RD, CLS_WR}) begin
           int k = cls == CLS_RD ? 0 : 1;
           cas_passes[s][k]++;
-          col_pass[s][k][cur_cycle] = cas_passes[s][k];
-          if (res[j] == OUT_PASS_FORCED || perm[s].ref_request[rank]) begin
-            if (!col_exempt[s][k].exists(cur_cycle)) col_exempt[s][k][cur_cycle] = 0;
-            col_exempt[s][k][cur_cycle]++;
-          end
         end
       end else begin
         for (int b = 0; b < NUM_BANKS; b++) begin
@@ -511,7 +526,7 @@ class tq_cmd_ref_model;
       rate = '{limit.rd_rate[s], limit.wr_rate[s]};
       emer = '{cfg.emer_rd_rate, cfg.emer_wr_rate};
       depth = '{cfg.rd_depth[s], cfg.wr_depth[s]};
-      cas.update(s, cas_passes[s], rate, emer, depth);
+      cas.update(s, cas_passes[s], rate, emer, depth, limit.emergency);
       cas_passes[s] = '{0, 0};
     end
 
@@ -521,7 +536,7 @@ class tq_cmd_ref_model;
     refg.trefi = cfg.trefi;
     refg.postpone = cfg.postpone;
     refg.pullin = cfg.pullin;
-    refg.exempt_timeout = cfg.exempt_timeout;
+    refg.pullin_timeout = cfg.pullin_timeout;
     refg.raaimt = cfg.raaimt;
     refg.raammt = cfg.raammt;
     refg.ref_dec = cfg.ref_dec;
@@ -547,19 +562,34 @@ class tq_cmd_ref_model;
 
   // MEASUREMENTS
   function void clear_columns();
-    for (int s = 0; s < NUM_SUBCH; s++)
+    for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int k = 0; k < 2; k++) begin
         col_pass[s][k].delete();
-        col_exempt[s][k].delete();
+        col_urgent[s][k].delete();
+        col_forced[s][k].delete();
       end
+      urgent_cycle[s].delete();
+    end
+  endfunction
+
+  static function int at(ref int counts[longint], input longint key);
+    return counts.exists(key) ? counts[key] : 0;
   endfunction
 
   function int col_at(int s, int k, longint cycle);
-    return col_pass[s][k].exists(cycle) ? col_pass[s][k][cycle] : 0;
+    return at(col_pass[s][k], cycle);
   endfunction
 
-  function int col_exempt_at(int s, int k, longint cycle);
-    return col_exempt[s][k].exists(cycle) ? col_exempt[s][k][cycle] : 0;
+  function int col_urgent_at(int s, int k, longint cycle);
+    return at(col_urgent[s][k], cycle);
+  endfunction
+
+  function int col_forced_at(int s, int k, longint cycle);
+    return at(col_forced[s][k], cycle);
+  endfunction
+
+  function bit urgent_at(int s, longint cycle);
+    return urgent_cycle[s].exists(cycle);
   endfunction
 
   // Bucket since reset that holds the cycle
@@ -570,28 +600,71 @@ class tq_cmd_ref_model;
   endfunction
 
   function int acts_in(int s, int r, longint k);
-    return bucket_acts[s][r].exists(k) ? bucket_acts[s][r][k] : 0;
+    return at(bucket_acts[s][r], k);
+  endfunction
+
+  function int forced_in(int s, int r, longint k);
+    return at(bucket_forced[s][r], k);
   endfunction
 
   // Activates in the window that ends with bucket k; r < 0 sums the subchannel, s < 0 the channel
-  function int window_acts(int s, int r, longint k);
+  function int window_acts(int s, int r, longint k, bit forced_only = 0);
     int n = 0;
     for (longint b = k - NUM_BUCKETS + 1; b <= k; b++)
       for (int ss = 0; ss < NUM_SUBCH; ss++)
         for (int rr = 0; rr < NUM_RANKS; rr++)
-          if ((s < 0 || s == ss) && (r < 0 || r == rr)) n += acts_in(ss, rr, b);
+          if ((s < 0 || s == ss) && (r < 0 || r == rr)) n += forced_only ? forced_in(ss, rr, b) : acts_in(ss, rr, b);
     return n;
   endfunction
 
-  // ACTIVATES SEEN ON THE PHY, DECIDED IN THE CYCLE BEING CLOSED
+  // PASSES SEEN ON THE PHY, DECIDED IN THE CYCLE BEING CLOSED
+  // A lane counts as forced when it carries a command that the model passed with PASS_FORCED. A
+  // pass the model did not predict therefore falls in no class beyond the cap.
   function void record(tq_outputs got);
-    for (int s = 0; s < NUM_SUBCH; s++)
-      for (int i = 0; i < NUM_PASS; i++)
-        if (got.valid[s][i] === 1'b1 && tq_decode(got.ca0[s][i]) == CLS_ACT) begin
-          int r = int'(got.cs[s][i]);
-          longint k = tb.bucket;
-          if (!bucket_acts[s][r].exists(k)) bucket_acts[s][r][k] = 0;
-          bucket_acts[s][r][k]++;
+    logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent = seen_urgent.exists(cur_cycle) ? seen_urgent[cur_cycle] : '0;
+    int e = cfg.starve_bound >> 2;
+    if (e < 1) e = 1;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (urgent[s] != '0) urgent_cycle[s][cur_cycle] = 1'b1;
+      for (int i = 0; i < NUM_PASS; i++) begin
+        cmd_class_e cls;
+        int r, bank, k;
+        bit forced = 1'b0;
+        if (got.valid[s][i] !== 1'b1) continue;
+        cls = tq_decode(got.ca0[s][i]);
+        if (tq_exempt_class(cls)) continue;
+        r = int'(got.cs[s][i]);
+        bank = int'(got.ca0[s][i][CA_BA_LSB+:BA_W+BG_W]);
+        foreach (forced_lane[s][q])
+          if (forced_lane[s][q] === {got.ca0[s][i], got.cs[s][i], got.slot[s][i]}) forced = 1'b1;
+        if (forced) phy_forced++;
+        if (cls == CLS_ACT) begin
+          bucket_acts[s][r][tb.bucket] = acts_in(s, r, tb.bucket) + 1;
+          if (forced) bucket_forced[s][r][tb.bucket] = forced_in(s, r, tb.bucket) + 1;
+        end else begin
+          k = cls == CLS_RD ? 0 : 1;
+          col_pass[s][k][cur_cycle] = col_at(s, k, cur_cycle) + 1;
+          if (urgent[s][r] === 1'b1) col_urgent[s][k][cur_cycle] = col_urgent_at(s, k, cur_cycle) + 1;
+          else if (forced) col_forced[s][k][cur_cycle] = col_forced_at(s, k, cur_cycle) + 1;
         end
+        if (!forced || !exact) continue;
+
+        // two forced passes to one bank, E unchanged, are 2E + 3 cycles apart or more
+        if (forced_at[s][r][bank] >= 0 && forced_epoch[s][r][bank] == e) begin
+          longint gap = cur_cycle - forced_at[s][r][bank];
+          spacing_checked++;
+          if (closest_forced < 0 || gap < closest_forced) closest_forced = gap;
+          if (gap < 2 * e + 3) begin
+            spacing_errors++;
+            if (spacing_errors <= max_report)
+              $display("FORCED SPACING ERROR cycle=%0d sub=%0d rank=%0d bank=%0d: forced passes %0d cycles apart, E=%0d",
+                       cur_cycle, s, r, bank, gap, e);
+          end
+        end
+        forced_at[s][r][bank] = cur_cycle;
+        forced_epoch[s][r][bank] = e;
+      end
+      forced_lane[s].delete();
+    end
   endfunction
 endclass

@@ -7,7 +7,7 @@ class tq_ref_guard_model;
   localparam int RAA_MAX = (1 << RAA_W) - 1;
 
   // active configuration, sanitized
-  int trefi = 1248, postpone = 4, pullin = 4, exempt_timeout = 256;
+  int trefi = 1248, postpone = 4, pullin = 4, pullin_timeout = 256;
   int raaimt = 32, raammt = 96, ref_dec = 32;
   bit hot[NUM_DIMMS];  // above TEMP_HIGH or source lost
 
@@ -42,7 +42,7 @@ class tq_ref_guard_model;
     trefi = 1248;
     postpone = 4;
     pullin = 4;
-    exempt_timeout = 256;
+    pullin_timeout = 256;
     raaimt = 32;
     raammt = 96;
     ref_dec = 32;
@@ -80,9 +80,10 @@ class tq_ref_guard_model;
   endfunction
 
   // PERMITS
+  // Only the urgent flag exempts reads and writes. The pull-in request is a hint and exempts nothing.
   function void fill(int s, tq_permits p);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      p.ref_request[r] = urgent(s, r) || pullin_req(s, r);
+      p.urgent[r] = urgent(s, r);
       for (int b = 0; b < NUM_BANKS; b++) p.raa_block[r][b] = raa[s][r][b] >= raammt;
     end
   endfunction
@@ -145,7 +146,7 @@ class tq_ref_guard_model;
         req[s][r] = 1'b0;
         age[s][r] = 0;
         lockout[s][r] = 1'b0;
-      end else if (req[s][r] && age[s][r] >= exempt_timeout) begin
+      end else if (req[s][r] && age[s][r] >= pullin_timeout) begin
         req[s][r] = 1'b0;
         age[s][r] = 0;
         lockout[s][r] = 1'b1;

@@ -15,7 +15,7 @@ class tq_active_cfg;
   int emer_filter = 1;                  // filter length minus one
   int emer_act = 16, emer_rd_rate = 64, emer_wr_rate = 64;
   int starve_bound = 1024;
-  int trefi = 1248, postpone = 4, pullin = 4, exempt_timeout = 256;
+  int trefi = 1248, postpone = 4, pullin = 4, pullin_timeout = 256;
   int raaimt = 32, raammt = 96, ref_dec = 32;
   int temp_high = 'h550;
   int safe_step = 4;
@@ -63,7 +63,7 @@ class tq_active_cfg;
     c.trefi = trefi;
     c.postpone = postpone;
     c.pullin = pullin;
-    c.exempt_timeout = exempt_timeout;
+    c.pullin_timeout = pullin_timeout;
     c.raaimt = raaimt;
     c.raammt = raammt;
     c.ref_dec = ref_dec;

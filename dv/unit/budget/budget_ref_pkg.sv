@@ -140,13 +140,20 @@ package budget_ref_pkg;
   class cas_limit_ref;
     localparam int NUM_CREDITS = 4;
     localparam int RESET_CREDIT = 64 * TOKEN;
+    localparam int SATURATED = -(1 << 23);  // a debt of 32,768 commands
 
     int credit[NUM_SUBCH][NUM_CREDITS];
     int allow[NUM_SUBCH][NUM_CREDITS];
-    int floor_hits;  // updates in which debt below the floor was forgotten
+    int deep_hits;  // updates that kept a debt deeper than the depth
+    int saturated_hits;
+    int emer_deep_hits;  // the same for an emergency credit in emergency
+    int emer_floor_hits;  // emergency credit updates outside emergency that met the floor
 
     function new();
-      floor_hits = 0;
+      deep_hits = 0;
+      saturated_hits = 0;
+      emer_deep_hits = 0;
+      emer_floor_hits = 0;
       reset();
     endfunction
 
@@ -159,13 +166,14 @@ package budget_ref_pkg;
 
     function void step(bus_t bus, int rd_rate[NUM_SUBCH], int wr_rate[NUM_SUBCH],
                        int rd_depth[NUM_SUBCH], int wr_depth[NUM_SUBCH], int emer_rd_rate,
-                       int emer_wr_rate);
+                       int emer_wr_rate, bit emergency);
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int k = 0; k < NUM_CREDITS; k++) begin
           int passes;
           int rate;
           int depth;
           int level;
+          int floor_level;
           passes = (k % 2 == 0) ? bus.reads[s] : bus.writes[s];
           depth  = (k % 2 == 0) ? rd_depth[s] : wr_depth[s];
           case (k)
@@ -174,12 +182,18 @@ package budget_ref_pkg;
             2: rate = emer_rd_rate;
             default: rate = emer_wr_rate;
           endcase
-          level = credit[s][k] - TOKEN * passes;
-          if (level < -depth * TOKEN) begin
-            level = -depth * TOKEN;
-            floor_hits++;
+          // An emergency credit keeps at most depth commands of debt outside emergency
+          floor_level = (k >= 2 && !emergency) ? rate - depth * TOKEN : SATURATED;
+          level = credit[s][k] - TOKEN * passes + rate;
+          if (level < floor_level) begin
+            level = floor_level;
+            if (floor_level == SATURATED) saturated_hits++;
+            else emer_floor_hits++;
           end
-          level = level + rate;
+          if (level < -depth * TOKEN) begin
+            if (k < 2) deep_hits++;
+            else emer_deep_hits++;
+          end
           if (level > depth * TOKEN) level = depth * TOKEN;
           credit[s][k] = level;
           allow[s][k]  = (level < 0) ? 0 : (level / TOKEN > 2) ? 2 : level / TOKEN;

@@ -15,6 +15,7 @@ module tb_budget;
   tq_limit_if limit_if ();
   tq_budget_if budget_if ();
   tq_cas_if cas_if ();
+  tq_therm_if therm_if ();
 
   tq_act_budget u_budget (
       .clk      (clk),
@@ -31,8 +32,16 @@ module tb_budget;
       .cfg_if  (cfg_if.unit),
       .issue_if(issue_if.unit),
       .limit_if(limit_if.unit),
+      .therm_if(therm_if.unit),
       .cas_if  (cas_if.cas)
   );
+
+  // The qualified emergency level is the one the gate model uses
+  assign therm_if.emergency      = emergency;
+  assign therm_if.emergency_rise = 1'b0;
+  assign therm_if.step           = '0;
+  assign therm_if.step_change    = '0;
+  assign therm_if.pd_req         = '0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -99,6 +108,9 @@ module tb_budget;
     flags += $countones(u_budget.u_act_budget_chk.act_unpermitted);
     flags += $countones(u_cas.u_cas_limit_chk.allow_range);
     flags += $countones(u_cas.u_cas_limit_chk.credit_range);
+    flags += $countones(u_cas.u_cas_limit_chk.credit_saturated);
+    flags += $countones(u_cas.u_cas_limit_chk.credit_update);
+    flags += $countones(u_cas.u_cas_limit_chk.emer_update);
     flags += $countones(u_cas.u_cas_limit_chk.allow_mismatch);
     flags += $countones(u_cas.u_cas_limit_chk.not_transparent);
     flags += $countones(u_cas.u_cas_limit_chk.col_unpermitted);
@@ -365,7 +377,7 @@ module tb_budget;
       act_model.step(bus, cfg_if.bucket_end, rank_limit, subch_limit, int'(limit_if.chan_act_limit),
                      int'(cfg_if.cfg.min_share), int'(cfg_if.cfg.emer_act_limit));
       cas_model.step(bus, rd_rate, wr_rate, rd_depth, wr_depth, int'(cfg_if.cfg.emer_rd_rate),
-                     int'(cfg_if.cfg.emer_wr_rate));
+                     int'(cfg_if.cfg.emer_wr_rate), emergency);
       if (bus.act_withheld[0] && bus.act_withheld[1]) split_contested++;
       headroom_seen[(act_model.headroom>4)?4 : act_model.headroom]++;
       if (act_model.flag[0] && act_model.flag[1] &&
@@ -577,23 +589,125 @@ module tb_budget;
     expect_value("emergency off: emer_wr_allow after the writes", cas_if.emer_wr_allow[1], 0);
   endtask
 
-  // DIRECTED: CREDIT FLOOR
-  // Two exempt reads a cycle at rate 1 and depth 2 hold the credit at -511. From there it takes
-  // 767 more updates to reach 256.
-  task automatic case_credit_floor();
+  // DIRECTED: CREDIT DEBT
+  // The credit is at its cap of 512 when 100 cycles of two exempt reads at rate 1 take it to
+  // 512 - 100 * 511 = -50588. The whole debt is repaid, so the first read is permitted after
+  // 50844 more updates, where a floor at minus the depth would have permitted it after 767.
+  task automatic case_credit_debt();
     set_defaults();
     cfg_if.cfg.rd_depth[0] = DEPTH_W'(2);
     limit_if.rd_rate[0] = RATE_W'(1);
     reset_block(2);
+    quiet(2);
+    expect_value("credit debt: full before the reads", cas_if.rd_allow[0], 2);
     for (int i = 0; i < 100; i++) begin
       put_cand(0, 0, CLS_RD, 0, 1);
       put_cand(0, 1, CLS_RD, 1, 1);
       tick();
     end
-    for (int i = 1; i < 767; i++) tick();
-    expect_value("credit floor: rd_allow 767 cycles after", cas_if.rd_allow[0], 0);
+    for (int i = 0; i < 767; i++) tick();
+    expect_value("credit debt: rd_allow 767 cycles after", cas_if.rd_allow[0], 0);
+    for (int i = 767; i < 50843; i++) tick();
+    expect_value("credit debt: rd_allow 50843 cycles after", cas_if.rd_allow[0], 0);
     tick();
-    expect_value("credit floor: rd_allow 768 cycles after", cas_if.rd_allow[0], 1);
+    expect_value("credit debt: rd_allow 50844 cycles after", cas_if.rd_allow[0], 1);
+  endtask
+
+  // DIRECTED: SATURATION
+  // At rate 0 two exempt reads a cycle add 512 of debt per cycle, so the credit reaches -2^23
+  // after 16385 cycles and the checker flags it. The flags are counted here and taken off the
+  // run's checker count, since the case exists to provoke them.
+  task automatic case_credit_saturation();
+    int fires_before;
+    int flagged;
+    set_defaults();
+    cfg_if.cfg.rd_depth[0] = DEPTH_W'(2);
+    limit_if.rd_rate[0] = RATE_W'(0);
+    reset_block(2);
+    quiet(2);
+    fires_before = checker_fires;
+    for (int i = 0; i < 16400; i++) begin
+      put_cand(0, 0, CLS_RD, 0, 1);
+      put_cand(0, 1, CLS_RD, 1, 1);
+      tick();
+    end
+    expect_value("saturation: rd_allow", cas_if.rd_allow[0], 0);
+    // The reset clears the saturated credit, and its first cycle still shows it to the checker
+    reset_block(2);
+    flagged = checker_fires - fires_before;
+    checker_fires = fires_before;
+    expect_value("saturation: flagged by the checker", (flagged > 0) ? 1 : 0, 1);
+    expect_value("saturation: model reached the limit", (cas_model.saturated_hits > 0) ? 1 : 0, 1);
+    cas_model.saturated_hits = 0;
+  endtask
+
+  // DIRECTED: EMERGENCY CREDIT OUTSIDE EMERGENCY
+  // Reads at full rate charge the emergency read credit 448 more than its refill of 64 each cycle.
+  // Outside emergency it holds at 64 - 2 * 256 = -448 instead of reaching -2^23 after 18,726
+  // cycles. At the rise it needs 11 refills to reach 256, so the reads are withheld in the first
+  // 11 cycles of emergency and pass from the 12th.
+  task automatic case_emer_floor();
+    int withheld;
+    set_defaults();
+    cfg_if.cfg.rd_depth[0] = DEPTH_W'(2);
+    reset_block(2);
+    quiet(2);
+    for (int i = 0; i < 20_000; i++) begin
+      put_cand(0, 0, CLS_RD, 0);
+      put_cand(0, 1, CLS_RD, 1);
+      tick();
+    end
+    expect_value("emergency floor: reads passed in the last cycle",
+                 int'(issue_if.lane[0][0].valid) + int'(issue_if.lane[0][1].valid), 2);
+    expect_value("emergency floor: emergency read credit", int'(u_cas.emer_rd_credit[0]), -448);
+    expect_value("emergency floor: emer_rd_allow", cas_if.emer_rd_allow[0], 0);
+    emergency = 1'b1;
+    withheld  = 0;
+    for (int i = 0; i < 40; i++) begin
+      put_cand(0, 0, CLS_RD, 0);
+      tick();
+      if (issue_if.lane[0][0].valid) break;
+      withheld++;
+    end
+    expect_value("emergency rise: cycles withheld", withheld, 11);
+    emergency = 1'b0;
+  endtask
+
+  // DIRECTED: EMERGENCY CREDIT DEBT
+  // In emergency 100 cycles of two exempt reads take the emergency read credit from 512 to
+  // 512 - 100 * 448 = -44288, which is kept and repaid in 696 refills of 64. A second such debt
+  // of -44544 comes down to -448 in the first update outside emergency, and 11 refills repay it.
+  task automatic case_emer_debt();
+    set_defaults();
+    cfg_if.cfg.rd_depth[0] = DEPTH_W'(2);
+    reset_block(2);
+    quiet(2);
+    emergency = 1'b1;
+    expect_value("emergency debt: full before the reads", cas_if.emer_rd_allow[0], 2);
+    for (int i = 0; i < 100; i++) begin
+      put_cand(0, 0, CLS_RD, 0, 1);
+      put_cand(0, 1, CLS_RD, 1, 1);
+      tick();
+    end
+    expect_value("emergency debt: emergency read credit", int'(u_cas.emer_rd_credit[0]), -44288);
+    quiet(695);
+    expect_value("emergency debt: emer_rd_allow 695 cycles after", cas_if.emer_rd_allow[0], 0);
+    tick();
+    expect_value("emergency debt: emer_rd_allow 696 cycles after", cas_if.emer_rd_allow[0], 1);
+    for (int i = 0; i < 100; i++) begin
+      put_cand(0, 0, CLS_RD, 0, 1);
+      put_cand(0, 1, CLS_RD, 1, 1);
+      tick();
+    end
+    emergency = 1'b0;
+    tick();
+    expect_value("emergency fall: emergency read credit", int'(u_cas.emer_rd_credit[0]), -448);
+    emergency = 1'b1;
+    quiet(10);
+    expect_value("emergency fall: emer_rd_allow 10 cycles after", cas_if.emer_rd_allow[0], 0);
+    tick();
+    expect_value("emergency fall: emer_rd_allow 11 cycles after", cas_if.emer_rd_allow[0], 1);
+    emergency = 1'b0;
   endtask
 
   // DIRECTED: FULL RATE IS TRANSPARENT
@@ -728,14 +842,21 @@ module tb_budget;
     end
   endtask
 
-  // Every random run must reach each headroom of the split, an older flag and a credit floor
+  // Every random run must reach each headroom of the split, an older flag and a debt deeper than the
+  // depth, and no credit may saturate
   task automatic check_reach();
     for (int h = 0; h < 5; h++) begin
       expect_value($sformatf("random run reached headroom %0d", h), (headroom_seen[h] > 0) ? 1 : 0,
                    1);
     end
     expect_value("random run reached an older flag", (older_seen > 0) ? 1 : 0, 1);
-    expect_value("random run reached a credit floor", (cas_model.floor_hits > 0) ? 1 : 0, 1);
+    expect_value("random run reached a debt below minus the depth",
+                 (cas_model.deep_hits > 0) ? 1 : 0, 1);
+    expect_value("random run saturated no credit", cas_model.saturated_hits, 0);
+    expect_value("random run kept an emergency debt below minus the depth",
+                 (cas_model.emer_deep_hits > 0) ? 1 : 0, 1);
+    expect_value("random run met the emergency floor outside emergency",
+                 (cas_model.emer_floor_hits > 0) ? 1 : 0, 1);
   endtask
 
   // SUMMARY
@@ -805,18 +926,24 @@ module tb_budget;
     for (int phase = 0; phase < 4; phase++) case_split_replay(phase);
     case_min_share();
     case_emergency();
-    case_credit_floor();
+    case_credit_debt();
+    case_credit_saturation();
+    case_emer_floor();
+    case_emer_debt();
     case_transparent();
     set_defaults();
     reset_block(2);
     headroom_seen = '{default: 0};
     older_seen = 0;
-    cas_model.floor_hits = 0;
+    cas_model.deep_hits = 0;
+    cas_model.emer_deep_hits = 0;
+    cas_model.emer_floor_hits = 0;
     random_run(RANDOM_CYCLES);
     check_reach();
-    $display("headroom 0..4: %0d %0d %0d %0d %0d, older flag %0d, credit floor %0d",
+    $display("headroom 0..4: %0d %0d %0d %0d %0d, older flag %0d, deep debt %0d %0d emergency",
              headroom_seen[0], headroom_seen[1], headroom_seen[2], headroom_seen[3],
-             headroom_seen[4], older_seen, cas_model.floor_hits);
+             headroom_seen[4], older_seen, cas_model.deep_hits, cas_model.emer_deep_hits);
+    $display("emergency floor met outside emergency %0d", cas_model.emer_floor_hits);
     finish_run();
   end
 

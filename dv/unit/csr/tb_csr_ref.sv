@@ -13,7 +13,7 @@ package tb_csr_ref_pkg;
   localparam int RECIP_OFFSET = 'h5FC;
   localparam int STATS_FIRST = 'h800;
   localparam int STATS_LAST = 'hCFC;
-  localparam int NUM_FLAGS = 45;
+  localparam int NUM_FLAGS = 48;
   localparam int NUM_CAUSES = 10;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
@@ -130,7 +130,7 @@ package tb_csr_ref_pkg;
       row('h008, "STATUS", 1, "STEP1", 14, 12, ACC_RO, '{0});
       row('h008, "STATUS", 1, "LOOP_SAFE", 15, 15, ACC_RO, '{0});
       row('h00C, "CLAMP_FLAGS0", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
-      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 12, 0, ACC_W1C, '{0});
+      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 15, 0, ACC_W1C, '{0});
       row('h014, "CLAMP_COUNT", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h018, "INT_STATUS", 1, "CAUSE", 9, 0, ACC_W1C, '{0});
       row('h01C, "INT_ENABLE", 1, "ENABLE", 9, 0, ACC_RW, '{0});
@@ -158,7 +158,7 @@ package tb_csr_ref_pkg;
       row('h164, "REF_CFG0", 1, "TREFI", 15, 0, ACC_RW, '{1248});
       row('h164, "REF_CFG0", 1, "POSTPONE", 19, 16, ACC_RW, '{4});
       row('h164, "REF_CFG0", 1, "PULLIN", 23, 20, ACC_RW, '{4});
-      row('h168, "REF_CFG1", 1, "EXEMPT_TIMEOUT", 15, 0, ACC_RW, '{256});
+      row('h168, "REF_CFG1", 1, "PULLIN_TIMEOUT", 15, 0, ACC_RW, '{256});
       row('h16C, "RAA_CFG0", 1, "RAAIMT", 8, 0, ACC_RW, '{32});
       row('h16C, "RAA_CFG0", 1, "RAAMMT", 24, 16, ACC_RW, '{96});
       row('h170, "RAA_CFG1", 1, "REF_DEC", 8, 0, ACC_RW, '{32});
@@ -345,6 +345,14 @@ package tb_csr_ref_pkg;
       work[r.offset] = (work[r.offset] & ~f.mask()) | (v & f.mask());
     endfunction
 
+    function longint unsigned get_snapshot(string reg_name, string field_name);
+      reg_def   r;
+      field_def f;
+      r = by_name[reg_name];
+      f = r.find(field_name);
+      return (snapshot[r.offset] & f.mask()) >> f.lsb;
+    endfunction
+
     function longint unsigned active_field(string reg_name, string field_name);
       reg_def    r;
       field_def  f;
@@ -424,6 +432,7 @@ package tb_csr_ref_pkg;
     function void sanitize();
       longint unsigned bucket_len, window, period, tfaw, ceiling, chan, rank_min;
       longint unsigned subch[2];
+      longint unsigned share_own, share_subch, share_chan, bound_own, bound_caps, rate_min;
 
       work = snapshot;
 
@@ -461,7 +470,11 @@ package tb_csr_ref_pkg;
         put(name, "LIMIT", limit);
         rank_min = lmin(rank_min, limit);
       end
-      put("MIN_SHARE", "SHARE", lmin(lmax(get("MIN_SHARE", "SHARE"), 1), rank_min));
+      share_own = lmin(lmax(get("MIN_SHARE", "SHARE"), 1), rank_min);
+      // Consistency: four shares within the smaller subchannel limit, eight within the channel
+      share_subch = lmin(share_own, lmax(lmin(subch[0], subch[1]) / 4, 1));
+      share_chan = lmin(share_subch, lmax(chan / 8, 1));
+      put("MIN_SHARE", "SHARE", share_chan);
 
       for (int s = 0; s < 2; s++) begin
         rule_rate($sformatf("RD_CAP%0d", s), "RATE");
@@ -474,11 +487,19 @@ package tb_csr_ref_pkg;
       put("EMER_ACT_LIMIT", "LIMIT", lmin(lmax(get("EMER_ACT_LIMIT", "LIMIT"), 1), ceiling));
       rule_rate("EMER_COL_RATE", "RD_RATE");
       rule_rate("EMER_COL_RATE", "WR_RATE");
-      put("STARVE_BOUND", "BOUND", lmax(get("STARVE_BOUND", "BOUND"), 16));
+      bound_own = lmax(get("STARVE_BOUND", "BOUND"), 16);
+      // Consistency: the slowest read or write cap serves one command of each of four ranks
+      rate_min = 512;
+      for (int s = 0; s < 2; s++) begin
+        rate_min = lmin(rate_min, get($sformatf("RD_CAP%0d", s), "RATE"));
+        rate_min = lmin(rate_min, get($sformatf("WR_CAP%0d", s), "RATE"));
+      end
+      bound_caps = lmax(bound_own, (1024 + rate_min - 1) / rate_min);
+      put("STARVE_BOUND", "BOUND", bound_caps);
       put("REF_CFG0", "TREFI", lmax(get("REF_CFG0", "TREFI"), 64));
       put("REF_CFG0", "POSTPONE", lmin(lmax(get("REF_CFG0", "POSTPONE"), 1), 8));
       put("REF_CFG0", "PULLIN", lmin(get("REF_CFG0", "PULLIN"), 8));
-      rule_nonzero("REF_CFG1", "EXEMPT_TIMEOUT");
+      rule_nonzero("REF_CFG1", "PULLIN_TIMEOUT");
       rule_nonzero("RAA_CFG0", "RAAIMT");
       put("RAA_CFG0", "RAAMMT", lmax(get("RAA_CFG0", "RAAMMT"), get("RAA_CFG0", "RAAIMT")));
       put("RAA_CFG1", "REF_DEC", lmin(get("RAA_CFG1", "REF_DEC"), get("RAA_CFG0", "RAAMMT")));
@@ -523,11 +544,33 @@ package tb_csr_ref_pkg;
       rule_nonzero("TT_RUNS", "GOOD_RUN");
       rule_nonzero("PD_IDLE", "CYCLES");
 
-      // A field is clamped when its committed value differs from the snapshot
+      // A field is clamped when its committed value differs from the snapshot. MIN_SHARE and
+      // STARVE_BOUND count each rule that changed them, with its own flag.
       new_flags = '0;
       new_count = 0;
+      if (share_own != get_snapshot("MIN_SHARE", "SHARE")) begin
+        new_flags[16] = 1'b1;
+        new_count++;
+      end
+      if (share_subch != share_own) begin
+        new_flags[45] = 1'b1;
+        new_count++;
+      end
+      if (share_chan != share_subch) begin
+        new_flags[46] = 1'b1;
+        new_count++;
+      end
+      if (bound_own != get_snapshot("STARVE_BOUND", "BOUND")) begin
+        new_flags[25] = 1'b1;
+        new_count++;
+      end
+      if (bound_caps != bound_own) begin
+        new_flags[47] = 1'b1;
+        new_count++;
+      end
       foreach (regs[i]) begin
         if (!is_shadow(regs[i].offset)) continue;
+        if (regs[i].name inside {"MIN_SHARE", "STARVE_BOUND"}) continue;
         foreach (regs[i].fields[j]) begin
           bit [31:0] m = regs[i].fields[j].mask();
           if ((work[regs[i].offset] & m) != (snapshot[regs[i].offset] & m)) begin

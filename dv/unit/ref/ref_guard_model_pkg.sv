@@ -72,7 +72,7 @@ package ref_guard_model_pkg;
         for (int r = 0; r < RANKS; r++) begin
           view.urgent[s][r] = debt[s][r] >= postpone;
           view.pullin[s][r] = request[s][r];
-          view.col_exempt[s][r] = view.urgent[s][r] || view.pullin[s][r];
+          view.col_exempt[s][r] = view.urgent[s][r];  // the pull-in request exempts nothing
           view.rfm_req[s][r] = 0;
           for (int b = 0; b < BANKS; b++) begin
             view.act_block[s][r][b] = raa[s][r][b] >= raammt;
@@ -96,7 +96,7 @@ package ref_guard_model_pkg;
       int trefi = int'(cfg.trefi);
       int postpone = int'(cfg.postpone_limit);
       int floor_debt = -int'(cfg.pullin_limit);
-      int timeout = int'(cfg.exempt_timeout);
+      int timeout = int'(cfg.pullin_timeout);
       int imt = int'(cfg.raaimt);
       int mmt = int'(cfg.raammt);
       int dec = int'(cfg.raa_ref_dec);

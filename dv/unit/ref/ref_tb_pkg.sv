@@ -64,7 +64,7 @@ package ref_tb_pkg;
       cfg_next.trefi          = TREFI_W'(trefi);
       cfg_next.postpone_limit = REF_LIMIT_W'(postpone);
       cfg_next.pullin_limit   = REF_LIMIT_W'(pullin);
-      cfg_next.exempt_timeout = TIMEOUT_W'(timeout);
+      cfg_next.pullin_timeout = TIMEOUT_W'(timeout);
     endtask
 
     task set_raa(int raaimt, int raammt, int ref_dec);
@@ -277,7 +277,13 @@ package ref_tb_pkg;
       // Pay two refreshes so the debt is 2, then stall until the time-out
       clear_lanes(); put(0, 0, CLS_REF_AB, 0); cycle_end();
       clear_lanes(); put(0, 0, CLS_REF_AB, 0); cycle_end();
-      repeat (30) begin
+      repeat (5) begin
+        clear_lanes(); stalls[0][0] = 1; cycle_end();
+      end
+      // A raised request below POSTPONE is a hint and exempts nothing
+      expect_true(model.request[0][0] && !model.view.urgent[0][0], "pull-in not raised by the stall");
+      expect_true(!model.view.col_exempt[0][0], "pull-in request exempted reads and writes");
+      repeat (25) begin
         clear_lanes(); stalls[0][0] = 1; cycle_end();
       end
       expect_true(model.locked[0][0] && !model.request[0][0], "pull-in did not time out");
