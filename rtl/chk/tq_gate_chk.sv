@@ -20,9 +20,14 @@ module tq_gate_chk
   localparam int unsigned FIRST_OFFER_CYCLE = 2;  // cycles after reset before offer 1 is decided
   localparam int unsigned LAST_RESET_CYCLE = 4;  // offer 3
   localparam int unsigned COUNT_W = 3;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(NUM_SLOTS - 1);
+  localparam int unsigned CA_ONE_WORD = 1;  // CA1 high in the first word
 
-  // Failures are counted for testbenches that run on past the first one
+  // Failures are counted for testbenches that run on past the first one. The slot 7 checks also
+  // count their own, so a testbench can tell that they fired.
   int unsigned failures = 0;
+  int unsigned offer_spill_failures = 0;
+  int unsigned phy_spill_failures = 0;
 
   // A unit testbench that offers overlapping scopes on purpose turns the bank obligation off
   bit relax_banks;
@@ -49,6 +54,46 @@ module tq_gate_chk
         if (cand[s][c].two_cycle && cand[s][c].slot != SLOT_W'(NUM_SLOTS - 1))
           occupied[s][c][cand[s][c].slot+1] = 1'b1;
       end
+    end
+  end
+
+  // SLOT 7 INTO THE NEXT OFFER
+  // A two-cycle command in slot 7 puts its second word in slot 0 of the next offer. The scheduler
+  // offers nothing in that slot while such a candidate is in flight, and the PHY lanes of the next
+  // cycle carry nothing in it.
+  logic [NUM_SUBCH-1:0] offer_spill;
+  logic [NUM_SUBCH-1:0] offer_spill_q;
+  logic [NUM_SUBCH-1:0] offer_slot0;
+  logic [NUM_SUBCH-1:0] phy_spill;
+  logic [NUM_SUBCH-1:0] phy_spill_q;
+  logic [NUM_SUBCH-1:0] phy_slot0;
+
+  always_comb begin
+    offer_spill = '0;
+    offer_slot0 = '0;
+    phy_spill   = '0;
+    phy_slot0   = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (cand[s][c].valid && cand[s][c].two_cycle && cand[s][c].slot == LAST_SLOT)
+          offer_spill[s] = 1'b1;
+        if (cand[s][c].valid && cand[s][c].slot == '0) offer_slot0[s] = 1'b1;
+      end
+      for (int l = 0; l < NUM_PASS; l++) begin
+        if (phy_valid[s][l] && !phy_ca0[s][l][CA_ONE_WORD] && phy_slot[s][l] == LAST_SLOT)
+          phy_spill[s] = 1'b1;
+        if (phy_valid[s][l] && phy_slot[s][l] == '0) phy_slot0[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_spill_q <= '0;
+      phy_spill_q   <= '0;
+    end else begin
+      offer_spill_q <= offer_spill;
+      phy_spill_q   <= phy_spill;
     end
   end
 
@@ -135,6 +180,14 @@ module tq_gate_chk
       end
     end
 
+    a_ca_free_next_offer :
+    assert property (@(posedge clk) disable iff (!rst_n) !(offer_spill_q[s] && offer_slot0[s]))
+    else begin
+      failures++;
+      offer_spill_failures++;
+      $error("subchannel %0d offers slot 0 under the second word of a slot 7 candidate", s);
+    end
+
     for (genvar c = 0; c < NUM_CAND; c++) begin : g_cand
       // RESET OUTCOMES
       a_quiet_before_offer_one :
@@ -218,6 +271,14 @@ module tq_gate_chk
     else begin
       failures++;
       $error("lanes of subchannel %0d out of offer order", s);
+    end
+
+    a_phy_ca_free_next_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) !(phy_spill_q[s] && phy_slot0[s]))
+    else begin
+      failures++;
+      phy_spill_failures++;
+      $error("PHY lanes of subchannel %0d use slot 0 under the second word of a slot 7 command", s);
     end
 
     a_accept :

@@ -63,6 +63,7 @@ module tb_gate;
   int unsigned     directed_errors;
   int unsigned     sched_errors;
   int unsigned     sched_passes;
+  int unsigned     chk_expected;
   int unsigned     sched_replays;
   int unsigned     hits_by_class                                        [NUM_OUTCOMES][NUM_CLASSES];
   int unsigned     hits_by_index                                        [NUM_OUTCOMES][   NUM_CAND];
@@ -203,9 +204,20 @@ module tb_gate;
     end
   endfunction
 
+  // Subchannels whose last offer put a two-cycle candidate in slot 7
+  logic [NUM_SUBCH-1:0] spill_last;
+
   // One cycle: drive after the rising edge, compare in the middle, advance the model at the edge
   task automatic run_cycle(input stim_t stim);
     drive(stim);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      spill_last[s] = 1'b0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (stim.rst_n && stim.cand[s][c].valid && stim.cand[s][c].two_cycle &&
+            stim.cand[s][c].slot == SLOT_W'(NUM_SLOTS - 1))
+          spill_last[s] = 1'b1;
+      end
+    end
     @(negedge clk);
     model.decide(stim);
     sample_dut();
@@ -339,6 +351,7 @@ module tb_gate;
   function automatic void random_offer(ref stim_t stim, input int s);
     logic [NUM_SLOTS:0] busy;
     busy = '0;
+    busy[0] = spill_last[s];
     for (int c = 0; c < NUM_CAND; c++) begin
       if ($urandom_range(99) >= valid_pct) continue;
       for (int attempt = 0; attempt < 6; attempt++) begin
@@ -530,6 +543,8 @@ module tb_gate;
     case_errors = 0;
     case_checks = 0;
     case_files = 0;
+    chk_expected = 0;
+    spill_last = '0;
     valid_pct = 80;
     avoid_held_pct = 90;
     overlap_pct = 30;
@@ -563,7 +578,10 @@ module tb_gate;
     test_col_permits();
     test_col_exempt();
     test_exempt_classes();
-    if (illegal_offers) test_order();
+    if (illegal_offers) begin
+      test_order();
+      test_slot7_spill();
+    end
     if ($value$plusargs("cases=%s", case_index)) replay_cases(case_index);
     test_starvation();
     test_bound_change();
@@ -574,7 +592,8 @@ module tb_gate;
 
     chk_failures = dut.u_chk.failures;
     missing = missing_coverage();
-    pass = mismatches == 0 && directed_errors == 0 && sched_errors == 0 && chk_failures == 0 &&
+    pass = mismatches == 0 && directed_errors == 0 && sched_errors == 0 &&
+           chk_failures == chk_expected &&
            missing == 0 && directed_checks > 0 && case_errors == 0;
     mode = illegal_offers ? "illegal" : "legal";
     summary = $sformatf("tb_gate seed=%0d offers=%s cycles=%0d mismatches=%0d", seed, mode, cycle,
@@ -594,7 +613,13 @@ module tb_gate;
       $sformatf(" case_files=%0d case_errors=%0d/%0d", case_files, case_errors, case_checks)
     };
     summary = {
-      summary, $sformatf(" checker_failures=%0d coverage_holes=%0d", chk_failures, missing)
+      summary,
+      $sformatf(
+          " checker_failures=%0d (expected %0d) coverage_holes=%0d",
+          chk_failures,
+          chk_expected,
+          missing
+      )
     };
     $display("%s %s", summary, pass ? "PASS" : "FAIL");
     if (!pass) $fatal(1);

@@ -232,6 +232,7 @@ task automatic replay_case(string path);
         cand_t cand;
         cand = make_cand(lines[i].cls, lines[i].rank, lines[i].bg, lines[i].ba, lines[i].slot);
         cand.two_cycle = lines[i].two_cycle;
+        cand.ca0[1] = !lines[i].two_cycle;
         if (lines[i].raw) begin
           cand.ca0 = lines[i].ca0;
           cand.ca1 = lines[i].ca1;

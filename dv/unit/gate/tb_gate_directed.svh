@@ -240,6 +240,51 @@ task automatic test_order();
   idle(HOLD_OFFERS);
 endtask
 
+// SLOT 7 INTO THE NEXT OFFER (an illegal offer that only the bound checker notices)
+task automatic test_slot7_spill();
+  stim_t       stim;
+  int unsigned failures_before;
+  int unsigned offer_before;
+  int unsigned phy_before;
+
+  // Slot 0 of the other subchannel and slot 1 of the same one are free
+  failures_before = dut.u_chk.failures;
+  stim = empty_stim();
+  stim.cand[0][0] = make_cand(CLS_RD, 0, 0, 0, 7);
+  run_cycle(stim);
+  stim = empty_stim();
+  stim.cand[0][0] = make_cand(CLS_PRE_PB, 1, 0, 0, 1);
+  stim.cand[1][0] = make_cand(CLS_PRE_PB, 1, 0, 0, 0);
+  run_cycle(stim);
+  idle(2);
+  expect_true("slot 7 legal", dut.u_chk.failures == failures_before, $sformatf(
+              "the checker failed %0d times", dut.u_chk.failures - failures_before));
+
+  // A precharge in slot 0 under the second word of a slot 7 read, both passed
+  failures_before = dut.u_chk.failures;
+  offer_before = dut.u_chk.offer_spill_failures;
+  phy_before = dut.u_chk.phy_spill_failures;
+  stim = empty_stim();
+  stim.cand[0][0] = make_cand(CLS_RD, 0, 1, 0, 7);
+  run_cycle(stim);
+  expect_outcome("slot 7 read", 0, 0, OUT_PASS);
+  stim = empty_stim();
+  stim.cand[0][0] = make_cand(CLS_PRE_PB, 1, 1, 0, 0);
+  run_cycle(stim);
+  expect_outcome("slot 0 after slot 7", 0, 0, OUT_PASS);
+  idle(2);
+  expect_true("slot 7 offer", dut.u_chk.offer_spill_failures == offer_before + 1, $sformatf(
+              "scheduler-side check fired %0d times, expected once",
+              dut.u_chk.offer_spill_failures - offer_before));
+  expect_true("slot 7 phy", dut.u_chk.phy_spill_failures == phy_before + 1, $sformatf(
+              "PHY-side check fired %0d times, expected once",
+              dut.u_chk.phy_spill_failures - phy_before));
+  expect_true("slot 7 only", dut.u_chk.failures == failures_before + 2, $sformatf(
+              "the checker failed %0d times, expected twice", dut.u_chk.failures - failures_before));
+  chk_expected += 2;
+  idle(HOLD_OFFERS);
+endtask
+
 // FIRST LEGAL SLOT
 task automatic test_first_slot();
   for (int slot = 0; slot < NUM_SLOTS; slot++) begin

@@ -86,6 +86,7 @@ package tb_gate_pkg;
     cand.slot      = SLOT_W'(slot);
     cand.two_cycle = is_two_cycle(cls);
     cand.ca0       = CA_W'($urandom);
+    cand.ca0[1]    = !cand.two_cycle;  // CA1 low: two CA words
     cand.ca1       = CA_W'($urandom);
     cand.stamp     = $urandom;
     return cand;
