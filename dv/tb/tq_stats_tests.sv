@@ -317,7 +317,7 @@ package tq_stats_test_pkg;
         mon.expect_cause(INT_TELEM_REJECT, t + 4);
       end
       if (reason inside {-1, REJ_SLEW}) begin
-        int y = dimm[d].filter(used);
+        int y = dimm[d].filter(used, temp[d].restart);
         if (temp[d].healthy) set_step(d, tq_stats_dimm::next_step(dimm[d].step, y, therm_up, hyst), t + 7);
       end
       if (!temp[d].healthy) set_step(d, safe_step, t + 3);
@@ -411,8 +411,10 @@ package tq_stats_test_pkg;
     endtask
 
     // Every source's values in order, one time per cycle, and a bounded delay from each event.
-    // With lossy set (OVERFLOW read 1) events may be missing, so an entry is matched to the first
-    // event of its source that fits its time.
+    // An entry is matched to the first expected event of its code and argument with its value
+    // (with lossy set, OVERFLOW read 1, also one that fits its time), and the earlier events of the
+    // same source are then lost. Two PHY lanes can log forced passes of one rank in the same cycle,
+    // in either order, so the source of a forced pass is its lane.
     function longint lag_of(tq_log_entry_t e, tq_log_event_t x);
       // The time is that of the offer the gate decides, in C2 two cycles after it was made. Times
       // just after a reset can be those of offers made in reset, below zero.
@@ -438,14 +440,29 @@ package tq_stats_test_pkg;
         end
         if (i == 0 || signed'(entries[i].time_value) > signed'(last_time)) last_time = entries[i].time_value;
         foreach (exp[k])
-          if (exp[k].code == entries[i].code && exp[k].arg == entries[i].arg &&
-              (!lossy || (lag_of(entries[i], exp[k]) inside {[-2:4]} && exp[k].value == entries[i].value))) begin
+          if (exp[k].code == entries[i].code && exp[k].arg == entries[i].arg && exp[k].value == entries[i].value &&
+              (!lossy || lag_of(entries[i], exp[k]) inside {[-2:4]})) begin
             found = k;
             break;
           end
+        if (found < 0 && !lossy)
+          foreach (exp[k])
+            if (exp[k].code == entries[i].code && exp[k].arg == entries[i].arg) begin
+              found = k;
+              break;
+            end
         if (found < 0) begin
           fail($sformatf("log entry %0d code=%0d arg=%0d value=%0d time=%0d was not expected", i, entries[i].code,
                          entries[i].arg, entries[i].value, entries[i].time_value));
+          // the events of its code and argument and the entries around it, for the diagnosis
+          foreach (mon.log_expected[k])
+            if (mon.log_expected[k].code == entries[i].code && mon.log_expected[k].arg == entries[i].arg)
+              $display("INFO %s   expected code=%0d arg=%0d value=%0d cycle=%0d lag=%0d", name, entries[i].code,
+                       entries[i].arg, mon.log_expected[k].value, mon.log_expected[k].cycle,
+                       lag_of(entries[i], mon.log_expected[k]));
+          for (int j = (i > 8) ? i - 8 : 0; j < entries.size() && j <= i + 4; j++)
+            $display("INFO %s   entry %0d code=%0d arg=%0d value=%0d time=%0d", name, j, entries[j].code,
+                     entries[j].arg, entries[j].value, entries[j].time_value);
           continue;
         end
         if (exp[found].value != entries[i].value)
@@ -460,7 +477,7 @@ package tq_stats_test_pkg;
                          exp[found].cycle + lag));
         matched[entries[i].code]++;
         for (int k = found - 1; k >= 0; k--)
-          if (exp[k].code == entries[i].code && exp[k].arg == entries[i].arg) begin
+          if (exp[k].source == exp[found].source) begin
             exp.delete(k);
             found--;
             lost++;
@@ -470,6 +487,7 @@ package tq_stats_test_pkg;
       foreach (matched[c]) $display("MEASURED %s seed=%0d log_code=%0d entries=%0d", name, seed, c, matched[c]);
       $display("MEASURED %s seed=%0d log_entries=%0d lost_before_last_entry=%0d time_inversions=%0d lag_from_event_cycles=%0d..%0d",
                name, seed, entries.size(), lost, inversions, lag_min, lag_max);
+      if (!lossy && lost > 0) fail($sformatf("%0d expected events are missing before the last entry", lost));
       foreach (exp[k])
         if (!lossy && exp[k].cycle + 4 < log_cutoff) begin
           fail($sformatf("expected event code=%0d arg=%0d value=%0d of cycle %0d is missing from the log", exp[k].code,

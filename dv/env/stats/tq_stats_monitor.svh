@@ -3,6 +3,7 @@ typedef struct {
   int arg;
   int value;
   longint cycle;  // cycle the event is expected at the statistics unit
+  int source;     // the log's pending-event source that carries it
 } tq_log_event_t;
 
 // STATISTICS REFERENCE AND PORT MONITOR
@@ -137,12 +138,15 @@ class tq_stats_monitor;
     return events[i].exists(c) ? events[i][c] : 0;
   endfunction
 
-  function void expect_log(int code, int arg, int value, longint c);
+  // The code and argument name the source of an event, except for forced passes: each PHY lane
+  // is a source of its own, so the caller gives the lane (2s + l).
+  function void expect_log(int code, int arg, int value, longint c, int lane = -1);
     tq_log_event_t e;
     e.code = code;
     e.arg = arg;
     e.value = value;
     e.cycle = c;
+    e.source = lane < 0 ? 256 * code + arg : 256 * code + 128 + lane;
     log_expected.push_back(e);
   endfunction
 
@@ -244,6 +248,7 @@ class tq_stats_monitor;
     decisions++;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       bit withheld[3][NUM_RANKS];
+      int lane = 0;  // passes take the PHY lanes in offer order
       foreach (withheld[k, r]) withheld[k][r] = 1'b0;
       for (int j = 0; j < NUM_CAND; j++) begin
         outcome_e res = pre_res[s][j];
@@ -263,13 +268,14 @@ class tq_stats_monitor;
           res = accepted ? OUT_PASS : OUT_THROTTLE;
         end
         if (!accepted) port_leaveouts++;
+        else lane++;
         if (res == OUT_THROTTLE) begin
           withheld[kind][rank] = 1'b1;
           any = 1'b1;
         end
         if (res == OUT_PASS_FORCED) begin
           add(C_FORCED, d);
-          expect_log(6, 4 * s + rank, int'(cls), d);
+          expect_log(6, 4 * s + rank, int'(cls), d, NUM_PASS * s + lane - 1);
           expect_cause(INT_STARVE, d + 2);
         end
       end

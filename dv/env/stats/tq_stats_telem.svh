@@ -11,6 +11,7 @@ class tq_stats_stream;
   int bad, good;
   bit healthy;
   bit armed;
+  bit restart;  // the last sample was used with no reference, so it restarts the filter
   longint last_strobe;
 
   function new();
@@ -34,6 +35,7 @@ class tq_stats_stream;
     armed = 1'b1;
     last_strobe = strobe;
     used = value;
+    restart = 1'b0;
     if ((status & mask) != 0) reason = REJ_STATUS;
     else if (value < min || value > max) reason = REJ_RANGE;
     else begin
@@ -55,6 +57,7 @@ class tq_stats_stream;
         ref_valid = 1'b0;
       end
     end else begin
+      restart = !ref_valid;
       bad = 0;
       if (good < 255) good++;
       ref_value = used;
@@ -87,10 +90,10 @@ class tq_stats_dimm;
     step = 0;
   endfunction
 
-  // Round to nearest, ties to even
-  function int filter(int x);
+  // Round to nearest, ties to even. A restart fills the history with x.
+  function int filter(int x, bit restart);
     longint sum = 0, q, r;
-    for (int k = 11; k > 0; k--) history[k] = history[k-1];
+    for (int k = 11; k > 0; k--) history[k] = restart ? x : history[k-1];
     history[0] = x;
     foreach (history[k]) sum += longint'(coef[k]) * history[k];
     q = sum >>> 10;
