@@ -39,11 +39,13 @@ all: lint elab test
 -include dv/tb/ref.mk
 -include dv/tb/pwr.mk
 -include dv/tb/stats.mk
+-include dv/tb/therm.mk
 -include syn/flow.mk
 -include dv/model/model.mk
 -include dv/tb_reg/reg.mk
 -include dv/formal/formal.mk
 -include dv/cov/coverage.mk
+-include dv/gate/gate.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@test -n "$(strip $^)" || { echo "FAIL: test (no unit or top-level test is defined)"; exit 1; }

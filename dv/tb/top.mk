@@ -4,7 +4,7 @@ TOP_LOGS     := $(TEST_LOGS)
 TOP_TB_SRCS  := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/env/cmd/tq_cmd_if.sv dv/env/pwr/tq_pwr_if.sv \
                 dv/env/cmd/tq_cmd_env_pkg.sv dv/env/pwr/tq_pwr_env_pkg.sv dv/tb/tq_top_tests.sv \
                 dv/tb/tq_ref_tests.sv \
-                dv/tb/tq_pwr_tests.sv dv/tb/tq_stats_tests.sv dv/tb/tb_top.sv
+                dv/tb/tq_pwr_tests.sv dv/tb/tq_stats_tests.sv dv/tb/tq_therm_tests.sv dv/tb/tb_top.sv
 TOP_DEPS     := $(TOP_TB_SRCS) $(wildcard dv/env/*/*.svh dv/env/*/*.sv) \
                 $(wildcard rtl/*/*.sv rtl/*.f rtl/*/*.f)
 TOP_CASES    := $(wildcard dv/tests/cases/*.txt)

@@ -4,6 +4,7 @@ interface tq_telem_if;
 
   logic                                  pwr_valid;  // new smoothed power value
   logic     [      MW_W-1:0]             pwr_mw;
+  logic     [      MW_W-1:0]             pwr_raw;  // last accepted unfiltered sample, held
   pwr_src_e                              pwr_src;
   logic                                  src_switch;  // source changed this cycle
   logic     [ NUM_DIMMS-1:0]             temp_valid;  // new smoothed temperature
@@ -17,6 +18,7 @@ interface tq_telem_if;
   modport telem(
       output pwr_valid,
       output pwr_mw,
+      output pwr_raw,
       output pwr_src,
       output src_switch,
       output temp_valid,
@@ -30,6 +32,7 @@ interface tq_telem_if;
   modport unit(
       input pwr_valid,
       input pwr_mw,
+      input pwr_raw,
       input pwr_src,
       input src_switch,
       input temp_valid,

@@ -15,6 +15,7 @@ module tq_fir_graph
 
     output logic                                out_valid,
     output logic [       TAG_W-1:0]             out_tag,
+    output logic [         X_W-1:0]             out_x,      // the input, level with its products
     output logic [FIR_DISTINCT-1:0][PROD_W-1:0] product     // in FIR_COEF order, two's complement
 );
 
@@ -64,6 +65,7 @@ module tq_fir_graph
 
   always_ff @(posedge clk) begin
     out_tag       <= tag1_q;
+    out_x         <= x1_q[X_W-1:0];
     product[P6]   <= x3_q <<< 1;
     product[P17]  <= x17_q;
     product[P49]  <= (x3_q <<< 4) + x1_q;

@@ -48,6 +48,7 @@ module tq_telem
 
   // POWER CHECK
   logic            pwr_used;
+  logic            pwr_restart;
   logic [MW_W-1:0] pwr_used_value;
   logic            pwr_healthy;
   logic            pwr_healthy_next;
@@ -70,6 +71,7 @@ module tq_telem
       .sample      (pwr_sample_q),
       .status      (pwr_status_q),
       .used        (pwr_used),
+      .restart     (pwr_restart),
       .used_value  (pwr_used_value),
       .reject      (telem_if.pt_reject),
       .healthy     (pwr_healthy),
@@ -78,6 +80,7 @@ module tq_telem
 
   // TEMPERATURE CHECKS
   logic [NUM_DIMMS-1:0]                 temp_used;
+  logic [NUM_DIMMS-1:0]                 temp_restart;
   logic [NUM_DIMMS-1:0][    TEMP_W-1:0] temp_used_value;
   logic [NUM_DIMMS-1:0][NUM_REJECT-1:0] temp_reject;
   logic [NUM_DIMMS-1:0]                 temp_healthy;
@@ -102,6 +105,7 @@ module tq_telem
         .sample      (temp_sample_q),
         .status      (temp_status_q),
         .used        (temp_used[d]),
+        .restart     (temp_restart[d]),
         .used_value  (temp_used_value[d]),
         .reject      (temp_reject[d]),
         .healthy     (temp_healthy[d]),
@@ -115,6 +119,7 @@ module tq_telem
     for (int unsigned d = 0; d < NUM_DIMMS; d++) telem_if.tt_reject |= temp_reject[d];
   end
 
+  assign telem_if.pwr_raw   = pwr_used_value;
   assign telem_if.temp_raw  = temp_used_value;
   assign telem_if.temp_lost = ~temp_healthy;
 
@@ -153,6 +158,8 @@ module tq_telem
   assign telem_if.fallback   = fallback_q;
 
   // SMOOTHING
+  // A used sample that finds its reference invalid (after reset, a stale expiry or a bad run)
+  // restarts its filter, so a stream that comes back is not averaged with its old values.
   tq_fir_filter #(
       .NUM_STREAMS(1),
       .DATA_W     (MW_W),
@@ -161,6 +168,7 @@ module tq_telem
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (pwr_used),
+      .in_seed  (pwr_restart),
       .in_stream(1'b0),
       .in_value (pwr_used_value),
       .out_valid(telem_if.pwr_valid),
@@ -182,6 +190,7 @@ module tq_telem
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (|temp_used),
+      .in_seed  (temp_restart[temp_filter_dimm]),
       .in_stream(temp_filter_dimm),
       .in_value (temp_filter_value),
       .out_valid(telem_if.temp_valid),

@@ -23,6 +23,7 @@ module tq_telem_check
     input logic [      15:0] status,
 
     output logic                  used,         // sample accepted or clamped
+    output logic                  restart,      // used, and the reference was invalid before it
     output logic [    DATA_W-1:0] used_value,   // last used value, also the slew reference
     output logic [NUM_REJECT-1:0] reject,
     output logic                  healthy,
@@ -52,6 +53,7 @@ module tq_telem_check
   logic        [     RUN_W-1:0] good_q;
   logic                         healthy_q;
   logic                         used_q;
+  logic                         restart_q;
   logic        [NUM_REJECT-1:0] reject_q;
 
   // SAMPLE CHECKS
@@ -140,9 +142,11 @@ module tq_telem_check
       good_q       <= '0;
       healthy_q    <= 1'b0;
       used_q       <= 1'b0;
+      restart_q    <= 1'b0;
       reject_q     <= '0;
     end else begin
       used_q    <= sample_valid && !rejected;
+      restart_q <= sample_valid && !rejected && !ref_valid_q;
       reject_q  <= reject_next;
       healthy_q <= healthy_next;
 
@@ -185,6 +189,7 @@ module tq_telem_check
   end
 
   assign used       = used_q;
+  assign restart    = restart_q;
   assign used_value = ref_q;
   assign reject     = reject_q;
   assign healthy    = healthy_q;

@@ -89,12 +89,13 @@ class tq_therm_check;
 
     if (used) begin
       longint acc = 0;
+      bit restart = !ref_valid[d];  // a used sample with no reference restarts the filter
       reference[d] = v;
       ref_valid[d] = 1'b1;
       bad_count[d] = 0;
       if (good_count[d] < 255) good_count[d]++;
       if (good_count[d] >= good_run) healthy[d] = 1'b1;
-      for (int k = TAPS - 1; k > 0; k--) line[d][k] = line[d][k-1];
+      for (int k = TAPS - 1; k > 0; k--) line[d][k] = restart ? v : line[d][k-1];
       line[d][0] = v;
       foreach (coef[k]) acc += longint'(coef[k]) * longint'(line[d][k]);
       filt_at[d][t + 6] = rescale(acc);

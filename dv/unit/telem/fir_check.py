@@ -5,7 +5,7 @@ from pathlib import Path
 
 import numpy as np
 import scipy
-from scipy.signal import lfilter
+from scipy.signal import lfilter, lfilter_zi
 
 TAPS = [6, 17, 49, 100, 152, 188, 188, 152, 100, 49, 17, 6]
 FRAC_BITS = 10
@@ -40,13 +40,20 @@ def main():
     if taps != TAPS or frac != FRAC_BITS or sum(TAPS) != 1 << FRAC_BITS:
         sys.exit(f"FAIL: coefficient table {taps} / 2^{frac} is not the specified one")
 
+    # A "seed" line is an input that restarts its stream
     inputs = {key: [] for key in STREAMS}
+    restarts = {key: [] for key in STREAMS}
     outputs = {key: [] for key in STREAMS}
     for number, line in enumerate(Path(log).read_text().splitlines(), 1):
         fields = line.split()
-        if len(fields) != 3 or fields[0] not in ("in", "out") or fields[1] not in STREAMS:
+        if len(fields) != 3 or fields[0] not in ("in", "seed", "out") or fields[1] not in STREAMS:
             sys.exit(f"FAIL: {log}:{number}: unexpected line '{line}'")
-        (inputs if fields[0] == "in" else outputs)[fields[1]].append(int(fields[2]))
+        if fields[0] == "out":
+            outputs[fields[1]].append(int(fields[2]))
+        else:
+            if fields[0] == "seed":
+                restarts[fields[1]].append(len(inputs[fields[1]]))
+            inputs[fields[1]].append(int(fields[2]))
 
     failed = False
     for key, name in STREAMS.items():
@@ -56,17 +63,29 @@ def main():
             print(f"FAIL: {name}: {len(samples)} inputs, {len(seen)} outputs")
             failed = True
             continue
+        if restarts[key][:1] != [0]:
+            print(f"FAIL: {name}: the first input after reset is not logged as a restart")
+            failed = True
+            continue
 
-        # Sums stay far below 2^53, so the float results are exact integers
-        totals = lfilter(np.array(TAPS, dtype=np.float64), [1.0], samples)
+        # Each restart begins a run from the state of a constant input equal to its first sample.
+        # Sums stay far below 2^53, so the float results are exact integers.
+        b = np.array(TAPS, dtype=np.float64)
+        unit_state = lfilter_zi(b, [1.0])
+        totals = []
+        bounds = restarts[key] + [len(samples)]
+        for start, stop in zip(bounds[:-1], bounds[1:]):
+            run = samples[start:stop]
+            run_totals, _ = lfilter(b, [1.0], run, zi=unit_state * run[0])
+            totals.extend(run_totals)
         expected = [round_half_even(int(round(total)), FRAC_BITS) for total in totals]
         half = 1 << (FRAC_BITS - 1)
         ties = sum(1 for total in totals if int(round(total)) % (1 << FRAC_BITS) == half)
         errors = [abs(a - b) for a, b in zip(expected, seen)]
         worst = max(errors)
         exact = errors.count(0)
-        print(f"{name}: {len(seen)} outputs, {exact} exact, worst {worst} LSB, {ties} ties, "
-              f"range {min(seen)} to {max(seen)}")
+        print(f"{name}: {len(seen)} outputs, {len(restarts[key])} restarts, {exact} exact, "
+              f"worst {worst} LSB, {ties} ties, range {min(seen)} to {max(seen)}")
         if worst > TOLERANCE:
             index = errors.index(worst)
             print(f"FAIL: {name}: output {index} is {seen[index]}, SciPy gives {expected[index]}")

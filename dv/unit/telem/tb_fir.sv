@@ -9,11 +9,13 @@ module tb_fir;
   logic                             rst_n;
 
   logic                             pwr_in_valid;
+  logic                             pwr_in_seed;
   logic [     MW_W-1:0]             pwr_in_value;
   logic                             pwr_out_valid;
   logic [     MW_W-1:0]             pwr_out_value;
 
   logic                             temp_in_valid;
+  logic                             temp_in_seed;
   logic                             temp_in_dimm;
   logic [   TEMP_W-1:0]             temp_in_value;
   logic [NUM_DIMMS-1:0]             temp_out_valid;
@@ -27,6 +29,7 @@ module tb_fir;
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (pwr_in_valid),
+      .in_seed  (pwr_in_seed),
       .in_stream(1'b0),
       .in_value (pwr_in_value),
       .out_valid(pwr_out_valid),
@@ -41,6 +44,7 @@ module tb_fir;
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (temp_in_valid),
+      .in_seed  (temp_in_seed),
       .in_stream(temp_in_dimm),
       .in_value (temp_in_value),
       .out_valid(temp_out_valid),
@@ -55,6 +59,7 @@ module tb_fir;
   int          sent     [3];  // power, DIMM 0, DIMM 1
   int          received [3];
   int          level    [3];
+  int          seeds    [3];
   int          unknown;
 
   function automatic bit chance(int per_mille);
@@ -87,6 +92,19 @@ module tb_fir;
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
+  // Restarts are rare, and frequent in the stretches that swing between the extremes. The first
+  // sample of a stream restarts it whether or not the seed input is set.
+  function automatic bit next_seed(int stream);
+    bit seed_in;
+    seed_in = chance(((sent[stream] / 500) % 4 == 1) ? 30 : 2);
+    seeds[stream] += int'(seed_in || sent[stream] == 0);
+    return seed_in;
+  endfunction
+
+  function automatic string input_kind(int stream, bit seed_in);
+    return (seed_in || sent[stream] == 0) ? "seed" : "in";
+  endfunction
+
   // LOGGING
   always @(posedge clk) begin
     if (rst_n) begin
@@ -116,6 +134,7 @@ module tb_fir;
     foreach (sent[s]) begin
       sent[s] = 0;
       received[s] = 0;
+      seeds[s] = 0;
     end
     level[0] = 20000;
     level[1] = 600;
@@ -124,8 +143,10 @@ module tb_fir;
     cycles = 0;
 
     pwr_in_valid = 1'b0;
+    pwr_in_seed = 1'b0;
     pwr_in_value = '0;
     temp_in_valid = 1'b0;
+    temp_in_seed = 1'b0;
     temp_in_dimm = 1'b0;
     temp_in_value = '0;
     rst_n = 1'b0;
@@ -137,18 +158,23 @@ module tb_fir;
       int dimm;
       rate = ((cycles / 3000) % 2 == 0) ? 1000 : 300;
       pwr_in_valid = sent[0] < SAMPLES && chance(rate);
+      pwr_in_seed = chance(500);
       if (pwr_in_valid) begin
+        pwr_in_seed  = next_seed(0);
         pwr_in_value = MW_W'(next_value(0, 0, 65535));
-        $fdisplay(log_file, "in 2 %0d", pwr_in_value);
+        $fdisplay(log_file, "%s 2 %0d", input_kind(0, pwr_in_seed), pwr_in_value);
         sent[0]++;
       end
       dimm = int'($urandom_range(1));
       if (sent[dimm+1] >= SAMPLES) dimm = 1 - dimm;
       temp_in_valid = sent[dimm+1] < SAMPLES && chance(rate);
       temp_in_dimm  = 1'(dimm);
+      temp_in_seed  = chance(500);
       if (temp_in_valid) begin
+        temp_in_seed  = next_seed(dimm + 1);
         temp_in_value = TEMP_W'(next_value(dimm + 1, -32768, 32767));
-        $fdisplay(log_file, "in %0d %0d", dimm, as_temp(temp_in_value));
+        $fdisplay(log_file, "%s %0d %0d", input_kind(dimm + 1, temp_in_seed), dimm, as_temp(
+                  temp_in_value));
         sent[dimm+1]++;
       end
       @(negedge clk);
@@ -165,8 +191,8 @@ module tb_fir;
                sent[2], received[0], received[1], received[2], unknown);
       $fatal(1, "tb_fir failed");
     end
-    $display("tb_fir seed=%0d cycles=%0d samples %0d/%0d/%0d logged", seed, cycles, sent[0],
-             sent[1], sent[2]);
+    $display("tb_fir seed=%0d cycles=%0d samples %0d/%0d/%0d restarts %0d/%0d/%0d logged", seed,
+             cycles, sent[0], sent[1], sent[2], seeds[0], seeds[1], seeds[2]);
     $finish;
   end
 

@@ -81,6 +81,7 @@ module tb_telem;
   int unsigned temp_back_to_back;
   int unsigned full_scale_used;
   int unsigned resets_in_stream;
+  int unsigned filter_restarts;
   int unsigned est_pulses;
   bit          pwr_strobe_last;
   bit          temp_strobe_last;
@@ -321,6 +322,8 @@ module tb_telem;
       end
       if (model.out.pwr_valid && (model.out.pwr_mw == 0 || model.out.pwr_mw == 65535))
         full_scale_used++;
+      filter_restarts += int'(model.power.restart) + int'(model.dimm[0].restart) +
+          int'(model.dimm[1].restart);
     end
 
     @(negedge clk);
@@ -411,6 +414,7 @@ module tb_telem;
     if (full_scale_used == 0) missing = {missing, " full_scale"};
     if (model.double_stale == 0) missing = {missing, " double_stale"};
     if (resets_in_stream == 0) missing = {missing, " reset_in_stream"};
+    if (filter_restarts == 0) missing = {missing, " filter_restart"};
     if (est_pulses == 0) missing = {missing, " est_valid"};
 
     $display("tb_telem seed=%0d cycles=%0d checks=%0d pt_reject=%0d/%0d/%0d/%0d/%0d", seed, cycle,
@@ -418,8 +422,9 @@ module tb_telem;
     $display("  tt_reject=%0d/%0d/%0d/%0d/%0d fallbacks=%0d (to none %0d) lost=%0d/%0d",
              tt_seen[0], tt_seen[1], tt_seen[2], tt_seen[3], tt_seen[4], fallbacks,
              fallbacks_to_none, lost_rise[0] + lost_rise[1], lost_fall[0] + lost_fall[1]);
-    $display("  outputs pwr=%0d temp=%0d/%0d double_stale=%0d resets=%0d", pwr_outputs,
-             temp_outputs[0], temp_outputs[1], model.double_stale, resets_in_stream);
+    $display("  outputs pwr=%0d temp=%0d/%0d double_stale=%0d resets=%0d filter_restarts=%0d",
+             pwr_outputs, temp_outputs[0], temp_outputs[1], model.double_stale, resets_in_stream,
+             filter_restarts);
 
     if (mismatches == 0 && failures == 0 && missing == "" && checks > 0) begin
       $display("tb_telem mismatches=0 checker=0 PASS");
@@ -447,6 +452,7 @@ module tb_telem;
     temp_back_to_back = 0;
     full_scale_used = 0;
     resets_in_stream = 0;
+    filter_restarts = 0;
     est_pulses = 0;
     pwr_strobe_last = 0;
     temp_strobe_last = 0;

@@ -43,12 +43,13 @@ package telem_ref_pkg;
       foreach (history[k]) history[k] = 0;
     endfunction
 
-    // Direct form with round to nearest, ties to even
-    function int push(int sample);
+    // Direct form with round to nearest, ties to even. A restart fills the history with the
+    // sample, as if it had been the input for ever.
+    function int push(int sample, bit restart);
       longint sum;
       longint whole;
       longint fraction;
-      for (int k = TAPS - 1; k > 0; k--) history[k] = history[k-1];
+      for (int k = TAPS - 1; k > 0; k--) history[k] = restart ? sample : history[k-1];
       history[0] = sample;
       sum = 0;
       foreach (history[k]) sum += longint'(TAP_COEF[k]) * longint'(history[k]);
@@ -73,6 +74,7 @@ package telem_ref_pkg;
     int bad;
     int good;
     bit healthy;
+    bit restart;  // the last step used a sample that found the reference invalid
 
     function void reset();
       armed      = 0;
@@ -95,6 +97,7 @@ package telem_ref_pkg;
       bit range_bad;
       bit stuck_bad;
       used = 0;
+      restart = 0;
       reasons = '0;
 
       if (!valid) begin
@@ -145,6 +148,7 @@ package telem_ref_pkg;
           kept = reference - limits.slew;
           reasons[SLEW] = 1;
         end
+        restart   = !ref_valid;
         reference = kept;
         ref_valid = 1;
         used      = 1;
@@ -253,7 +257,7 @@ package telem_ref_pkg;
       out.pt_reject = reasons;
       if (used) begin
         lag_valid[0][POWER_STREAM] = 1;
-        lag_value[0][POWER_STREAM] = fir[POWER_STREAM].push(power.reference);
+        lag_value[0][POWER_STREAM] = fir[POWER_STREAM].push(power.reference, power.restart);
       end
 
       // Temperatures
@@ -268,7 +272,7 @@ package telem_ref_pkg;
         if (used) begin
           out.temp_raw[d] = dimm[d].reference;
           lag_valid[0][d] = 1;
-          lag_value[0][d] = fir[d].push(dimm[d].reference);
+          lag_value[0][d] = fir[d].push(dimm[d].reference, dimm[d].restart);
         end
       end
 
