@@ -74,10 +74,12 @@ Refresh guard
 -------------
 
 ``tq_ref_guard`` holds one ``tq_ref_rank`` per rank (debt, tREFI timer, self-refresh flag, same-bank
-set and pull-in age) and one ``tq_ref_raa`` per rank with its 32 RAA counts. Each count has four
-next values computed from the flops (activate, refresh, refresh management, none) and compares them
-with thresholds that every bank shares, such as RAAMMT - 1 and RAAMMT + REF_DEC, so the issue bus
-only decodes the bank and selects. Debt is kept for 0, 1 and 2 payments the same way.
+set and pull-in age) and one ``tq_ref_raa`` per rank with its 32 RAA counts. Each bank keeps a base
+count and two flags for an activate or a decrement in the last cycle, and one adder per bank applies
+that step in the next cycle from registers. The block and request flags are compared from the
+present count for the four outcomes (activate, refresh, refresh management, none) against thresholds
+that every bank shares, such as RAAMMT - 1 and RAAMMT + REF_DEC, so the issue bus only decodes the
+bank and selects. Debt is kept for 0, 1 and 2 payments the same way.
 
 Budgets and credits
 -------------------
@@ -140,3 +142,95 @@ address port, which carries a 35% input delay, through the register decode into 
 CLAMP_COUNT in tq_csr (slack +318.9 ps to +583.5 ps). Three run from the tap's C2 candidate flops
 through the gate's decision and the issue bus into the UNRECOGNIZED counter of tq_stats (slack
 +519.5 ps to +560.3 ps). None of them is on the decision-to-permit loop, which has +1187.8 ps.
+
+Area
+----
+
+``make synth`` also synthesizes the full-size block with the unit boundaries kept
+(``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
+with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
+quote (195,990 cells in the last run). The hierarchical total is higher because no logic is
+merged across unit boundaries.
+
+Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the
+cells of the unit and of every module below it. A submodule that yosys inlines into its parent
+would be counted with the parent unit, but in the last run every submodule kept a module of its
+own. The cells left in ``tq_top`` itself are listed as glue, and there were none. The RAA
+counters (the eight ``tq_ref_raa``) are listed apart from the rest of the refresh guard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Unit
+     - Cells
+     - Share
+   * - ``tq_csr``
+     - 23,469
+     - 10.7 %
+   * - ``tq_cmd_tap``
+     - 2,797
+     - 1.3 %
+   * - ``tq_faw_track``
+     - 17,680
+     - 8.1 %
+   * - ``tq_gate``
+     - 21,698
+     - 9.9 %
+   * - ``tq_ref_guard`` without the RAA counters
+     - 4,138
+     - 1.9 %
+   * - RAA counters (8 ``tq_ref_raa``)
+     - 56,416
+     - 25.8 %
+   * - ``tq_act_budget``
+     - 14,465
+     - 6.6 %
+   * - ``tq_cas_limit``
+     - 7,228
+     - 3.3 %
+   * - ``tq_cap_loop``
+     - 15,979
+     - 7.3 %
+   * - ``tq_telem``
+     - 12,380
+     - 5.7 %
+   * - ``tq_energy_est``
+     - 6,486
+     - 3.0 %
+   * - ``tq_thermal``
+     - 2,374
+     - 1.1 %
+   * - ``tq_stats``
+     - 33,618
+     - 15.4 %
+   * - Glue (``tq_top`` itself)
+     - 0
+     - 0 %
+   * - Total
+     - 218,728
+     - 100 %
+
+We cut the RAA counters by applying each count's step one cycle late. A bank keeps a base count
+and two flags for an activate or a decrement in the last cycle, and the decrement of each BA is
+registered with them. One adder per bank then adds the step from registers alone, while the four
+outcome flags are still compared from the present count and the lanes only select them, so the
+decision-to-permit loop gains nothing. This replaced the incrementer, the two saturating
+subtracts and the 9-bit outcome select of every bank. The eight ``tq_ref_raa`` went from 77,272
+to 56,416 cells in the hierarchical run, and a flat synthesis of the refresh guard alone went from
+72,356 to 58,393 cells.
+
+The next candidates are not changed yet. The figures for a single module come from a flat
+synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no make target.
+
+- The event log RAM of ``tq_stats`` (``tq_ram_2p``, 64 x 64) is built from flops and takes 21,009
+  of its cells. A register-file macro would remove nearly all of them.
+- ``tq_act_window`` reads its 16 bucket counts at ``bucket`` and ``bucket + 1`` through two 16:1
+  multiplexers. Kept as a count of the current bucket and a shift register of 15 finished buckets,
+  which is the same window because ``bucket`` only advances at a bucket end, a rank window went
+  from 1,002 to 475 cells, a subchannel window from 1,189 to 607 and the channel window from
+  1,385 to 790. That is about 6,000 cells over the 11 windows.
+- The 39 statistics counters of ``tq_stats`` each carry a 32-bit incrementer. An 8-bit low part
+  per counter with a pending carry, and one shared incrementer for the upper 24 bits served in
+  turn, would save about 1,500 cells by our estimate (not synthesized). A read then adds the
+  pending carry on the way out.

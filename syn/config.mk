@@ -11,7 +11,8 @@ export SDC_FILE        = $(TQ_ROOT)/syn/tq.sdc
 # REDUCED SIZES
 # The full-size block is past 40,000 cells, so the layout runs two ranks per subchannel and two
 # bank groups per rank. make synth times the full-size block beside this build.
-export VERILOG_DEFINES = -D TQ_RANKS_PER_SUBCH=2 -D TQ_BANK_GROUPS=2
+include $(dir $(DESIGN_CONFIG))reduced.mk
+export VERILOG_DEFINES = $(addprefix -D ,$(TQ_REDUCED_DEFINES))
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

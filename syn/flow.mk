@@ -46,29 +46,55 @@ $(SYNTH_DIR)/lib/%.lib:
 	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gunzip -c $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
 	else cp $(ASAP7_LIB_DIR)/$*.lib $@; fi
 
-synth: $(SYNTH_LIBS)
-	env TOP=$(TOP) RTL_F=$(RTL_F) LIBS="$(SYNTH_LIBS)" CLOCK_PS=$(CLOCK_PS) OUT=$(SYNTH_DIR) \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl
-	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" NETLIST=$(SYNTH_DIR)/$(TOP).v SDC=syn/tq.sdc \
-	  REPORT=$(SYNTH_DIR)/timing.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
-	  || { tail -n 20 $(SYNTH_DIR)/sta.log; exit 1; }
+# make synth times the full-size block and the reduced build that make pnr lays out, and runs a
+# hierarchical synthesis of the full-size block for the cell count of every unit.
+include syn/reduced.mk
+
+# $(call synth_run,folder,defines,hierarchical)
+synth_run = env TOP=$(TOP) RTL_F=$(RTL_F) LIBS="$(SYNTH_LIBS)" CLOCK_PS=$(CLOCK_PS) OUT=$(1) \
+	  DEFINES="$(2)" HIER=$(3) TMPDIR=/tmp $(YOSYS) -q -l $(1)/synth.log -c syn/synth.tcl
+
+# $(call sta_run,folder) times a flat netlist and checks that every report section is there
+define sta_run
+	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" NETLIST=$(1)/$(TOP).v SDC=syn/tq.sdc \
+	  REPORT=$(1)/timing.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl > $(1)/sta.log 2>&1 \
+	  || { tail -n 20 $(1)/sta.log; exit 1; }
 	@for section in $(TIMING_SECTIONS); do \
 	  awk -v title="$$section" '/^==== /{inside = index($$0, title) > 0; next} inside && NF' \
-	    $(SYNTH_DIR)/timing.rpt | grep -q -v 'No paths found' \
-	    || { echo "timing.rpt: section '$$section' is missing or empty"; exit 1; }; \
+	    $(1)/timing.rpt | grep -q -v 'No paths found' \
+	    || { echo "$(1)/timing.rpt: section '$$section' is missing or empty"; exit 1; }; \
 	done
-	@grep -E '^(cells|wns|tns|worst slack)' $(SYNTH_DIR)/timing.rpt
-	@echo "Decision to permit loop: $$(sed -n '/==== Decision/,$$p' $(SYNTH_DIR)/timing.rpt \
+	@echo "== $(1)"
+	@grep -E '^(cells|wns|tns|worst slack)' $(1)/timing.rpt
+	@echo "Decision to permit loop: $$(sed -n '/==== Decision/,$$p' $(1)/timing.rpt \
 	  | grep -m1 'slack')"
+endef
+
+synth: $(SYNTH_LIBS)
+	@mkdir -p $(SYNTH_DIR)/full $(SYNTH_DIR)/reduced $(SYNTH_DIR)/units
+	$(call synth_run,$(SYNTH_DIR)/full,,0)
+	$(call sta_run,$(SYNTH_DIR)/full)
+	$(call synth_run,$(SYNTH_DIR)/reduced,$(TQ_REDUCED_DEFINES),0)
+	$(call sta_run,$(SYNTH_DIR)/reduced)
+	$(call synth_run,$(SYNTH_DIR)/units,,1)
+	$(PYTHON) scripts/unit_cells.py $(SYNTH_DIR)/units/stat.txt
 
 # LAYOUT
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PNR_FILE_LIST=$(CURDIR)/$(PNR_DIR)/verilog_files.txt
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(TOP)/base
+
 # slang lists every file it parsed, in order, so the flow gets the same sources as the .f lists.
+# The flow times both corners together, so syn/pnr_sta.tcl times each one on the final design,
+# and the report fails the target on any missed criterion.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(PNR_DIR)
 	$(SLANG) -q --top $(TOP) -f $(RTL_F) --Mall $(PNR_DIR)/verilog_files.txt
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PNR_FILE_LIST=$(CURDIR)/$(PNR_DIR)/verilog_files.txt
+	$(PNR_FLOW)
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run > /dev/null \
+	  || { tail -n 20 $(PNR_LOGS)/7_pnr_sta.log; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
 
 # MUTANTS
 mutants:

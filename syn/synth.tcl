@@ -1,5 +1,10 @@
 set top $::env(TOP)
 set out $::env(OUT)
+set defines {}
+foreach define [expr {[info exists ::env(DEFINES)] ? $::env(DEFINES) : {}}] {
+  lappend defines -D $define
+}
+set hierarchical [expr {[info exists ::env(HIER)] && $::env(HIER) eq "1"}]
 
 set lib_args {}
 foreach lib $::env(LIBS) {
@@ -16,7 +21,10 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 foreach lib $::env(LIBS) {
   yosys read_liberty -lib -overwrite $lib
 }
-yosys read_slang -f $::env(RTL_F) --top $top --ignore-assertions
+if {$hierarchical} {
+  lappend defines --best-effort-hierarchy
+}
+yosys read_slang -f $::env(RTL_F) --top $top --ignore-assertions {*}$defines
 yosys hierarchy -check -top $top
 
 # The issue bus lanes stay as nets, so STA can time the decision-to-permit loop through them.
@@ -24,7 +32,12 @@ yosys hierarchy -check -top $top
 yosys setattr -set keep 1 w:issue_if.lane
 
 # GENERIC SYNTHESIS
-yosys synth -top $top -flatten -run :fine
+# The hierarchical run keeps one module per unit instance for the cell breakdown only.
+if {$hierarchical} {
+  yosys synth -top $top -run :fine
+} else {
+  yosys synth -top $top -flatten -run :fine
+}
 yosys opt -fast -full
 yosys memory_map
 yosys opt -full
@@ -49,5 +62,9 @@ yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
 yosys check -assert -mapped
 
 # OUTPUT
-yosys tee -q -o $out/stat.txt stat {*}$lib_args
-yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+if {$hierarchical} {
+  yosys tee -q -o $out/stat.txt stat -top $top {*}$lib_args
+} else {
+  yosys tee -q -o $out/stat.txt stat {*}$lib_args
+  yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+}

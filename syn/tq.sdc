@@ -3,24 +3,21 @@ set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT DELAYS
+# Every input but the clock, the reset included, and every output gets its own minimum and
+# maximum delay, so setup and hold are both checked at the ports.
 set input_max [expr {0.35 * $clk_period}]
 set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.35 * $clk_period}]
 set output_min 0
 
-set inputs {}
-foreach port [all_inputs] {
-  if {[get_name $port] ne "clk"} {
-    lappend inputs $port
-  }
-}
-set_input_delay -clock clk -max $input_max $inputs
-set_input_delay -clock clk -min $input_min $inputs
+set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # EXCEPTIONS
-# The emergency input is asynchronous and enters through the two-flop synchronizer wrapper.
+# The emergency input is asynchronous and enters through the two-flop synchronizer wrapper, so
+# no path from it is timed.
 set_false_path -from [get_ports emergency_i]
 
 # Before placement the reset net is one unbuffered net to every flop, so its delay means

@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text(errors="replace")
+
+
+def section(path, title):
+    """Lines of a '==== title ====' section of the STA report, up to the next section."""
+    lines = read(path).splitlines()
+    header = f"==== {title} ===="
+    if header not in lines:
+        raise ReportError(f"{path}: section '{title}' is missing")
+    body = []
+    for line in lines[lines.index(header) + 1:]:
+        if line.startswith("==== "):
+            break
+        body.append(line)
+    return body
+
+
+def number(lines, label, path):
+    """The number after 'label' on the one line that starts with it."""
+    pattern = re.compile(rf"^{re.escape(label)} (-?[0-9.]+(?:e[+-]?[0-9]+)?)$")
+    values = [pattern.match(line) for line in lines if line.startswith(label)]
+    if len(values) != 1 or values[0] is None:
+        raise ReportError(f"{path}: no single parsable '{label}' line")
+    return float(values[0].group(1))
+
+
+# ROUTING
+def unrouted_nets(sta_report):
+    return int(number(section(sta_report, "Routing"), "unrouted nets", sta_report))
+
+
+def drc_violations(drc_report, route_log):
+    # The router rewrites its DRC report after every iteration, so the report and the last count
+    # in the log must agree.
+    entries = sum(1 for line in read(drc_report).splitlines() if line.startswith("violation type:"))
+    counts = re.findall(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", read(route_log),
+                        re.MULTILINE)
+    if not counts:
+        raise ReportError(f"{route_log}: no violation count from the detailed router")
+    if int(counts[-1]) != entries:
+        raise ReportError(f"{drc_report} lists {entries} violations, {route_log} counts {counts[-1]}")
+    return entries
+
+
+# TIMING
+def corner_slacks(sta_report, corner):
+    lines = section(sta_report, f"Corner {corner}")
+    setup = number(lines, "setup worst slack", sta_report)
+    hold = number(lines, "hold worst slack", sta_report)
+    # OpenSTA gives 1e30 when a check has no constrained path at all
+    for check, slack in (("setup", setup), ("hold", hold)):
+        if abs(slack) >= 1e29:
+            raise ReportError(f"{sta_report}: corner {corner} has no constrained {check} path")
+    return setup, hold
+
+
+def flow_setup_slack(finish_report):
+    values = re.findall(r"^worst slack max (-?[0-9.]+)$", read(finish_report), re.MULTILINE)
+    if len(values) != 1:
+        raise ReportError(f"{finish_report}: no single 'worst slack max' line")
+    return float(values[0])
+
+
+# PORT DELAYS
+def port_bits(netlist, design):
+    text = read(netlist)
+    header = re.search(rf"^module {re.escape(design)}\s*\((.*?)\);(.*?)^\s*(wire|assign|endmodule)", text,
+                       re.MULTILINE | re.DOTALL)
+    if not header:
+        raise ReportError(f"{netlist}: no port list of module {design}")
+    ports = {"input": set(), "output": set()}
+    for line in header.group(2).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        match = re.fullmatch(r"(input|output|inout) (?:\[(\d+):(\d+)\] )?(\S+);", line)
+        if not match:
+            raise ReportError(f"{netlist}: cannot parse port line '{line}'")
+        direction, msb, lsb, name = match.groups()
+        if direction == "inout":
+            raise ReportError(f"{netlist}: inout port {name} is not expected")
+        if msb is None:
+            ports[direction].add(name)
+        else:
+            low, high = sorted((int(msb), int(lsb)))
+            ports[direction].update(f"{name}[{bit}]" for bit in range(low, high + 1))
+    return ports
+
+
+def port_delays(sdc):
+    """Ports of every clock, and the min and max input and output delays of each port."""
+    clocks = set()
+    delays = {}
+    for line in read(sdc).splitlines():
+        if line.startswith("create_clock"):
+            match = re.search(r"\[get_ports \{(\S+)\}\]$", line)
+            if not match:
+                raise ReportError(f"{sdc}: cannot parse '{line}'")
+            clocks.add(match.group(1))
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            match = re.fullmatch(r"(set_input_delay|set_output_delay) -?[0-9.]+"
+                                 r" -clock \[get_clocks \{\S+\}\](?: -(rise|fall))?(?: -(min|max))?"
+                                 r" -add_delay \[get_ports \{(\S+)\}\]", line)
+            if not match:
+                raise ReportError(f"{sdc}: cannot parse '{line}'")
+            command, _, min_max, port = match.groups()
+            kinds = {min_max} if min_max else {"min", "max"}
+            delays.setdefault((command, port), set()).update(kinds)
+    return clocks, delays
+
+
+def check_port_delays(netlist, sdc, design):
+    ports = port_bits(netlist, design)
+    clocks, delays = port_delays(sdc)
+    missing = []
+    for port in sorted(ports["input"]):
+        kinds = delays.get(("set_input_delay", port), set())
+        if port in clocks:
+            if kinds:
+                missing.append(f"{port} (clock with an input delay)")
+        elif kinds != {"min", "max"}:
+            missing.append(f"{port} (input {'/'.join(sorted({'min', 'max'} - kinds))})")
+    for port in sorted(ports["output"]):
+        kinds = delays.get(("set_output_delay", port), set())
+        if kinds != {"min", "max"}:
+            missing.append(f"{port} (output {'/'.join(sorted({'min', 'max'} - kinds))})")
+    checked = len(ports["input"] - clocks) + len(ports["output"])
+    return checked, missing
+
+
+# SIZE
+def cell_count(report_log):
+    """Cells of the cell type report less fill and tap cells."""
+    lines = read(report_log).splitlines()
+    starts = [i for i, line in enumerate(lines) if line.startswith("Cell type report:")]
+    if len(starts) != 1:
+        raise ReportError(f"{report_log}: no single cell type report")
+    counts = {}
+    for line in lines[starts[0] + 1:]:
+        match = re.fullmatch(r"\s+(\S.*?)\s+(\d+)\s+[0-9.]+", line)
+        if not match:
+            raise ReportError(f"{report_log}: cannot parse cell type line '{line}'")
+        counts[match.group(1)] = int(match.group(2))
+        if match.group(1) == "Total":
+            break
+    if "Total" not in counts or sum(counts.values()) != 2 * counts["Total"]:
+        raise ReportError(f"{report_log}: cell type report does not add up to its total")
+    return counts["Total"] - counts.get("Fill cell", 0) - counts.get("Tap cell", 0)
+
+
+def core_area(metrics):
+    try:
+        return float(json.loads(read(metrics))["finish__design__core__area"])
+    except (ValueError, KeyError, TypeError) as error:
+        raise ReportError(f"{metrics}: no core area ({error})") from error
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Figures of a finished make pnr run, failing on any missed criterion.")
+    parser.add_argument("work", type=Path, help="flow work folder (WORK_HOME of make pnr)")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--design", default="tq_top")
+    parser.add_argument("--corners", default="WC BC")
+    args = parser.parse_args()
+
+    tail = Path(args.platform, args.design, "base")
+    reports = args.work / "reports" / tail
+    logs = args.work / "logs" / tail
+    results = args.work / "results" / tail
+    sta_report = reports / "7_pnr_sta.rpt"
+
+    rows = []  # figure, value, passed (None for figures with no limit)
+    try:
+        unrouted = unrouted_nets(sta_report)
+        rows.append(("unrouted nets", str(unrouted), unrouted == 0))
+        drc = drc_violations(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+        rows.append(("router DRC violations", str(drc), drc == 0))
+        setups = []
+        for corner in args.corners.split():
+            setup, hold = corner_slacks(sta_report, corner)
+            setups.append(setup)
+            rows.append((f"{corner} setup worst slack (ps)", f"{setup:.2f}", setup >= 0))
+            rows.append((f"{corner} hold worst slack (ps)", f"{hold:.2f}", hold >= 0))
+        flow_setup = flow_setup_slack(reports / "6_finish.rpt")
+        if abs(flow_setup - min(setups)) > 0.01:
+            raise ReportError(f"setup slack {min(setups):.2f} over the corners disagrees with "
+                              f"{flow_setup:.2f} in 6_finish.rpt")
+        checked, missing = check_port_delays(results / "6_final.v", results / "6_final.sdc",
+                                             args.design)
+        rows.append(("ports without min and max delay", f"{len(missing)} of {checked}", not missing))
+        rows.append(("cells (no fill or tap)", str(cell_count(logs / "6_report.log")), None))
+        rows.append(("core area (um^2)", f"{core_area(logs / '6_report.json'):.1f}", None))
+    except ReportError as error:
+        print(f"FAIL: pnr_report ({error})")
+        return 1
+
+    width = max(len(row[0]) for row in rows)
+    for figure, value, passed in rows:
+        verdict = "" if passed is None else ("pass" if passed else "FAIL")
+        print(f"{figure:<{width}}  {value:>12}  {verdict}")
+    for port in missing[:20]:
+        print(f"  no delay: {port}")
+    failed = [row[0] for row in rows if row[2] is False]
+    if failed:
+        print(f"FAIL: pnr_report ({', '.join(failed)})")
+        return 1
+    print("PASS: pnr_report")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
