@@ -1,4 +1,4 @@
-// Bound checks of the power loop: limit bounds, ramps, emergency clamp, fraction and multiplier.
+// Bound checks of the power loop: limits, ramps, emergency clamp, fraction, mean and multiplier.
 module tq_cap_loop_chk
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -11,9 +11,11 @@ module tq_cap_loop_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                          commit,
     input logic                                                          bucket_end,
+    input logic                                                          period_end,
     input logic                                                          emergency,
     input pwr_src_e                                                      pwr_src,
     input logic                                                          src_switch,
+    input logic      [       MW_W-1:0]                                   pwr_raw,
     input logic      [  NUM_SUBCH-1:0][  NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_act_limit,
     input logic      [  NUM_SUBCH-1:0][ACT_LIMIT_W-1:0]                  subch_act_limit,
     input logic      [ACT_LIMIT_W-1:0]                                   chan_act_limit,
@@ -23,7 +25,10 @@ module tq_cap_loop_chk
     input logic                                                          safe,
     input logic                                                          update,
     input logic      [     FINE_W-1:0]                                   request,
+    input logic                                                          mean_usable,
+    input logic      [       MW_W-1:0]                                   mean_mw,
     input logic                                                          pi_valid,
+    input logic                                                          mean_valid,
     input logic                                                          scale_valid,
     input logic                                                          mult_valid,
     input logic      [   MULT_A_W-1:0]                                   mult_a,
@@ -182,13 +187,69 @@ module tq_cap_loop_chk
     $error("applied fraction fell to %0h below FRAC_MIN", frac);
   end
 
+  // PERIOD MEAN
+  // Each period's length, extremes and commits are kept, and a mean that becomes usable is held
+  // against those of the period that just ended.
+  logic [PERIOD_W:0] length;
+  logic [  MW_W-1:0] low;
+  logic [  MW_W-1:0] high;
+  logic              committed;
+  logic [PERIOD_W:0] ended_length_q;
+  logic [  MW_W-1:0] ended_low_q;
+  logic [  MW_W-1:0] ended_high_q;
+  logic              ended_exact_q;
+  logic [PERIOD_W:0] length_q;
+  logic [  MW_W-1:0] low_q;
+  logic [  MW_W-1:0] high_q;
+  logic              committed_q;
+  logic              usable_q;
+
+  always_comb begin
+    length    = (length_q == '1) ? length_q : length_q + 1'b1;
+    low       = (pwr_raw < low_q) ? pwr_raw : low_q;
+    high      = (pwr_raw > high_q) ? pwr_raw : high_q;
+    committed = committed_q || commit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || period_end) begin
+      length_q    <= '0;
+      low_q       <= '1;
+      high_q      <= '0;
+      committed_q <= 1'b0;
+    end else begin
+      length_q    <= length;
+      low_q       <= low;
+      high_q      <= high;
+      committed_q <= committed;
+    end
+    if (period_end) begin
+      ended_length_q <= length;
+      ended_low_q    <= low;
+      ended_high_q   <= high;
+      ended_exact_q  <= !committed && length == (PERIOD_W + 1)'(cfg.est_period);
+    end
+    usable_q <= rst_n && mean_usable;
+  end
+
+  a_mean_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mean_usable && !usable_q && ended_exact_q) |->
+      (mean_mw <= ended_high_q && (MW_W + 1)'(mean_mw) + 17'd16 >= (MW_W + 1)'(ended_low_q)))
+  else begin
+    failures++;
+    $error("period mean %0d outside %0d less 16 to %0d over %0d cycles", mean_mw, ended_low_q,
+           ended_high_q, ended_length_q);
+  end
+
   // SHARED MULTIPLIER
   a_one_issuer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(pi_valid && scale_valid) && mult_valid == (pi_valid || scale_valid))
+    (32'(pi_valid) + 32'(mean_valid) + 32'(scale_valid) <= 1) &&
+      mult_valid == (pi_valid || mean_valid || scale_valid))
   else begin
     failures++;
-    $error("controller and combiner issue to the multiplier together");
+    $error("two of the gain passes, the mean passes and the combiner issue together");
   end
 
   a_mult_latency :

@@ -11,7 +11,7 @@ module tq_cap_combine
     input  logic            [  FINE_W-1:0] request,       // fraction asked for by the controller
     output logic            [  FINE_W-1:0] applied,
     output logic            [  FINE_W-1:0] applied_next,
-    input  logic                           pi_issue,      // the controller holds the multiplier
+    input  logic                           ctrl_issue,    // the controller holds the multiplier
     output logic                           scale_valid,
     output logic            [MULT_A_W-1:0] scale_a,
     output logic            [MULT_B_W-1:0] scale_b,
@@ -44,12 +44,12 @@ module tq_cap_combine
   endfunction
 
   // Ceiling of q / 2^shift, at least 1
-  function automatic logic [LIMIT_W-1:0] scaled(logic [PROD_W-1:0] q, int unsigned shift);
-    logic [PROD_W-1:0] whole;
-    logic [PROD_W-1:0] rest;
+  function automatic logic [LIMIT_W-1:0] scaled(logic [SHORT_PROD_W-1:0] q, int unsigned shift);
+    logic [SHORT_PROD_W-1:0] whole;
+    logic [SHORT_PROD_W-1:0] rest;
     whole = q >> shift;
-    rest  = q & ((PROD_W'(1'b1) << shift) - 1'b1);
-    whole = whole + PROD_W'(rest != '0);
+    rest  = q & ((SHORT_PROD_W'(1'b1) << shift) - 1'b1);
+    whole = whole + SHORT_PROD_W'(rest != '0);
     return (whole == '0) ? LIMIT_W'(1) : LIMIT_W'(whole);
   endfunction
 
@@ -119,9 +119,9 @@ module tq_cap_combine
 
   assign frac = applied_q[FINE_W-1:GUARD_W];
   assign scale_valid = (frac != issued_frac_q || cfg_if.cfg.bucket_len != issued_len_q) &&
-                       !pi_issue;
+                       !ctrl_issue;
   assign scale_a = frac;
-  assign scale_b = window;
+  assign scale_b = MULT_B_W'(window);
   assign scale_tag = '{kind: TAG_SCALE, frac: frac};
 
   always_ff @(posedge clk) begin
@@ -135,6 +135,13 @@ module tq_cap_combine
   end
 
   // SCALE BUFFER
+  // The scale product fits the short width, and wide products belong to the period mean.
+  logic [SHORT_PROD_W-1:0] scale_product;
+  logic                    unused_product;
+
+  assign scale_product  = mult_product[SHORT_PROD_W-1:0];
+  assign unused_product = ^mult_product[PROD_W-1:SHORT_PROD_W];
+
   logic [LIMIT_W-1:0] power_rank_q;
   logic [LIMIT_W-1:0] power_subch_q;
   logic [LIMIT_W-1:0] power_chan_q;
@@ -147,10 +154,10 @@ module tq_cap_combine
       power_chan_q  <= RESET_WINDOW << 2;
       power_rate_q  <= LIMIT_W'(RATE_FULL);
     end else if (mult_valid && mult_tag.kind == TAG_SCALE) begin
-      power_rank_q  <= scaled(mult_product, FRAC_W);
-      power_subch_q <= scaled(mult_product, FRAC_W - 1);
-      power_chan_q  <= scaled(mult_product, FRAC_W - 2);
-      power_rate_q  <= scaled(PROD_W'(mult_tag.frac), RATE_SHIFT);
+      power_rank_q  <= scaled(scale_product, FRAC_W);
+      power_subch_q <= scaled(scale_product, FRAC_W - 1);
+      power_chan_q  <= scaled(scale_product, FRAC_W - 2);
+      power_rate_q  <= scaled(SHORT_PROD_W'(mult_tag.frac), RATE_SHIFT);
     end
   end
 

@@ -1,4 +1,4 @@
-// Power loop unit: PI controller and limit combiner on one shared multiplier.
+// Power loop unit: period mean, PI controller and limit combiner on one shared multiplier.
 module tq_cap_loop
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -13,6 +13,35 @@ module tq_cap_loop
     tq_loop_if.loop loop_if
 );
 
+  // PERIOD MEAN
+  logic                     mean_valid;
+  logic      [MULT_A_W-1:0] mean_a;
+  logic      [MULT_B_W-1:0] mean_b;
+  mult_tag_t                mean_tag;
+  logic                     mean_usable;
+  logic      [    MW_W-1:0] mean_mw;
+  logic      [  PROD_W-1:0] product;
+  mult_tag_t                product_tag;
+  logic                     product_valid;
+
+  tq_cap_mean u_mean (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .period_end   (cfg_if.period_end),
+      .est_recip    (cfg_if.cfg.est_recip),
+      .pwr_raw      (telem_if.pwr_raw),
+      .src_switch   (telem_if.src_switch),
+      .mult_valid   (mean_valid),
+      .mult_a       (mean_a),
+      .mult_b       (mean_b),
+      .mult_tag     (mean_tag),
+      .product_valid(product_valid),
+      .product      (product),
+      .product_tag  (product_tag),
+      .mean_usable  (mean_usable),
+      .mean_mw      (mean_mw)
+  );
+
   // CONTROLLER
   logic      [  FINE_W-1:0] request;
   logic      [  FINE_W-1:0] applied;
@@ -21,9 +50,6 @@ module tq_cap_loop
   logic      [MULT_A_W-1:0] pi_a;
   logic      [MULT_B_W-1:0] pi_b;
   mult_tag_t                pi_tag;
-  logic      [  PROD_W-1:0] product;
-  mult_tag_t                product_tag;
-  logic                     product_valid;
 
   tq_cap_pi u_pi (
       .clk         (clk),
@@ -31,6 +57,8 @@ module tq_cap_loop
       .cfg_if      (cfg_if),
       .telem_if    (telem_if),
       .energy_if   (energy_if),
+      .mean_usable (mean_usable),
+      .mean_mw     (mean_mw),
       .applied     (applied),
       .applied_next(applied_next),
       .request     (request),
@@ -58,7 +86,7 @@ module tq_cap_loop
       .request     (request),
       .applied     (applied),
       .applied_next(applied_next),
-      .pi_issue    (pi_valid),
+      .ctrl_issue  (pi_valid || mean_valid),
       .scale_valid (scale_valid),
       .scale_a     (scale_a),
       .scale_b     (scale_b),
@@ -69,16 +97,28 @@ module tq_cap_loop
   );
 
   // SHARED MULTIPLIER
-  // The controller has priority; the combiner retries in the next free cycle.
+  // The controller's gain and mean passes never meet, and the combiner waits for a free cycle.
   logic                     mult_valid;
   logic      [MULT_A_W-1:0] mult_a;
   logic      [MULT_B_W-1:0] mult_b;
   mult_tag_t                mult_tag;
 
-  assign mult_valid = pi_valid || scale_valid;
-  assign mult_a     = pi_valid ? pi_a : scale_a;
-  assign mult_b     = pi_valid ? pi_b : scale_b;
-  assign mult_tag   = pi_valid ? pi_tag : scale_tag;
+  always_comb begin
+    mult_valid = pi_valid || mean_valid || scale_valid;
+    if (pi_valid) begin
+      mult_a   = pi_a;
+      mult_b   = pi_b;
+      mult_tag = pi_tag;
+    end else if (mean_valid) begin
+      mult_a   = mean_a;
+      mult_b   = mean_b;
+      mult_tag = mean_tag;
+    end else begin
+      mult_a   = scale_a;
+      mult_b   = scale_b;
+      mult_tag = scale_tag;
+    end
+  end
 
   tq_mult #(
       .A_W  (MULT_A_W),

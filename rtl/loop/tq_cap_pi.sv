@@ -1,4 +1,4 @@
-// PI power controller, stepped once per estimation period on the selected power source.
+// PI power controller, stepped once per estimation period on the mean power of the period.
 module tq_cap_pi
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -8,6 +8,8 @@ module tq_cap_pi
            tq_cfg_if.unit                   cfg_if,
            tq_telem_if.unit                 telem_if,
            tq_energy_if.unit                energy_if,
+    input  logic                            mean_usable,
+    input  logic             [    MW_W-1:0] mean_mw,
     input  logic             [  FINE_W-1:0] applied,
     input  logic             [  FINE_W-1:0] applied_next,
     output logic             [  FINE_W-1:0] request,
@@ -21,7 +23,7 @@ module tq_cap_pi
 );
 
   localparam int unsigned ERROR_W = MW_W + 1;
-  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned TERM_W = SHORT_PROD_W + 1;
   localparam int unsigned SUM_W = TERM_W + 3;
 
   typedef enum logic [2:0] {
@@ -83,7 +85,9 @@ module tq_cap_pi
   end
 
   // SAMPLE AT START
+  // A switch step and a period without a usable mean take the estimator's last completed period.
   pwr_src_e            step_source_q;
+  logic                mean_taken;
   logic     [MW_W-1:0] measured_q;
   logic     [MW_W-1:0] setpoint_next_q;
 
@@ -92,9 +96,11 @@ module tq_cap_pi
     else if (start) step_source_q <= telem_if.pwr_src;
   end
 
+  assign mean_taken = telem_if.pwr_src == SRC_TELEM && mean_usable && !telem_if.src_switch;
+
   always_ff @(posedge clk) begin
     if (start) begin
-      measured_q      <= (telem_if.pwr_src == SRC_TELEM) ? telem_if.pwr_mw : energy_if.est_mw;
+      measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
       setpoint_next_q <= setpoint_moved;
     end
   end
@@ -117,21 +123,23 @@ module tq_cap_pi
   assign mult_valid = (phase_q == PH_ISSUE_KP || phase_q == PH_ISSUE_KI) &&
                       step_source_q != SRC_NONE && power_on && !telem_if.src_switch;
   assign mult_a = (phase_q == PH_ISSUE_KP) ? cfg_if.cfg.kp : cfg_if.cfg.ki;
-  assign mult_b = error_mag_q;
+  assign mult_b = MULT_B_W'(error_mag_q);
   assign mult_tag = '{kind: (phase_q == PH_ISSUE_KP) ? TAG_KP : TAG_KI, frac: '0};
 
   // PROPORTIONAL AND INTEGRAL TERMS
-  logic signed [TERM_W-1:0] term;
-  logic signed [TERM_W-1:0] prop_q;
-  logic signed [TERM_W-1:0] prop_last_q;
-  logic signed [ SUM_W-1:0] integ_q;
-  logic signed [ SUM_W-1:0] sum;
-  logic signed [ SUM_W-1:0] floor_fine;
-  logic signed [ SUM_W-1:0] ceil_fine;
-  logic        [FINE_W-1:0] output_fine;
-  logic        [FINE_W-1:0] output_q;
+  logic        [SHORT_PROD_W-1:0] gain_product;
+  logic signed [      TERM_W-1:0] term;
+  logic signed [      TERM_W-1:0] prop_q;
+  logic signed [      TERM_W-1:0] prop_last_q;
+  logic signed [       SUM_W-1:0] integ_q;
+  logic signed [       SUM_W-1:0] sum;
+  logic signed [       SUM_W-1:0] floor_fine;
+  logic signed [       SUM_W-1:0] ceil_fine;
+  logic        [      FINE_W-1:0] output_fine;
+  logic        [      FINE_W-1:0] output_q;
 
-  assign term = error_neg_q ? -$signed({1'b0, mult_product}) : $signed({1'b0, mult_product});
+  assign gain_product = mult_product[SHORT_PROD_W-1:0];
+  assign term = error_neg_q ? -$signed({1'b0, gain_product}) : $signed({1'b0, gain_product});
 
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE_KP) prop_q <= term;
@@ -193,7 +201,11 @@ module tq_cap_pi
     end
   end
 
-  assign safe   = safe_q;
+  // Gain products fit the short width, and wide products belong to the period mean
+  logic unused_product;
+  assign unused_product = ^mult_product[PROD_W-1:SHORT_PROD_W];
+
+  assign safe = safe_q;
   assign update = update_q;
 
 endmodule

@@ -4,6 +4,7 @@ module tb_cap_loop;
 
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned EST_CYCLES = 700;  // cycles between estimator pulses
+  localparam int unsigned EST_DELAY = 11;  // period end to estimator pulse
   localparam int unsigned RANDOM_CYCLES = 200000;
 
   // DUT
@@ -47,6 +48,7 @@ module tb_cap_loop;
   int unsigned     est_count;
   pwr_src_e        source;
   logic [15:0]     plant_mw;
+  int unsigned     sample_wait;
   bit              est_force;
   bit              kick_with_commit;
   bit              watch_switch;
@@ -91,6 +93,9 @@ module tb_cap_loop;
       if (loop_if.safe != model.safe) fail($sformatf("safe %0b expected %0b", loop_if.safe, model.safe));
       if (loop_if.update != model.update)
         fail($sformatf("update %0b expected %0b", loop_if.update, model.update));
+      if (dut.mean_usable != model.mean_usable || longint'(dut.mean_mw) != model.mean_mw)
+        fail($sformatf("period mean %0d usable %0b expected %0d usable %0b", dut.mean_mw,
+                       dut.mean_usable, model.mean_mw, model.mean_usable));
       if (loop_if.update) begin
         real diff;
         updates++;
@@ -110,9 +115,9 @@ module tb_cap_loop;
       end
       if (loop_if.safe) safe_cycles++;
       if (therm_if.emergency) emergency_cycles++;
-      model.clock(cfg, cfg_if.bucket_end, therm_if.emergency, therm_if.step, telem_if.pwr_src,
-                  longint'(telem_if.pwr_mw), telem_if.src_switch, energy_if.est_valid,
-                  longint'(energy_if.est_mw));
+      model.clock(cfg, cfg_if.bucket_end, therm_if.emergency, therm_if.step, cfg_if.period_end,
+                  telem_if.pwr_src, longint'(telem_if.pwr_raw), telem_if.src_switch,
+                  energy_if.est_valid, longint'(energy_if.est_mw));
     end
   end
 
@@ -137,11 +142,19 @@ module tb_cap_loop;
       cfg_if.bucket_end = bucket_count == int'(cfg.bucket_len) - 1;
       cfg_if.commit = cfg_if.bucket_end && commit_wanted;
 
-      // Power responds to the applied fraction
-      plant_mw = 16'(8000 + (30000 * int'(loop_if.frac)) / 65536 + int'($urandom_range(0, 400)));
-      telem_if.pwr_mw = plant_mw;
+      // Power responds to the applied fraction, and telemetry holds one sample every 48 to 112
+      // cycles. The smoothed value is deliberately wrong, as the loop must not use it.
+      plant_mw = 16'(8000 + (30000 * int'(loop_if.frac)) / 65536 + int'($urandom_range(0, 4000)));
+      if (sample_wait == 0) begin
+        telem_if.pwr_raw = plant_mw;
+        sample_wait = $urandom_range(48, 112);
+      end else begin
+        sample_wait--;
+      end
+      telem_if.pwr_mw = plant_mw >> 1;
       telem_if.pwr_valid = 1'b1;
       est_count = (est_count == EST_CYCLES - 1) ? 0 : est_count + 1;
+      cfg_if.period_end = est_count == EST_CYCLES - 1 - EST_DELAY;
       energy_if.est_valid = est_count == EST_CYCLES - 1;
       if (energy_if.est_valid) energy_if.est_mw = plant_mw - 16'd500;
       if (est_force) energy_if.est_mw = 16'd60000;
@@ -185,6 +198,13 @@ module tb_cap_loop;
       c.therm_rd_rate[k] = 10'($urandom_range(1, 512));
       c.therm_wr_rate[k] = 10'($urandom_range(1, 512));
     end
+    if ($urandom_range(0, 3) == 0) begin
+      c.est_period = 20'($urandom_range(64, 2 * EST_CYCLES));
+      c.est_recip  = 32'((64'd1 << 32) / 64'(c.est_period));
+    end else begin
+      c.est_period = 20'(EST_CYCLES);
+      c.est_recip  = 32'((64'd1 << 32) / 64'(EST_CYCLES));
+    end
     c.pwr_limit = 16'($urandom_range(9000, 36000));
     c.kp = 16'($urandom_range(0, 16'h4000));
     c.ki = 16'($urandom_range(0, 16'h2000));
@@ -223,6 +243,9 @@ module tb_cap_loop;
     errors = 0;
     cycle = 0;
     cfg = tq_csr_pkg::CFG_RESET;
+    cfg.est_period = 20'(EST_CYCLES);
+    cfg.est_recip = 32'((64'd1 << 32) / 64'(EST_CYCLES));
+    sample_wait = 0;
     commit_wanted = 1'b0;
     source = SRC_NONE;
     cfg_if.commit = 1'b0;
@@ -232,6 +255,7 @@ module tb_cap_loop;
     cfg_if.bucket = '0;
     telem_if.pwr_valid = 1'b0;
     telem_if.pwr_mw = '0;
+    telem_if.pwr_raw = '0;
     telem_if.pwr_src = SRC_NONE;
     telem_if.src_switch = 1'b0;
     telem_if.temp_valid = '0;
@@ -313,6 +337,13 @@ module tb_cap_loop;
     end while (est_count != EST_CYCLES - 4);
     source = SRC_TELEM;
     run(EST_CYCLES);
+    // A switch while the mean of a whole period is converted voids it
+    do @(negedge clk); while (!cfg_if.period_end);
+    run(2);
+    source = SRC_EST;
+    run(3);
+    source = SRC_TELEM;
+    run(EST_CYCLES * 3);
     kick_with_commit = 1'b1;
     c.bucket_len = 9'd48;
     commit_cfg(c);
@@ -358,10 +389,16 @@ module tb_cap_loop;
     if (model.ramp_holds == 0) fail("the fraction ramp never held");
     if (model.dropped_steps == 0) fail("no step was ever dropped by a source switch");
     if (model.deferred_steps == 0) fail("no pending estimator pulse ever started a step");
+    if (model.mean_steps == 0) fail("no telemetry step ever took the period mean");
+    if (model.fallback_steps == 0) fail("no telemetry step ever fell back to the estimate");
+    if (model.voided_means == 0) fail("no period mean was ever voided by a switch");
+    if (model.clamped_means == 0) fail("no period mean was ever clamped to 0xFFFF");
     $display("SUMMARY seed=%0d cycles=%0d updates=%0d scale_waits=%0d ramp_holds=%0d",
              seed, cycle, updates, model.scale_waits, model.ramp_holds);
     $display("SUMMARY dropped_steps=%0d deferred_steps=%0d errors=%0d", model.dropped_steps,
              model.deferred_steps, errors);
+    $display("SUMMARY mean_steps=%0d fallback_steps=%0d voided_means=%0d clamped_means=%0d",
+             model.mean_steps, model.fallback_steps, model.voided_means, model.clamped_means);
     if (errors != 0 || dut.u_chk.failures != 0)
       $fatal(1, "FAIL: test_loop seed=%0d errors=%0d checker failures=%0d", seed, errors,
              dut.u_chk.failures);

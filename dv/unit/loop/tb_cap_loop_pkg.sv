@@ -7,6 +7,7 @@ package tb_cap_loop_pkg;
   localparam int RD_BASE = 11;
   localparam int WR_BASE = 13;
   localparam longint FULL = 64'hFFFF000;
+  localparam longint SUM_MAX = (64'd1 << 36) - 1;
 
   typedef longint limits_t[NUM_LIMITS];
 
@@ -39,8 +40,20 @@ package tb_cap_loop_pkg;
     bit     pipe_valid[2];
     longint pipe_a[2];
     longint pipe_b[2];
-    int     pipe_kind[2];  // 0 KP, 1 KI, 2 scale
+    int     pipe_kind[2];  // 0 KP, 1 KI, 2 scale, 3 mean low, 4 mean high
     longint pipe_frac[2];
+
+    // PERIOD MEAN STATE
+    longint mean_sum;
+    bit     mean_whole;  // W
+    longint mean_total;
+    longint mean_recip;
+    int     mean_age;  // cycles since the last whole period ended in the next clock, -1 before the first
+    bit     mean_live;
+    longint mean_low;
+    longint mean_quotient;
+    longint mean_mw;  // MP
+    bit     mean_usable;  // V
 
     // CONTROLLER STATE
     int       phase;
@@ -63,6 +76,10 @@ package tb_cap_loop_pkg;
     int unsigned ramp_holds;  // fraction ramp stopped because the power cap held no limit
     int unsigned dropped_steps;  // step in progress dropped by a source switch
     int unsigned deferred_steps;  // step started from a pending estimator pulse
+    int unsigned mean_steps;  // telemetry step on the period mean
+    int unsigned fallback_steps;  // telemetry step on the estimate, the mean being unusable
+    int unsigned voided_means;  // whole period voided by a switch during its conversion
+    int unsigned clamped_means;  // quotient above 0xFFFF
 
     function new();
       longint w;
@@ -82,6 +99,12 @@ package tb_cap_loop_pkg;
       buf_chan = 4 * w;
       buf_rate = 512;
       for (int k = 0; k < 2; k++) pipe_valid[k] = 0;
+      mean_sum = 0;
+      mean_whole = 0;
+      mean_age = -1;
+      mean_live = 0;
+      mean_mw = 0;
+      mean_usable = 0;
       phase = 0;
       pending = 0;
       step_source = SRC_NONE;
@@ -122,9 +145,9 @@ package tb_cap_loop_pkg;
 
     // One clock edge: the inputs are the values of the cycle that ends
     function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
-                        pwr_src_e src, longint pwr_mw, bit src_switch, bit est_valid,
-                        longint est_mw);
-      bit power_on, no_source, start, finish, pi_issue, scale_issue, hold;
+                        bit period_end, pwr_src_e src, longint pwr_raw, bit src_switch,
+                        bit est_valid, longint est_mw);
+      bit power_on, no_source, start, finish, pi_issue, mean_issue, scale_issue, hold;
       longint request, applied_next, frac, product;
       real request_real, applied_next_real, product_real;
       longint t_next[NUM_LIMITS], v_next[NUM_LIMITS], l_next[NUM_LIMITS];
@@ -148,6 +171,7 @@ package tb_cap_loop_pkg;
         request_real = out_real;
       end
       pi_issue = (phase == 2 || phase == 3) && step_source != SRC_NONE && power_on && !src_switch;
+      mean_issue = mean_age == 1 || mean_age == 2;
 
       // APPLIED FRACTION
       hold = !power_on;
@@ -168,9 +192,11 @@ package tb_cap_loop_pkg;
 
       // SCALE ISSUE
       frac = applied >> 12;
-      scale_issue = (frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && !pi_issue;
+      scale_issue = (frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && !pi_issue &&
+          !mean_issue;
 
-      if ((frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && pi_issue)
+      if ((frac != issued_frac || longint'(cfg.bucket_len) != issued_len) &&
+          (pi_issue || mean_issue))
         scale_waits++;
       if (request > applied && bucket_end && !hold) ramp_holds++;
       if (start && phase != 0) dropped_steps++;
@@ -240,6 +266,19 @@ package tb_cap_loop_pkg;
         buf_rate  = max2(1, ceil_div(pipe_frac[1], 128));
       end
 
+      // PERIOD MEAN
+      // The quotient of cycle m+4 and the mean of m+5 use the products of the two passes.
+      if (pipe_valid[1] && pipe_kind[1] == 3) mean_low = product >> 16;
+      if (pipe_valid[1] && pipe_kind[1] == 4) mean_quotient = (product + mean_low) >> 16;
+      if (start && src == SRC_TELEM && !src_switch) begin
+        if (mean_usable) mean_steps++;
+        else fallback_steps++;
+      end
+      if (mean_age == 5) begin
+        if (!mean_live) voided_means++;
+        if (mean_quotient > 'hFFFF) clamped_means++;
+      end
+
       // CONTROLLER
       if (phase == 1) begin
         longint e;
@@ -275,7 +314,7 @@ package tb_cap_loop_pkg;
         goal = longint'(cfg.pwr_limit);
         step = longint'(cfg.setpoint_step);
         step_source = src;
-        measured = (src == SRC_TELEM) ? pwr_mw : est_mw;
+        measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
         sp = setpoint;
         if (sp < goal) sp = min2(goal, sp + step);
         else if (sp > goal) sp = max2(goal, sp - step);
@@ -299,11 +338,17 @@ package tb_cap_loop_pkg;
       pipe_b[1] = pipe_b[0];
       pipe_kind[1] = pipe_kind[0];
       pipe_frac[1] = pipe_frac[0];
-      pipe_valid[0] = pi_issue || scale_issue;
+      pipe_valid[0] = pi_issue || mean_issue || scale_issue;
+      if (pi_issue && mean_issue) $error("gain and mean passes in one cycle");
       if (pi_issue) begin
         pipe_kind[0] = (phase_now == 2) ? 0 : 1;
         pipe_a[0] = (phase_now == 2) ? longint'(cfg.kp) : longint'(cfg.ki);
         pipe_b[0] = error_mag;
+        pipe_frac[0] = 0;
+      end else if (mean_issue) begin
+        pipe_kind[0] = (mean_age == 1) ? 3 : 4;
+        pipe_a[0] = (mean_age == 1) ? (mean_recip & 'hFFFF) : (mean_recip >> 16);
+        pipe_b[0] = mean_total;
         pipe_frac[0] = 0;
       end else if (scale_issue) begin
         pipe_kind[0] = 2;
@@ -312,6 +357,26 @@ package tb_cap_loop_pkg;
         pipe_frac[0] = frac;
         issued_frac = frac;
         issued_len = longint'(cfg.bucket_len);
+      end
+
+      // MEAN REGISTERS
+      if (mean_age == 5) mean_mw = min2(mean_quotient, 'hFFFF);
+      if (src_switch || period_end) mean_usable = 0;
+      else if (mean_age == 5) mean_usable = mean_live;
+      if (mean_age >= 0 && mean_age < 6) mean_age++;
+      if (src_switch) mean_live = 0;
+      if (period_end) begin
+        bit whole;
+        whole = mean_whole && !src_switch;
+        mean_total = min2(mean_sum + pwr_raw, SUM_MAX);
+        mean_recip = longint'(cfg.est_recip);
+        mean_sum = 0;
+        mean_live = whole;
+        if (whole) mean_age = 1;
+        mean_whole = 1;
+      end else begin
+        mean_sum = min2(mean_sum + pwr_raw, SUM_MAX);
+        if (src_switch) mean_whole = 0;
       end
 
       // REGISTER UPDATES

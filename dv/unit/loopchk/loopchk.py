@@ -6,6 +6,8 @@ import numpy as np
 FULL = 0xFFFF
 SRC_TELEM, SRC_EST, SRC_NONE = 0, 1, 2
 STEP_CYCLES = 6  # a step is in progress in cycles s+1 to s+6
+SUM_MAX = (1 << 36) - 1
+MEAN_READY = 5  # MP and V are loaded at the end of cycle m+5
 
 
 def load(path):
@@ -13,6 +15,51 @@ def load(path):
     if data.size == 0:
         raise ValueError("empty log")
     return data
+
+
+class PeriodMean:
+    """Telemetry power summed over each estimation period and scaled by EST_RECIP."""
+
+    def __init__(self):
+        self.total = 0  # S
+        self.whole = False  # W
+        self.valid = False  # V
+        self.mean = 0  # MP
+        self.pending = None  # (end cycle, converted mean) of a whole period
+        self.quiet = True  # no switch since that period end
+        self.means = 0
+
+    def clock(self, t, row):
+        """Advances from cycle t to t+1 on the inputs of cycle t."""
+        raw = int(row["pwr_raw"])
+        end = bool(row["period_end"])
+        switch = bool(row["src_switch"])
+
+        if self.pending is not None:
+            m, value = self.pending
+            if t > m and switch:
+                self.quiet = False
+            if t == m + MEAN_READY:
+                self.mean = value
+                self.pending = None
+                if self.quiet and not switch and not end:
+                    self.valid = True
+                    self.means += 1
+        if switch or end:
+            self.valid = False
+
+        if end:
+            if self.whole and not switch:
+                total = min(SUM_MAX, self.total + raw)
+                recip = int(row["est_recip"])
+                self.pending = (t, min(FULL, (total * recip) >> 32))
+                self.quiet = True
+            self.total = 0
+            self.whole = True
+        else:
+            self.total = min(SUM_MAX, self.total + raw)
+            if switch:
+                self.whole = False
 
 
 class Step:
@@ -34,6 +81,7 @@ def run(log):
     setpoint = 20000.0
     pending = False
     step = None
+    mean = PeriodMean()
     expected_updates = {}
     none_updates = set()
     frac_model = np.zeros(log.size)
@@ -47,12 +95,12 @@ def run(log):
         # TRIGGER
         if mode:
             if row["src_switch"]:
-                pending = pending or bool(row["est_valid"])
-                step = start_step(t, row, setpoint)
+                pending = False
+                step = start_step(t, row, setpoint, mean)
             elif row["est_valid"] or pending:
                 if step is None or t > step.start + STEP_CYCLES:
                     pending = False
-                    step = start_step(t, row, setpoint)
+                    step = start_step(t, row, setpoint, mean)
                 else:
                     pending = True
         else:
@@ -108,13 +156,15 @@ def run(log):
         elif new_output is not None:
             output = new_output
         applied = next_applied
+        mean.clock(t, row)
 
-    return frac_model, expected_updates, none_updates
+    return frac_model, expected_updates, none_updates, mean
 
 
-def start_step(t, row, setpoint):
+def start_step(t, row, setpoint, mean):
     src = int(row["src"])
-    measured = int(row["pwr_mw"]) if src == SRC_TELEM else int(row["est_mw"])
+    use_mean = src == SRC_TELEM and mean.valid and not row["src_switch"]
+    measured = mean.mean if use_mean else int(row["est_mw"])
     limit, rise = float(row["limit"]), float(row["sp_step"])
     if setpoint < limit:
         sp1 = min(limit, setpoint + rise)
@@ -122,7 +172,9 @@ def start_step(t, row, setpoint):
         sp1 = max(limit, setpoint - rise)
     else:
         sp1 = setpoint
-    return Step(t, src, measured, sp1)
+    step = Step(t, src, measured, sp1)
+    step.on_mean = use_mean
+    return step
 
 
 def main():
@@ -136,7 +188,7 @@ def main():
         print(f"FAIL loopchk: cannot read {path}: {exc}")
         return 1
 
-    frac_model, expected, none_steps = run(log)
+    frac_model, expected, none_steps, mean = run(log)
     cycles = log["cycle"]
     frac = log["frac"].astype(float)
     seen = set(int(c) for c in cycles[log["update"] == 1])
@@ -173,10 +225,14 @@ def main():
     errors += off.size
 
     checked = sum(1 for c in expected if c in index)
-    print(f"MEASURED loopchk updates={checked} safe_steps={len(none_steps)} worst_update_diff_lsb={worst:.4f} "
-          f"cycles={cycles.size} cycles_off={off.size}")
+    on_mean = sum(1 for c in expected if c in index and expected[c].on_mean)
+    print(f"MEASURED loopchk updates={checked} on_period_mean={on_mean} period_means={mean.means} "
+          f"safe_steps={len(none_steps)} worst_update_diff_lsb={worst:.4f} cycles={cycles.size} cycles_off={off.size}")
     if checked < 40:
         print(f"ERROR only {checked} updates were checked")
+        errors += 1
+    if on_mean < 20:
+        print(f"ERROR only {on_mean} updates stepped on a period mean")
         errors += 1
     print(("PASS" if errors == 0 else "FAIL") + f" loopchk {path} errors={errors}")
     return 0 if errors == 0 else 1

@@ -60,7 +60,7 @@ module tb_loopchk;
     c.trefi = 16'd1248;
     c.postpone_limit = 4'd4;
     c.pullin_limit = 4'd4;
-    c.exempt_timeout = 16'd256;
+    c.pullin_timeout = 16'd256;
     c.raaimt = 9'd32;
     c.raammt = 9'd96;
     c.raa_ref_dec = 9'd32;
@@ -116,19 +116,23 @@ module tb_loopchk;
 
   // PLANT: BOARD POWER FOLLOWS THE APPLIED FRACTION
   real plant_mw, plant_bg, plant_gain, plant_tau, noise_mw;
-  real period_sum;
+  real period_sum, smooth_mw;
   logic [FRAC_W-1:0] frac_seen = '1;
   int period_cycles;
-  int sample_interval;
+  int interval_min, interval_max;
   longint next_sample;
 
   // SCHEDULE
-  longint period = 1024;
+  longint period;
+  int est_delay = -1;  // cycles from a period end to est_valid, drawn per period when negative
+  longint next_est = -1;
+  int delays[int];
   longint run_cycles = 72000;
   cfg_t next_cfg;
   bit cfg_pending;
   pwr_src_e src_next;
   bit src_pending;
+  longint src_phase;  // cycle of the period for the switch, or -1 for any cycle clear of the ends
 
   function automatic real gauss();
     real u1 = (real'($urandom) + 1.0) / 4294967297.0;
@@ -151,12 +155,18 @@ module tb_loopchk;
     void'($value$plusargs("log=%s", log_path));
     process::self().srandom(seed);
 
+    period = 256 * (4 + (seed - 1) % 3);
+    void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("est_delay=%d", est_delay));
+
     plant_bg = 1200.0 + real'($urandom_range(800));
     plant_gain = 2000.0 + real'($urandom_range(3000));
     plant_tau = 100.0 + real'($urandom_range(400));
     noise_mw = real'($urandom_range(20));
-    sample_interval = $urandom_range(120, 64);
+    interval_min = $urandom_range(96, 16);
+    interval_max = interval_min + $urandom_range(96, 0);
     plant_mw = plant_bg + plant_gain;
+    smooth_mw = plant_mw;
 
     cfg_if.cfg = reset_cfg();
     cfg_if.commit = 1'b0;
@@ -166,6 +176,7 @@ module tb_loopchk;
     cfg_if.bucket = '0;
     telem_if.pwr_valid = 1'b0;
     telem_if.pwr_mw = '0;
+    telem_if.pwr_raw = '0;
     telem_if.pwr_src = SRC_NONE;
     telem_if.src_switch = 1'b0;
     telem_if.temp_valid = '0;
@@ -185,7 +196,7 @@ module tb_loopchk;
 
     fd = $fopen(log_path, "w");
     if (fd == 0) $fatal(1, "FAIL loopchk: cannot write %s", log_path);
-    $fdisplay(fd, "cycle,mode,src,src_switch,est_valid,pwr_mw,est_mw,limit,sp_step,kp,ki,frac_min,frac_max,safe_frac,rate_step,bucket_end,update,frac");
+    $fdisplay(fd, "cycle,mode,src,src_switch,est_valid,period_end,pwr_raw,pwr_mw,est_mw,est_recip,limit,sp_step,kp,ki,frac_min,frac_max,safe_frac,rate_step,bucket_end,update,frac");
 
     // inputs change just after a rising edge and hold for the cycle
     repeat (4) @(posedge clk);
@@ -212,18 +223,32 @@ module tb_loopchk;
     period_sum += plant_mw;
     period_cycles++;
 
-    // telemetry power
+    // telemetry power, raw and held at once, smoothed late
     telem_if.pwr_valid <= 1'b0;
     if (c >= next_sample) begin
       real v = plant_mw + noise_mw * gauss();
-      next_sample = c + sample_interval;
+      if (v < 0.0) v = 0.0;
+      next_sample = c + $urandom_range(interval_max, interval_min);
+      telem_if.pwr_raw <= MW_W'(longint'(v));
+      smooth_mw += (v - smooth_mw) / 8.0;
       telem_if.pwr_valid <= 1'b1;
-      telem_if.pwr_mw <= MW_W'(longint'(v < 0.0 ? 0.0 : v));
+      telem_if.pwr_mw <= MW_W'(longint'(smooth_mw));
     end
 
-    // estimator, nine cycles after each period end
+    // The block's estimator answers 11 cycles after the period end. The mean is ready from the
+    // sixth, so 5 and 6 are drawn often to pin that edge down.
+    if (c % period == 0) begin
+      int d = est_delay;
+      if (d < 0) begin
+        int pick = $urandom_range(99);
+        d = pick < 20 ? 5 : pick < 45 ? 6 : $urandom_range(11, 7);
+      end
+      next_est = c + d;
+      if (delays.exists(d)) delays[d]++;
+      else delays[d] = 1;
+    end
     energy_if.est_valid <= 1'b0;
-    if (c > 9 && (c - 9) % period == 0 && k.mode[MODE_PWRCAP]) begin
+    if (c == next_est && k.mode[MODE_PWRCAP]) begin
       energy_if.est_valid <= 1'b1;
       energy_if.est_mw <= MW_W'(longint'(period_sum / real'(period_cycles) * 1.03));
       period_sum = 0.0;
@@ -239,7 +264,7 @@ module tb_loopchk;
       cfg_if.commit <= 1'b1;
       cfg_pending = 1'b0;
     end
-    if (src_pending && clear_of_period(c)) begin
+    if (src_pending && (src_phase < 0 ? clear_of_period(c) : c % period == src_phase)) begin
       telem_if.pwr_src <= src_next;
       telem_if.src_switch <= src_next != telem_if.pwr_src;
       telem_if.fallback <= telem_if.pwr_src == SRC_TELEM && src_next != SRC_TELEM;
@@ -249,8 +274,9 @@ module tb_loopchk;
     end
   endtask
 
-  function automatic void set_src(pwr_src_e s);
+  function automatic void set_src(pwr_src_e s, longint phase = -1);
     src_next = s;
+    src_phase = phase;
     src_pending = 1'b1;
   endfunction
 
@@ -259,8 +285,8 @@ module tb_loopchk;
     cfg_pending = 1'b1;
   endfunction
 
-  // Segments: entry from safe, limit steps down and up, fallback and return, safe level,
-  // gain change and a clipping FRAC_MIN
+  // Segments: entry from safe, limit steps down and up, fallback and return, switches next to a
+  // period end, safe level, gain change and a clipping FRAC_MIN
   task automatic schedule(longint c);
     cfg_t k = cfg_pending ? next_cfg : cfg_if.cfg;
     case (c)
@@ -272,6 +298,8 @@ module tb_loopchk;
       1000: begin
         k.mode = 4'h4;
         k.bucket_len = 9'd16;
+        k.est_period = 20'(period);
+        k.est_recip = 32'((64'd1 << 32) / 64'(period));
         k.setpoint_step = MW_W'($urandom_range(600, 100));
         k.kp = GAIN_W'($urandom_range(16'hFFFF, 16'h1000));
         k.ki = GAIN_W'($urandom_range(16'hFFFF, 16'h2000));
@@ -291,6 +319,10 @@ module tb_loopchk;
         change(k);
       end
       42000: set_src(SRC_EST);
+
+      // a switch while the mean of a whole period is converted, and one in a period end cycle
+      45000: set_src(SRC_TELEM, 3);
+      47000: set_src(SRC_EST, 0);
       50000: set_src(SRC_NONE);
       53000: set_src(SRC_TELEM);
       58000: begin
@@ -315,11 +347,11 @@ module tb_loopchk;
       cfg_t k;
       k = cfg_if.cfg;
       frac_seen = loop_if.frac;
-      $fdisplay(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", cycle,
-                k.mode[MODE_PWRCAP], int'(telem_if.pwr_src), telem_if.src_switch, energy_if.est_valid,
-                telem_if.pwr_mw, energy_if.est_mw, k.pwr_limit, k.setpoint_step, k.kp, k.ki,
-                k.frac_min, k.frac_max, k.safe_frac, k.ramp_rate, cfg_if.bucket_end, loop_if.update,
-                loop_if.frac);
+      $fdisplay(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
+                cycle, k.mode[MODE_PWRCAP], int'(telem_if.pwr_src), telem_if.src_switch, energy_if.est_valid,
+                cfg_if.period_end, telem_if.pwr_raw, telem_if.pwr_mw, energy_if.est_mw, k.est_recip,
+                k.pwr_limit, k.setpoint_step, k.kp, k.ki, k.frac_min, k.frac_max, k.safe_frac, k.ramp_rate,
+                cfg_if.bucket_end, loop_if.update, loop_if.frac);
       if (loop_if.update === 1'b1) updates++;
       if ($isunknown(loop_if.frac) || $isunknown(loop_if.update)) begin
         errors++;
@@ -327,8 +359,9 @@ module tb_loopchk;
       end
       if (cycle == run_cycles) begin
         $fclose(fd);
-        $display("INFO loopchk seed=%0d plant_bg=%0.0f plant_gain=%0.0f tau=%0.0f noise=%0.0f interval=%0d updates=%0d",
-                 seed, plant_bg, plant_gain, plant_tau, noise_mw, sample_interval, updates);
+        $display("INFO loopchk seed=%0d plant_bg=%0.0f plant_gain=%0.0f tau=%0.0f noise=%0.0f interval=%0d..%0d period=%0d updates=%0d",
+                 seed, plant_bg, plant_gain, plant_tau, noise_mw, interval_min, interval_max, period, updates);
+        foreach (delays[d]) $display("INFO loopchk est_valid %0d cycles after the period end: %0d periods", d, delays[d]);
         if (updates < 40) begin
           errors++;
           $display("ERROR only %0d loop updates", updates);
