@@ -180,8 +180,8 @@ outcome.
      - outcomes by position
    * - min_share
      - 1-2
-     - A channel limit of 8 to 16 with a minimum share of 3 to 6: no activate throttled while its
-       rank holds fewer than the share in its window.
+     - A minimum share of 3 to 6 with a channel limit of 8 shares plus 0 to 8, which the sanitizer
+       keeps: no activate throttled while its rank holds fewer than the share in its window.
      -
    * - split_r4
      - 1-2
@@ -195,8 +195,9 @@ outcome.
      -
    * - bw_cap
      - 1-2
-     - Read, then write, caps at random rates and depths: passes never run more than the depth
-       ahead of the rate, the measured rate reaches 85 % of the cap, and a burst reaches the depth.
+     - Read, then write, caps at random rates and depths at the reset PULLIN_TIMEOUT: every pass on
+       the PHY lanes counted, and over every interval the passes stay within ``R * T / 256 + D + U +
+       F``, the measured rate reaches 85 % of the cap, and a burst reaches the depth.
      -
    * - mode_change
      - 1
@@ -206,8 +207,9 @@ outcome.
      -
    * - starve
      - 1-2
-     - Each throttle in turn with STARVE_BOUND 64 or 80: no command throttled again once the
-       bound has passed since its first throttle leave-out, and forced passes occur.
+     - Each throttle in turn with STARVE_BOUND 48 to 128 and caps of 24 and 22 that the bound fits:
+       no command throttled again once the bound has passed since its first throttle leave-out,
+       and forced passes occur.
      -
    * - transparency_modes
      - 1-2
@@ -217,22 +219,50 @@ outcome.
        ref_reset
      - 1-2
      - The refresh guard at the ports: refresh and precharge never withheld under every throttle,
-       pull-in into stalls and its time-out, urgent with no time-out (S4), RAAMMT blocks after
-       reset and in traffic (S1), the watchdog catching a scheduler that ignores urgent, the
-       halved interval while a DIMM is hot or lost (R9), resets of the block in traffic; the three
-       refresh hints compared with a model every cycle.
+       pull-in into stalls and its time-out, a read or write never throttled while its rank is
+       urgent, and a precharge held behind a throttled read offered at most twice while its rank
+       is urgent (R2, S4), RAAMMT blocks after reset and in traffic (S1), the watchdog catching a
+       scheduler that ignores urgent, the halved interval while a DIMM is hot or lost (R9), resets
+       of the block in traffic; the three refresh hints compared with a model every cycle.
      -
-   * - pwr_cap
-     - 1-2
-     - Steps of PWR_LIMIT down and up, clean telemetry (seed 1) and 10 % corrupted samples
-       (seed 2): settling within 3 % in 64,000 cycles and overshoot under 5 %, on the
-       testbench's DRAM power model.
+   * - ref_bound_bw, ref_bound_bw_hot, ref_bound_act, ref_bound_act_hot
+     - 1, 2, 1, 2
+     - 24,000 cycles of saturating traffic under the bandwidth cap or the static budget at the
+       reset PULLIN_TIMEOUT, with no temperature source or with both DIMMs at 88 C. Every pass on
+       the PHY lanes is counted, with the urgent (U), forced (F) and minimum-share (M) passes
+       apart, against ``R * T / 256 + D + U + F`` over every interval and ``L + M + F`` over every
+       window. U stays within 2 per urgent cycle, forced passes to a bank are ``2E + 3`` cycles
+       apart, and FORCED_PASSES agrees with the forced passes seen.
      -
-   * - pwr_fallback, pwr_emergency, pwr_thermal, pwr_corner_ref, pwr_corner_stuck, pwr_pd_hint
+   * - pwr_cap, pwr_cap_mixed
      - 1-2
+     - A step of PWR_LIMIT down and one up, with reads only (pwr_cap) or with reads, writes and
+       activates on both subchannels (pwr_cap_mixed, which also checks that each kind is at least
+       10 % of the activates, reads and writes of each subchannel). Seed 1 has clean telemetry and seed 2 corrupts 10 %
+       of the samples. The loop runs with EST_PERIOD 6,144, a 256-cycle window, SETPOINT_STEP
+       900 mW, PT_SLEW 1000 mW and a sample every 50 to 70 cycles. The gains follow the gain
+       rule: KP 0x09B3 and KI 0x4D95 for reads (G = 6758 mW), and KP 0x06E4 and KI 0x3723 for
+       the mix, in which the channel activate limit binds first (G = 9509 mW). Power is the
+       mean of the testbench's DRAM power model over period-long blocks from the commit. Each
+       step must settle within 3 % of the limit by the end of a block no later than 64,000
+       cycles and stay there to the end of the 13 blocks, and no block may pass the limit in
+       the direction of the step by 5 % or more. Each run prints one ``SUMMARY pwr_cap_figures``
+       line with the settling cycles and overshoot of both steps.
+     -
+   * - pwr_corner_stuck
+     - 1
+     - Telemetry stuck at full scale until the loop falls back to the estimator, then good again,
+       with the loop configured as in pwr_cap. The event starts 36 periods after the cap is
+       switched on, past the settling target. After STATUS shows telemetry again, no estimation
+       period of the next twelve has a mean power on the DRAM power model 5 % or more above the
+       limit. The figure is judged against the limit alone, whatever the loop did before the
+       event.
+     -
+   * - pwr_fallback, pwr_emergency, pwr_thermal, pwr_corner_ref, pwr_pd_hint
+     - 1-2 (pwr_corner_ref 1)
      - Fallback after a dropout and a bad run, emergency latency over random pin phases, thermal
-       steps with hysteresis and loss, power cap to emergency with refresh at its limit, telemetry
-       stuck at full scale and recovering, and idle-rank power-down hints.
+       steps with hysteresis and loss, power cap to emergency with refresh at its limit, and
+       idle-rank power-down hints.
      -
    * - stats_counters, stats_access, stats_wrap, stats_telem, stats_log, stats_irq, stats_reset
      - 1-3
@@ -249,6 +279,36 @@ Cases that break the scheduler obligations on purpose (candidates of one offer w
 overlapping scopes, needed for ORDER) are marked ``illegal`` and run with ``$assertoff``, because
 the bound checker of the gate asserts those obligations. Every other case runs with the
 assertions on.
+
+Power loop against NumPy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_loopchk`` (dv/unit/loopchk) drives tq_cap_loop alone, closed through a first-order plant
+whose power follows ``loop_if.frac``. The testbench logs the inputs and ``loop_if.frac`` of every
+cycle, and loopchk.py replays the log through a double-precision NumPy model of the period mean
+(``S``, ``T``, ``Q``, ``MP``, ``W`` and ``V``), the PI step and the ramp of ``A``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Passes when
+   * - Updates
+     - Every ``loop_if.update`` comes in the cycle the model expects, and there
+       ``model_A - 1 < loop_if.frac <= model_A``.
+   * - Every cycle
+     - The same bound holds for ``loop_if.frac`` in every cycle of the run.
+   * - Reach
+     - At least 40 updates are checked and at least 20 of them stepped on a period mean.
+
+Seeds 1 to 4 run 72,000 cycles each, with periods of 1,024, 1,280 or 1,536 cycles and EST_RECIP
+committed from its reset value. Telemetry samples come every 16 to 192 cycles. ``pwr_raw``
+changes with each sample, while ``pwr_mw`` carries a slower smoothed value, so a loop that reads
+the wrong one fails. ``est_valid`` comes 5 to 11 cycles after each period end, and 5 and 6 are
+drawn often because the mean can be used from the sixth cycle on. Source switches land clear of
+the period ends, except one three cycles after a period end and one in a period end cycle. The
+run also covers the safe level, gain changes and a FRAC_MIN that clips.
 
 Case files
 ----------
@@ -288,8 +348,11 @@ Readings of the specification
 - Under rule 5 a left-out activate goes back to its queue together with the commands of its bank
   behind it that were never offered. Commands of that bank that were left out are never dropped.
 - An activate is a two-cycle command, so an activate in slot 0 after an activate in slot 7 of the
-  same subchannel always overlaps on the CA bus. The pair is offered only in directed cases, where
-  the second is left out.
+  same subchannel always overlaps on the CA bus, and scheduler obligation 1 forbids that offer.
+  The requirement's pair of activates in the last slot of one cycle and the first slot of the next
+  is therefore tested as slot 7 and slot 1 of one subchannel (tRRD across the boundary) and as
+  slot 7 and slot 0 across the two subchannels. The forbidden offer itself is driven only by
+  ``test_gate``'s ``test_slot7_spill``, which expects the bound checker to fire.
 - With the reset values of TIMING, tFAW (32) is four times tRRD_S (8) and never binds on its
   own, so the tFAW leave-out is tested with programmed values.
 - After a reset every bank is at RAAMMT, so the older case files that expected activates to pass
@@ -305,41 +368,95 @@ urgent refresh is never held back. Each proof wraps one unit (tq_faw_track, tq_g
 tq_ref_guard) in a harness under ``dv/formal``. The harness instantiates the unit's interfaces,
 drives their members from its own ports, which the solver treats as free inputs, and states the
 property as immediate assertions over history registers of its own. ``make formal`` runs every
-proof and reports each through ``scripts/run_test.sh``.
+proof through ``scripts/run_test.sh``, which prints its PASS or FAIL line, and then
+``dv/formal/formal_result.sh`` prints one line per proof with the result, the method and depth,
+and the wall time that sby reports (for example ``formal_order: proved, unbounded (k-induction,
+depth 1), 30 s``). The second script fails the target when it finds no result to read.
 
-Every proof is unbounded. It is done by k-induction with the smtbmc engine and yices, and the
-depth in the table below is the induction depth, which also bounds the base case. A proof that
-fails, times out (300 s) or ends undecided is reported as a failure.
+Every proof is unbounded. It is done by k-induction with the smtbmc engine and bitwuzla, and the
+depth in the table below is the induction depth, which also bounds the base case. With yices or
+boolector in place of bitwuzla, the induction step of ``formal_faw`` did not finish within the
+time-out (the two were run side by side). A proof that fails, times out (180 s) or ends undecided
+is reported as a failure.
 
 Configuration
 ~~~~~~~~~~~~~
 
-The package sizes are kept (two subchannels of four ranks, 32 banks), but the harnesses drive only
-ranks 0 and 1 of each subchannel. The other two ranks see no command at all. The register values
-are constants of each harness's ``cfg_if``, so no commit happens during a proof.
+The proofs are built with two ranks per subchannel (``read_slang -D TQ_RANKS_PER_SUBCH=2`` in the
+.sby scripts), so there are two subchannels of two ranks, eight bank groups and 32 banks per rank.
+Every rank, bank group and bank of that build is driven. The four-rank build differs only in the
+rank field width and the number of generated rank slices.
+
+Each harness takes its ``cfg_if`` from ``tq_formal_cfg``, which stands in for the active-register
+copy of tq_csr:
+
+- The active registers reset to the register reset values.
+- ``bucket_end`` is a free strobe, low in reset, so it covers every BUCKET_LEN. ``window_end`` and
+  ``period_end`` are free but only with a bucket end, and ``bucket`` counts the bucket ends.
+- A commit is a free request in a ``bucket_end`` cycle. The free fields below then take any value
+  the sanitizer can produce, from the next cycle on, and keep it until the next commit.
+- The sanitized ranges are assumed on the active registers themselves, so the induction never
+  starts from a value out of range. Fields outside the table keep their reset values. None of the
+  units under proof reads them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 30 40 30
+
+   * - Field
+     - Range assumed
+     - Read by
+   * - TRRD_S, TRRD_L, TFAW
+     - ``8 <= TRRD_S <= TRRD_L <= TFAW <= 255``
+     - tq_faw_track
+   * - TREFI
+     - 64 to 65535
+     - tq_ref_guard
+   * - POSTPONE
+     - 1 to 8
+     - tq_ref_guard
+   * - PULLIN
+     - 0 to 8
+     - tq_ref_guard
+   * - PULLIN_TIMEOUT
+     - 1 to 65535
+     - tq_ref_guard
+   * - RAAIMT, RAAMMT, REF_DEC
+     - ``1 <= RAAIMT <= RAAMMT <= 511``, ``REF_DEC <= RAAMMT``
+     - tq_ref_guard
+   * - TEMP_HIGH
+     - any
+     - tq_ref_guard
+   * - STARVE_BOUND
+     - 16 to 65535
+     - tq_gate
+
+The sanitizer also raises STARVE_BOUND to ``ceil(1024 / Rmin)`` of the credit rates. The gate does
+not read the rates, so we allow every value from 16 up, which includes those.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
 
    * - Proof
      - Harness
-     - Configuration and cut
+     - Scope
    * - ``formal_faw``
      - ``tq_formal_faw``
-     - TFAW 40, TRRD_S 8, TRRD_L 12 DRAM clocks. Both subchannels, all eight bank groups.
+     - Both subchannels, both ranks, all eight bank groups. TIMING free with commits.
    * - ``formal_order``
      - ``tq_formal_gate``
-     - Candidate scopes limited to banks 0 to 3. STARVE_BOUND 16. Both subchannels.
+     - Both subchannels, both ranks, candidate scopes over all 32 banks. STARVE_BOUND free with
+       commits.
    * - ``formal_refresh_guard``
      - ``tq_formal_ref``
-     - TREFI 8 cycles, POSTPONE 2, PULLIN 2, EXEMPT_TIMEOUT 3. Both subchannels.
+     - Both subchannels, both ranks, every bank group and bank address. REF_CFG0, REF_CFG1,
+       RAA_CFG0, RAA_CFG1 and TEMP_HIGH free with commits.
    * - ``formal_refresh_gate``
      - ``tq_formal_gate``
      - As ``formal_order``, with the refresh assertions selected (``PROOF=1``).
 
-TFAW is set above four times TRRD_S, because otherwise tRRD_S alone keeps a fifth activate out of
-the window and the tFAW check would never bind.
+Each harness drives the whole free set, and the table names the fields its unit reads.
 
 What each harness assumes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,29 +464,31 @@ What each harness assumes
 Every harness holds ``rst_n`` low in the first cycle and leaves it free afterwards, so resets in
 the middle of traffic are covered.
 
-- ``tq_formal_faw`` stands in for the gate. Any lane may carry any command, and an activate to
-  rank 0 or 1 may go in any slot at or after the ``first_slot`` that the tracker gave for its rank
-  and bank group, at most one per rank and cycle.
-- ``tq_formal_gate`` drives every candidate field freely (class, rank 0 or 1, scope, bank group,
-  slot, CA words) and every permit freely: budget, credit and emergency permits, ``first_slot``,
+- ``tq_formal_faw`` stands in for the gate. Any lane may carry any command, and an activate may go
+  in any slot at or after the ``first_slot`` that the tracker gave for its rank and bank group, at
+  most one per rank and cycle.
+- ``tq_formal_gate`` drives every candidate field freely (class, rank, scope, bank group, slot,
+  CA words) and every permit freely: budget, credit and emergency permits, ``first_slot``,
   ``col_exempt``, ``act_block`` and the emergency level. It does not assume scheduler obligation
   1, so candidates of one offer may share banks. The proofs hold for any offer, and a legal
   scheduler is a special case.
-- ``tq_formal_ref`` drives the issue-bus lanes of ranks 0 and 1 with any class, bank group and
-  bank address, the ``stalled`` flags, and the temperature of both DIMMs (so the refresh interval
-  may halve at any time).
+- ``tq_formal_ref`` drives the issue-bus lanes with any class, rank, bank group and bank address,
+  the ``stalled`` flags, and the temperature of both DIMMs (so the refresh interval may halve at
+  any time).
 
 Properties
 ~~~~~~~~~~
 
-tFAW and tRRD (``formal_faw``). The harness keeps, for every rank, the ages of the last four
-activates and of the latest activate of every bank group, in DRAM clocks and saturating at 63.
-For every activate on the issue bus it asserts that:
+tFAW and tRRD (``formal_faw``). For every rank the harness keeps the last four activates, the
+latest one and the latest one of every bank group, each as an age in DRAM clocks to slot 0 of the
+present decision and the gap in force when it passed (TFAW, TRRD_S or TRRD_L). A commit therefore
+never rescales a distance already running. The reset state enters as activates of age 0 with a gap
+of 255 + 16, because offer 1 is decided two cycles after reset. For every activate on the issue bus
+it asserts that the distance left of each gap is at most its slot, that is:
 
 - the activate is at least tFAW after the fourth-latest one of its rank,
 - it is at least tRRD_S after the latest one of its rank,
-- it is at least tRRD_L after the latest one of its bank group,
-- its time ``8*(n-1) + k`` is at least 255, so the reset state is kept.
+- it is at least tRRD_L after the latest one of its bank group.
 
 Order and lanes (``formal_order``). The harness records the scopes left out in each of the last
 three offers and asserts that:
@@ -383,14 +502,17 @@ three offers and asserts that:
   candidates in offer order (CA words, rank and slot), lane 0 first, with no other lane valid.
 
 Refresh never held (``formal_refresh_guard`` and ``formal_refresh_gate``). The guard harness
-counts the refresh debt of every rank itself, from the rules in the refresh guard document,
-section "Refresh debt". A tick every tREFI (halved while the DIMM is hot, none in self-refresh)
-adds one, an REFab or the REFsb that completes the set of four bank addresses pays one, and the
-debt is held between ``-PULLIN`` and 15. In tq_ref_guard we assert that:
+counts the refresh debt of every rank itself, from the rules of the interface specification,
+section "Refresh debt", with the TREFI, PULLIN and TEMP_HIGH in force in each cycle. A tick every
+tREFI (halved while the DIMM is hot, none in self-refresh) adds one, an REFab or the REFsb that
+completes the set of four bank addresses pays one, and the debt is held between ``-PULLIN`` and 15.
+In tq_ref_guard we assert that:
 
 - the guard's debt equals the harness's count,
-- a debt at or above POSTPONE gives ``urgent``, and ``urgent`` gives ``col_exempt``,
-- once a rank is urgent, both stay set until a refresh is paid. There is no time-out for them.
+- a debt at or above the POSTPONE of the cycle before gives ``urgent``,
+- ``col_exempt`` equals ``urgent``, so reads and writes are exempt exactly while the rank is urgent,
+- once a rank is urgent it stays urgent until a refresh is paid, unless a commit raised POSTPONE.
+  There is no time-out.
 
 In tq_gate we assert that a refresh, refresh management or precharge candidate passes whenever it
 is valid, is past the reset offers, is not held, has no earlier overlapping leave-out in its offer
@@ -404,22 +526,27 @@ Induction lemmas
 ^^^^^^^^^^^^^^^^
 
 Each harness asserts extra facts about the unit's internal state, reached by hierarchical names,
-so that the induction closes at a small depth. They are proved like every other assertion.
+so that the induction closes at depth 1 or 2. They are proved like every other assertion.
 
-- ``tq_formal_faw`` asserts that each tracker distance (``faw_q``, ``rrds_q``, ``rrdl_q``) and
-  each registered ``first_slot`` is never shorter than the history asks for. Without them the
-  induction has to run past the 34 cycles of the reset distance.
+- ``tq_formal_faw`` asserts that each tracker distance (``faw_q``, ``rrds_q``, ``rrdl_q``) equals
+  the distance its history leaves. The first slots are formed from these in one cycle, so they need
+  no lemma of their own.
 - ``tq_formal_ref`` asserts that the guard's tREFI timer, self-refresh flag and set of same-bank
   refreshes equal its own.
-- ``tq_formal_gate`` asserts that the gate's reset window (``reset_phase``) is exactly offers 1 to
-  3 after reset.
+- ``tq_formal_gate`` asserts that the gate's reset window (``reset_phase`` and its count) is exactly
+  offers 1 to 3 after reset, and that the hold countdown of every bank follows the latest of its
+  leave-outs in the last three offers.
+
+The history of the faw harness is written with constant indices only. Indexing it by the lane's
+rank and bank group made the solvers stall on the induction step.
 
 Results
 ~~~~~~~
 
-Times are wall-clock seconds of one run of ``make formal`` held to two cores of a shared machine.
-Each proof runs its base case and its induction step as two processes, and the whole target took
-79 s.
+Times are the wall-clock seconds that sby reports in one run of
+``taskset -c 4,5 make BUILD=build_formal formal``, held to two cores of the shared machine. Each
+proof runs its base case and its induction step as two processes, and the whole target took
+129 s.
 
 .. list-table::
    :header-rows: 1
@@ -431,68 +558,53 @@ Each proof runs its base case and its induction step as two processes, and the w
      - Result
    * - ``formal_faw``
      - k-induction
-     - 4
-     - 27
+     - 1
+     - 60
      - proved
    * - ``formal_order``
      - k-induction
-     - 6
-     - 23
+     - 1
+     - 31
      - proved
    * - ``formal_refresh_guard``
      - k-induction
-     - 4
-     - 5
+     - 2
+     - 7
      - proved
    * - ``formal_refresh_gate``
      - k-induction
-     - 6
-     - 20
+     - 1
+     - 25
      - proved
 
-We checked that each proof can fail by breaking a copy of the RTL or of the harness and running it
-as a bounded check. Each broken copy gave a counterexample. No activate is legal before offer 32
-after reset, so a tFAW counterexample needs about 38 steps, which took abc bmc3 several minutes.
-The lemmas were removed for those runs, since they only serve the induction and slow a deep
-bounded check.
+We checked that each proof fails on a broken copy of the RTL or of the harness. The RTL copies were
+run with the proof's own script, and each failed its induction step, so ``make formal`` would report
+it. That shows the proof cannot pass with the fault, not that a trace from reset reaches it. The
+harness copy was run as a bounded check and gave a counterexample from reset, which also shows
+that commits happen in the proofs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 40 20
+   :widths: 45 20 35
 
    * - Broken copy
+     - Proof
      - Failing assertion
-     - Step
+   * - tq_faw_rank starts a new tFAW entry with the tRRD_S distance
+     - ``formal_faw``
+     - tFAW distance equals its history (induction)
    * - tq_gate_hold holds for 2 offers instead of 3
-     - pass over a leave-out of the last three offers
-     - 6
-   * - tq_gate_pick puts CA word 0 on ``lane_ca1``
-     - PHY lane CA word 1
-     - 7
-   * - tq_gate_pick throttles PREpb like an activate
-     - refresh-class candidate passes
-     - 6
+     - ``formal_order``
+     - hold countdown follows the leave-outs (induction)
+   * - tq_gate_pick counts PREpb with the throttled kinds
+     - ``formal_refresh_gate``
+     - refresh-class candidate passes (induction)
    * - tq_ref_rank compares the debt with ``>`` POSTPONE
-     - urgent at POSTPONE
-     - 2
-   * - tq_ref_rank drops ``col_exempt`` after a pull-in time-out
-     - urgent gives ``col_exempt``, and it stays until paid
-     - 5
-   * - tq_ref_rank ticks one cycle late (``>`` in place of ``>=``)
-     - debt equals the count
-     - 5
-   * - tq_faw_rank starts a new tFAW entry with the tRRD_S distance, lemmas removed
-     - fifth activate after tFAW
-     - 38
-   * - the same, with the reset distance cut to 0 and the reset check removed
-     - fifth activate after tFAW
-     - 6
-   * - harness tFAW check made strict (``>`` tFAW), lemmas removed
-     - fifth activate after tFAW, at exactly tFAW
-     - 39
-
-The last row also shows that a fifth activate at exactly tFAW is reachable, so the tFAW
-assertion is not vacuous.
+     - ``formal_refresh_guard``
+     - urgent at POSTPONE (induction)
+   * - harness without the raised-POSTPONE condition, bounded to 8 steps
+     - ``formal_refresh_guard``
+     - urgent until paid, at step 3: a commit raises POSTPONE above the reset debt
 
 Simulation
 ~~~~~~~~~~
@@ -517,20 +629,22 @@ simulation with assertions on:
        ports in reset, refresh-class passes
    * - ``tq_formal_props_ref``
      - tq_ref_guard
-     - urgent at POSTPONE, urgent gives ``col_exempt``, both stay until a refresh is paid
+     - urgent at POSTPONE, ``col_exempt`` equals ``urgent``, urgent stays until a refresh is paid
 
-Unlike the harnesses, the checkers cover all four ranks, any bank and any register value. The
-first cycle after reset shows the reset configuration, so the refresh checks start one cycle later,
-and a commit that raises POSTPONE may end ``urgent`` without a payment.
+The checkers run in the four-rank build that the testbenches use, with whatever the tests commit.
+The first cycle after reset shows the reset configuration, so the refresh checks start one cycle
+later, and a commit that raises POSTPONE may end ``urgent`` without a payment, as in the proof.
 
 Limits
 ~~~~~~
 
-- Ranks 2 and 3 are idle in every proof, and the gate proofs use banks 0 to 3 only. The units
-  handle each rank and bank with the same generated logic, so we expect no difference, but it is
-  not proved.
-- Each proof uses one fixed configuration. Commits, and other values of tFAW, tRRD, TREFI and
-  POSTPONE, are left to simulation.
+- The proofs use the two-rank build. The four-rank build generates the same rank slices with a
+  wider rank field, so we expect no difference, but it is not proved.
+- Register fields other than those in the configuration table keep their reset values. The units
+  under proof do not read them.
+- The broken RTL copies above fail the induction step. We have not shown with these harnesses
+  that a fifth activate at exactly tFAW is reachable. The reset distance puts it some 38 steps
+  deep, beyond a bounded check of reasonable length.
 - Per-bank order across a replay also needs scheduler obligations 2 and 4. The proof covers the
   gate's part, the hold and the in-offer order, and the protocol model covers the rest.
 
@@ -571,7 +685,7 @@ Runs
 The top-level simulation of dv/tb/top.mk is itself built with ``--coverage-line``, so every run of
 every top-level test writes its data file to ``$(BUILD)/top/cov`` as part of ``make test``, and
 ``make coverage`` merges those files. No run is made twice. A failing run writes no data, and the
-known failures of dv/known_issues.txt (pwr_cap) leave their runs out.
+known failures of dv/known_issues.txt (pwr_cap_mixed) leave their runs out.
 
 How the figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,15 +1,16 @@
 # SEEDS OF THE POWER, THERMAL AND EMERGENCY TESTS
-# pwr_cap runs clean telemetry on odd seeds and 10 % corrupted samples on even seeds
+# pwr_cap and pwr_cap_mixed run clean telemetry on odd seeds and 10 % corrupted samples on even seeds
 TOP_SEEDS_pwr_emergency    := 1 2
 TOP_SEEDS_pwr_cap          := 1 2
+TOP_SEEDS_pwr_cap_mixed    := 1 2
 TOP_SEEDS_pwr_fallback     := 1 2
 TOP_SEEDS_pwr_thermal      := 1 2
 TOP_SEEDS_pwr_corner_ref   := 1
 TOP_SEEDS_pwr_corner_stuck := 1
 TOP_SEEDS_pwr_pd_hint      := 1 2
 
-PWR_NAMES   := pwr_emergency pwr_cap pwr_fallback pwr_thermal pwr_corner_ref pwr_corner_stuck \
-               pwr_pd_hint
+PWR_NAMES   := pwr_emergency pwr_cap pwr_cap_mixed pwr_fallback pwr_thermal pwr_corner_ref \
+               pwr_corner_stuck pwr_pd_hint
 PWR_TARGETS := $(addprefix test_top_,$(PWR_NAMES))
 TOP_TESTS   += $(PWR_TARGETS)
 

@@ -225,15 +225,23 @@ package tq_pwr_test_pkg;
 
   // POWER CAP: steps of PWR_LIMIT down and up, measured on the own DRAM power model
   class test_pwr_cap extends tq_pwr_test;
-    int period = 2048;
-    int kp = 'h2000, ki = 'h4000, sp_step = 300;
+    int period = 6144;
+    int kp = 'h09B3, ki = 'h4D95, sp_step = 900;  // gain rule for reads, G = 6758 mW
     int frac_max = 'h8000;
-    int exempt_timeout = 16, depth = 8;
+    int pullin_timeout = 16, depth = 8;
     int bucket_len = 16;
-    int slew = 300, range_max = 8000;
-    int interval_min = 64, interval_max = 96;
+    int slew = 1000, range_max = 8000;
+    int interval_min = 50, interval_max = 70;
     int settle_limit = 64000, tail = 16384;
+    real band = 0.03, overshoot_limit = 0.05;
     int corrupt = 0;  // per mille of telemetry samples
+    string mix = "reads";
+
+    // figures of each step, 0 down and 1 up
+    int step_limit[2];
+    longint step_settling[2];
+    real step_overshoot[2], step_worst[2];
+    bit step_met[2];
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -254,7 +262,7 @@ package tq_pwr_test_pkg;
       corrupt = seed % 2 == 0 ? 100 : 0;
       void'($value$plusargs("kp=%h", kp));
       void'($value$plusargs("ki=%h", ki));
-      void'($value$plusargs("exempt=%d", exempt_timeout));
+      void'($value$plusargs("pullin_timeout=%d", pullin_timeout));
       void'($value$plusargs("depth=%d", depth));
       void'($value$plusargs("period=%d", period));
       void'($value$plusargs("fmax=%h", frac_max));
@@ -288,7 +296,7 @@ package tq_pwr_test_pkg;
       reg_write(REG_PT_SLEW, 32'(slew));
       reg_write(REG_PT_TIMING, {8'd0, 8'd4, 16'd2048});
       reg_write(REG_PT_RUNS, {16'd0, 8'd8, 8'd4});
-      reg_write(REG_REF_CFG1, 32'(exempt_timeout));
+      reg_write(REG_REF_CFG1, 32'(pullin_timeout));
       for (int s = 0; s < NUM_SUBCH; s++) begin
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'd0, 10'(depth), 16'd512});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'd0, 10'(depth), 16'd512});
@@ -330,11 +338,12 @@ package tq_pwr_test_pkg;
       l_hi = int'(p_floor + 0.85 * (p0 - p_floor));
       l_lo = int'(p_floor + 0.45 * (p0 - p_floor));
       l_up = int'(p_floor + 0.70 * (p0 - p_floor));
-      $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d frac=0x0400..0x%0h telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d exempt_timeout=%0d credit_depth=%0d",
+      $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d frac=0x0400..0x%0h telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d pullin_timeout=%0d credit_depth=%0d",
                name, 16 * bucket_len, period, kp, ki, sp_step, frac_max, interval_min, interval_max, slew, corrupt,
-               exempt_timeout, depth);
-      $display("INFO %s traffic density=4 req_rate=100 row_hit=80 reads only, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
-               name, p0, p_floor, l_hi, l_lo, l_up);
+               pullin_timeout, depth);
+      $display("INFO %s traffic %s density=%0d req_rate=%0d row_hit=%0d auto_precharge=%0d write=%0d, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
+               name, mix, cfg.density, cfg.req_rate, cfg.p_row_hit, cfg.p_ap, cfg.p_write, p0, p_floor, l_hi, l_lo,
+               l_up);
 
       // the setpoint tracks PWR_LIMIT only while the cap is off, so the limit goes first
       commit_limit(l_hi, t0);
@@ -344,32 +353,45 @@ package tq_pwr_test_pkg;
 
       commit_limit(l_lo, t1);
       wait_cycles(settle_limit + tail);
-      analyze("down", t1, l_lo, -1);
+      analyze(0, "down", t1, l_lo, -1);
 
       commit_limit(l_up, t2);
       wait_cycles(settle_limit + tail);
-      analyze("up", t2, l_up, 1);
+      analyze(1, "up", t2, l_up, 1);
 
       $display("INFO %s telemetry samples=%0d corrupted=%0d (spike %0d, status %0d, stuck %0d)", name,
                pwr.telem.n_samples, pwr.telem.n_corrupt, pwr.telem.n_kind[SMP_SPIKE],
                pwr.telem.n_kind[SMP_STATUS], pwr.telem.n_kind[SMP_STUCK]);
       if (corrupt > 0 && pwr.telem.n_corrupt * 1000 < pwr.telem.n_samples * (corrupt - 20))
         fail("fewer corrupted samples than programmed");
+      check_mix();
       env.stop = 1'b1;
       wait_traffic();
+
+      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d uncapped_mw=%0.1f down_limit=%0d down_settling_cycles=%0d down_overshoot_pct=%0.2f down_worst_after_settling_pct=%0.2f up_limit=%0d up_settling_cycles=%0d up_overshoot_pct=%0.2f up_worst_after_settling_pct=%0.2f target=%s",
+               name, seed, mix, corrupt / 10, p0, step_limit[0], step_settling[0], 100.0 * step_overshoot[0],
+               100.0 * step_worst[0], step_limit[1], step_settling[1], 100.0 * step_overshoot[1],
+               100.0 * step_worst[1], step_met[0] && step_met[1] ? "met" : "missed");
     endtask
+
+    // Activates, reads and writes on the PHY lanes of each subchannel over the whole run
+    virtual function void check_mix();
+      for (int s = 0; s < NUM_SUBCH; s++)
+        $display("INFO %s subchannel %0d passed act=%0d rd=%0d wr=%0d", name, s, pwr.dram.sub_cmds[s][int'(CLS_ACT)],
+                 pwr.dram.sub_cmds[s][int'(CLS_RD)], pwr.dram.sub_cmds[s][int'(CLS_WR)]);
+    endfunction
 
     // Mean power per estimation period from the commit: settling to 3 %, worst error after it,
     // and the excursion past the new limit in the direction of the step
-    function void analyze(string label, longint t0, int limit, int dir);
+    function void analyze(int index, string label, longint t0, int limit, int dir);
       int blocks = (settle_limit + tail) / period;
       int settled = -1;
-      real worst = 0.0, over = 0.0, above = 0.0;
+      real worst = 0.0, over = 0.0;
       real avg[];
       avg = new[blocks];
       for (int k = 0; k < blocks; k++) avg[k] = pwr.dram.mean_mw(t0 + k * period, t0 + (k + 1) * period);
       for (int k = blocks - 1; k >= 0; k--) begin
-        if (abs_real(avg[k] - limit) > 0.03 * limit) break;
+        if (abs_real(avg[k] - limit) > band * limit) break;
         settled = k;
       end
       if (settled >= 0) begin
@@ -381,19 +403,56 @@ package tq_pwr_test_pkg;
       for (int k = 0; k < blocks; k++) begin
         real x = dir * (avg[k] - limit) / limit;
         if (x > over) over = x;
-        if ((avg[k] - limit) / limit > above && (settled >= 0 && k >= settled)) above = (avg[k] - limit) / limit;
       end
       for (int k = 0; k < blocks; k++)
-        $display("INFO %s %s block %0d mean=%0.1f mW limit=%0d", name, label, k, avg[k], limit);
+        $display("INFO %s %s block %0d from cycle %0d mean=%0.1f mW limit=%0d", name, label, k, t0 + k * period,
+                 avg[k], limit);
+
+      step_limit[index] = limit;
+      step_settling[index] = settled < 0 ? -1 : (settled + 1) * period;
+      step_overshoot[index] = over;
+      step_worst[index] = settled < 0 ? -1.0 : worst;
+      step_met[index] = settled >= 0 && (settled + 1) * period <= settle_limit && over < overshoot_limit;
       $display("MEASURED pwr_cap_%s limit=%0d settling_cycles=%0d worst_error_after_settling_pct=%0.2f overshoot_pct=%0.2f",
-               label, limit, settled < 0 ? -1 : (settled + 1) * period, 100.0 * worst, 100.0 * over);
+               label, limit, step_settling[index], 100.0 * step_worst[index], 100.0 * over);
       $display("INFO %s %s last half: DRAM model mean %0.1f mW, telemetry samples mean %0.1f mW, limit %0d", name, label,
                pwr.dram.mean_mw(t0 + blocks / 2 * period, t0 + blocks * period),
                pwr.telem.mean_sent(t0 + blocks / 2 * period, t0 + blocks * period), limit);
       if (settled < 0 || (settled + 1) * period > settle_limit)
-        fail($sformatf("step %s to %0d mW: mean power per period not within 3%% within %0d cycles", label,
-                       limit, settle_limit));
-      if (over >= 0.05) fail($sformatf("step %s to %0d mW: overshoot %0.2f%%", label, limit, 100.0 * over));
+        fail($sformatf("step %s to %0d mW from cycle %0d: mean power per period not within 3%% within %0d cycles (settled %0d)",
+                       label, limit, t0, settle_limit, step_settling[index]));
+      if (over >= overshoot_limit)
+        fail($sformatf("step %s to %0d mW from cycle %0d: overshoot %0.2f%%", label, limit, t0, 100.0 * over));
+    endfunction
+  endclass
+
+  // POWER CAP WITH MIXED TRAFFIC: reads, writes and activates on both subchannels
+  class test_pwr_cap_mixed extends test_pwr_cap;
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // Activates bind first in this mix, so the gain rule takes G = 9509 mW
+    virtual function void configure();
+      kp = 'h06E4;
+      ki = 'h3723;
+      super.configure();
+      mix = "mixed";
+      cfg.p_row_hit = 40;
+      cfg.p_ap = 40;
+      cfg.p_write = 40;
+    endfunction
+
+    // Each kind must carry a real share of every subchannel, or the run is not the mix it claims
+    virtual function void check_mix();
+      super.check_mix();
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        longint act = pwr.dram.sub_cmds[s][int'(CLS_ACT)], rd = pwr.dram.sub_cmds[s][int'(CLS_RD)];
+        longint wr = pwr.dram.sub_cmds[s][int'(CLS_WR)];
+        longint total = act + rd + wr;
+        if (total == 0 || act * 10 < total || rd * 10 < total || wr * 10 < total)
+          fail($sformatf("subchannel %0d is not mixed traffic: act=%0d rd=%0d wr=%0d", s, act, rd, wr));
+      end
     endfunction
   endclass
 
@@ -788,7 +847,9 @@ package tq_pwr_test_pkg;
       longint seen, back;
       real p0;
       int limit;
-      real worst = 0.0, baseline = 0.0;
+      real worst = -1.0, baseline = -1.0;
+      longint worst_at = -1;
+      int periods = 0;
 
       start_pwr();
       program_weights();
@@ -804,7 +865,9 @@ package tq_pwr_test_pkg;
       reg_commit();
       reg_write(REG_MODE, 32'h4);
       reg_commit();
-      wait_cycles(16 * period);
+
+      // the loop may take up to 64,000 cycles to settle, so the event starts after that
+      wait_cycles(36 * period);
       wait_status("PWR_SRC telemetry", 32'hC, 32'h0, 4000, seen);
 
       for (longint t = now() - 12 * period; t + period <= now(); t += period) begin
@@ -822,20 +885,29 @@ package tq_pwr_test_pkg;
       reg_read(REG_PT_REJECT0 + 12'd12, stuck1);
       reg_read(REG_FALLBACK_EVENTS, fb1);
 
-      // no period after the return may overshoot the limit
+      // every period after the return is judged against the limit itself
       wait_cycles(12 * period);
       for (longint t = back; t + period <= now(); t += period) begin
         real e = (pwr.dram.mean_mw(t, t + period) - limit) / limit;
-        if (e > worst) worst = e;
+        $display("INFO %s period from cycle %0d mean=%0.1f mW limit=%0d", name, t, pwr.dram.mean_mw(t, t + period),
+                 limit);
+        periods++;
+        if (e > worst) begin
+          worst = e;
+          worst_at = t;
+        end
       end
       $display("MEASURED corner_stuck limit=%0d stuck_rejections=%0d fallbacks=%0d return_cycle=%0d worst_period_above_limit_after_return_pct=%0.2f before_event_pct=%0.2f",
                limit, stuck1 - stuck0, fb1 - fb0, back, 100.0 * worst, 100.0 * baseline);
+      $display("SUMMARY pwr_corner_stuck_figures test=%s seed=%0d limit=%0d return_cycle=%0d periods_after_return=%0d worst_period_above_limit_pct=%0.2f worst_period_from_cycle=%0d before_event_pct=%0.2f target=%s",
+               name, seed, limit, back, periods, 100.0 * worst, worst_at, 100.0 * baseline,
+               worst < overshoot_limit && periods >= 8 ? "met" : "missed");
       if (stuck1 - stuck0 < 24 - 16) fail($sformatf("only %0d samples rejected as stuck", stuck1 - stuck0));
       if (fb1 - fb0 != 1) fail($sformatf("FALLBACK_EVENTS rose by %0d, expected 1", fb1 - fb0));
-      // the steady loop already wanders above the limit, so the return is judged against that
-      if (worst - baseline >= 0.05)
-        fail($sformatf("power rose %0.2f%% above the limit after the return to telemetry, %0.2f%% before the event",
-                       100.0 * worst, 100.0 * baseline));
+      if (periods < 8) fail($sformatf("only %0d periods after the return were measured", periods));
+      if (worst >= overshoot_limit)
+        fail($sformatf("the period from cycle %0d after the return to telemetry ran %0.2f%% above the limit of %0d mW, bound %0.0f%%",
+                       worst_at, 100.0 * worst, limit, 100.0 * overshoot_limit));
       env.stop = 1'b1;
       wait_traffic();
     endtask
@@ -943,6 +1015,7 @@ package tq_pwr_test_pkg;
     test_pwr_corner_ref t5;
     test_pwr_corner_stuck t6;
     test_pwr_pd_hint t7;
+    test_pwr_cap_mixed t8;
     case (name)
       "pwr_emergency": begin t1 = new(name, vif, avif, seed); return t1; end
       "pwr_cap": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -951,6 +1024,7 @@ package tq_pwr_test_pkg;
       "pwr_corner_ref": begin t5 = new(name, vif, avif, seed); return t5; end
       "pwr_corner_stuck": begin t6 = new(name, vif, avif, seed); return t6; end
       "pwr_pd_hint": begin t7 = new(name, vif, avif, seed); return t7; end
+      "pwr_cap_mixed": begin t8 = new(name, vif, avif, seed); return t8; end
       default: return null;
     endcase
   endfunction

@@ -22,6 +22,7 @@ class tq_dram_power;
 
   // tallies
   longint cmds[16];
+  longint sub_cmds[NUM_SUBCH][16];
   longint state_cycles[NUM_SUBCH][NUM_RANKS][3];
   longint pde_count[NUM_SUBCH][NUM_RANKS];
   longint last_cmd_cycle[NUM_SUBCH][NUM_RANKS];
@@ -35,6 +36,7 @@ class tq_dram_power;
       for (int k = 0; k < 3; k++) state_cycles[s][r][k] = 0;
     end
     foreach (cmds[k]) cmds[k] = 0;
+    foreach (sub_cmds[s, k]) sub_cmds[s][k] = 0;
     foreach (cum_dimm_pj[d]) cum_dimm_pj[d] = 0.0;
   endfunction
 
@@ -89,6 +91,7 @@ class tq_dram_power;
         r = int'(vif.phy_cs[s][i]);
         e = cmd_energy(cls);
         cmds[int'(cls)]++;
+        sub_cmds[s][int'(cls)]++;
         last_cmd_cycle[s][r] = cycle;
         total += e;
         dimm_cycle_pj[r / RANKS_PER_DIMM] += e;
