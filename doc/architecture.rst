@@ -137,11 +137,11 @@ and times it before placement on data pins. The README gives the latest figures.
 runs from the tap's C1 flops through the gate's priority chain and the issue bus into the tracker's
 first-slot flops, and is reported on its own.
 
-The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Seven run from the APB
+The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Six run from the APB
 address port, which carries a 35% input delay, through the register decode into the increment of
-CLAMP_COUNT in tq_csr (slack +318.9 ps to +583.5 ps). Three run from the tap's C2 candidate flops
-through the gate's decision and the issue bus into the UNRECOGNIZED counter of tq_stats (slack
-+519.5 ps to +560.3 ps). None of them is on the decision-to-permit loop, which has +1187.8 ps.
+CLAMP_COUNT in tq_csr (slack +334.9 ps to +553.7 ps). The other four start at one register and end
+in four others (slack +533.0 ps to +560.9 ps). The mapped netlist names neither, so we have not
+placed them in a unit. None of the ten is on the decision-to-permit loop, which has +1187.2 ps.
 
 Area
 ----
@@ -149,7 +149,7 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (195,990 cells in the last run). The hierarchical total is higher because no logic is
+quote (196,463 cells in the last run). The hierarchical total is higher because no logic is
 merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the

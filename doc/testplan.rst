@@ -330,8 +330,9 @@ The covergroups are in tq_cmd_cov.svh and are read from the coverage files with
 
 - cg_pass: class x slot x rank of every command on the PHY.
 - cg_outcome: outcome by candidate position, possible pairs only.
-- cg_act_pair: an activate in slot 0 after one in slot 7 of the previous offer, same rank after a
-  pass or a leave-out, same bank while held, other rank, other subchannel.
+- cg_act_pair: an activate in slot 1 after one in slot 7 of the previous offer on the same
+  subchannel (same rank after a pass or a leave-out, same bank while held, other rank), and in
+  slot 0 after one in slot 7 of the other subchannel.
 - cg_hold: fresh and renewed holds, width drops per offer, pass pattern of offers of four.
 - cg_exempt: every exempt class passed.
 - cg_reset: commands in flight at reset, reset length, offer in the first cycle after.

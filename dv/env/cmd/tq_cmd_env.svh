@@ -322,7 +322,7 @@ class tq_cmd_env;
           if (p.hold_renewed[s][j]) renewed = 1'b1;
           else fresh = 1'b1;
         end
-        if (tq_decode(o.ca0[s][j]) == CLS_ACT && o.slot[s][j] == 0) sample_pair(o, p, s, j);
+        if (tq_decode(o.ca0[s][j]) == CLS_ACT && o.slot[s][j] <= 1) sample_pair(o, p, s, j);
       end
       if (o.count(s) == NUM_CAND) mask = int'(p.out.accept[s]);
       cov.cg_hold.sample(renewed ? 2 : fresh ? 1 : 0, widths > 2 ? 2 : widths, mask);
@@ -339,12 +339,17 @@ class tq_cmd_env;
     end
   endfunction
 
-  // Activate in slot 0 of this offer against an activate in slot 7 of the previous one
+  // Activate at the start of this offer against an activate in slot 7 of the previous one. An
+  // activate in slot 7 takes slot 0 of the next offer on its own subchannel, so the closest pair
+  // there is slot 7 and slot 1, and slot 7 and slot 0 meet only across the two subchannels.
   function void sample_pair(tq_offer o, tq_pred p, int s, int j);
     int rank = int'(o.cs[s][j]);
     int bank = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
     outcome_e out = p.outcome[s][j];
-    if (act7_cycle[1-s] == o.cycle - 1 && act7_pass[1-s] && out == OUT_PASS) cov.cg_act_pair.sample(4);
+    if (o.slot[s][j] == 0) begin
+      if (act7_cycle[1-s] == o.cycle - 1 && act7_pass[1-s] && out == OUT_PASS) cov.cg_act_pair.sample(4);
+      return;
+    end
     if (act7_cycle[s] != o.cycle - 1) return;
     if (act7_rank[s] != rank) begin
       if (!act7_pass[s]) cov.cg_act_pair.sample(3);

@@ -34,14 +34,16 @@ subchannel, in order, three cycles later. The contract at the ports and register
 - The offer, response and replay rule: holds renewed by every leave-out, same-offer order, the
   two-pass width, offers 1 to 3 after reset left out, and the per-bank starvation guard.
 - Refresh guard: refresh debt per rank with the postponement and pull-in limits, pull-in requests
-  into throttle stalls, an urgent exemption with no time-out, the halved refresh interval while a
-  DIMM is hot or its temperature source is lost, same-bank refresh sets, self-refresh tracking,
-  256 RAA counters with refresh management requests at RAAIMT and activate blocks at RAAMMT, and
-  the worst case after a reset of the block.
+  into throttle stalls (a hint to the scheduler), a column exemption only while a rank is urgent
+  and with no time-out, the halved refresh interval while a DIMM is hot or its temperature source
+  is lost, same-bank refresh sets, self-refresh tracking, 256 RAA counters with refresh management
+  requests at RAAIMT and activate blocks at RAAMMT, and the worst case after a reset of the block.
 - Activate budgets per rank, subchannel and channel over a 16-bucket rolling window of 64 to 4,096
   cycles, a minimum share per rank, the channel headroom split with withheld flags, and emergency
-  permits kept current in every mode. Read and write credit buckets per subchannel with separate
-  emergency credits.
+  permits kept current in every mode. Read and write credit buckets per subchannel that keep the
+  debt of exempt, forced and minimum-share passes and repay it, so every cap holds over any
+  interval within the bound the specification states. Emergency credits keep their debt only
+  while the emergency level is high.
 - Modes (monitor only, static budget, bandwidth cap, power cap, thermal throttle) committed
   atomically at a bucket end, combined by a minimum every cycle. Tighter limits apply within two
   cycles, looser ones ramp by a step per bucket, and emergency clamps every ramped limit so its
@@ -51,20 +53,26 @@ subchannel, in order, three cycles later. The contract at the ports and register
   and a safe fraction with no usable source. Smoothing filters are 12-tap FIR low-pass filters
   built as pipelined shift-and-add graphs that share partial products among the taps, after
   "Reduced-complexity single and multiple constant multiplication in floating point" (section
-  3.1), with round to nearest, ties to even.
+  3.1), with round to nearest, ties to even. Each stream's filter state is seeded from its first
+  accepted sample after reset, a stale timeout or a bad run.
 - Energy estimator from command energies and per-rank background residency, converted to
   milliwatts per estimation period on one shared multiplier.
-- PI power controller once per estimation period with a ramped setpoint, output saturation,
-  bumpless entry and back-calculation on the applied fraction, stepping at once on a source switch.
+- PI power controller once per estimation period on the period mean of the accepted power (held
+  between samples and converted with EST_RECIP on the shared multiplier), with a ramped setpoint,
+  output saturation, bumpless entry and back-calculation on the applied fraction, stepping at once
+  on a source switch. The specification gives the rule that sets KP and KI.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
-- The APB4 register block with every register of the map, shadow and active copies, the sanitizer,
-  clamp flags and count, EST_RECIP computed from the sanitized period, interrupts, and the bucket
-  and estimation-period timebase. Statistics counters that software can load (so a wrap can be
-  tested), read-only readouts, a 64-entry event log and every interrupt cause.
+- The APB4 register block with every register of the map, shadow and active copies, the sanitizer
+  (including MIN_SHARE and STARVE_BOUND against the programmed caps), clamp flags and count,
+  EST_RECIP computed from the sanitized period, interrupts, and the bucket and estimation-period
+  timebase. Statistics counters that software can load (so a wrap can be tested), read-only
+  readouts, a 64-entry event log and every interrupt cause.
 - A C register header, `sw/tq_regs.h`, generated from the register table in the specification by
   `scripts/gen_regs_h.py` and checked against the RTL by `test_csr`.
+- Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH` and `TQ_BANK_GROUPS` (default 4 and 8)
+  set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`.
 
 ## Building and testing
 
@@ -76,101 +84,109 @@ python3-venv), checks the tools, and calls it with one make job per core.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_ref`, `test_budget`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 74 runs of the command, refresh, throttle, power and statistics tests) and the register tests (`test_reg`) | yes |
-| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_ref`, `test_budget`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
+| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
-| `make mutants-ci` | every row of `dv/mutants/table.tsv` for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
-| `make synth` | Yosys to ASAP7 RVT cells, then OpenSTA at the slow corner, 3125 ps | no |
+| `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
+| `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
 | `make model` | rumur model check of the offer and replay rule | no |
-| `make pnr` | the stock OpenROAD flow from `syn/config.mk` and `syn/tq.sdc` | no |
+| `make pnr` | the stock OpenROAD flow at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
+| `make gate_x`, `make gate_top` | after `make pnr`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; one top-level test (`path_random`, seed 1) on the netlist at the reduced sizes | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices, OpenSTA,
-Python 3 with NumPy, SciPy 1.18.1 from PyPI (installed by `test_fir` into a virtual environment of
-the first Python 3.12 or later on the path, because that SciPy release needs it), rumur (Debian
-package) for `make model`, and the OpenROAD flow scripts in `$FLOW_HOME` for `make pnr`. Verilator
-compiles through ccache where it is installed. A test listed in `dv/known_issues.txt` reports
-KNOWN-FAIL instead of failing, and fails if it starts to pass.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
+bitwuzla, OpenSTA, Icarus Verilog for `gate_x`, Python 3 with NumPy, SciPy 1.18.1 from PyPI
+(installed by `test_fir` into a virtual environment of the first Python 3.12 or later on the path,
+because that SciPy release needs it), rumur (Debian package) for `make model`, and the OpenROAD
+flow scripts in `$FLOW_HOME` for `make pnr`. Verilator compiles through ccache where it is
+installed. A test listed in `dv/known_issues.txt` reports KNOWN-FAIL instead of failing, and fails
+if it starts to pass.
 
 ## Measured results
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Commands delayed with no limit binding | 0 | 0 over the 62 top-level runs with a cycle-exact prediction, MODE 0xF not binding included | `make test` (`test_top_delayed`, `test_top_transparency_modes`) |
+| Commands delayed with no limit binding | 0 | 0 over the 68 top-level runs with a cycle-exact prediction, MODE 0xF not binding included | `make test` (`test_top_delayed`, `test_top_transparency_modes`) |
 | Passes per full offer, four candidates every cycle | 2 per subchannel | every full offer passed exactly two (6,145 of 6,145), 1.568 per offer overall because only 78 % of the offers were full while ranks refresh at the halved interval | `make test` (`test_top_throughput`) |
 | Latency from offer to PHY and response | 3 cycles | 3 cycles | `make test` (`test_top_throughput`) |
 | Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds), pin to withhold 3 to 6 cycles for filters of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
 | Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout or after the sample that completes a bad run, loop update 8 and limits 13 cycles after the switch, so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
-| Power cap settling and overshoot | within 3 % in 64,000 cycles, under 5 % | missed, see known issues | `make test` (`test_top_pwr_cap`) |
-| Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle, 4 seeds | `make test` (`test_loopchk`) |
-| Filters against SciPy `lfilter` | within 1 LSB | 0 LSB over 20,000 samples per stream, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +318.9 ps | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1187.8 ps | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 212,387 | `make synth` |
-| Line and branch coverage of the RTL | 90 % each | 99.1 % lines, 96.1 % branches, all 648 test-plan bins, from the 71 passing top-level runs | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 4 to 6), 79 s on two cores | `make formal` |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 30 rows: 28 killed, 1 survivor proved equivalent by eqy (M019), 1 waived with its reason (M030) | `make mutants-ci` |
-| Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample | `make model` |
-| `.ci/run` time | under 60 minutes on two cores | 26.4 minutes on six cores (taskset, make -j6, 173 passed, 0 failed, 3 known failures) beside a two-core run; 67 minutes on two cores (taskset, make -j2, the same result), a miss | `.ci/run` |
+| Power cap, reads (window 256, EST_PERIOD 6144, gains from the rule) | within 3 % in 64,000 cycles, overshoot under 5 % | met: clean telemetry, step down 49,152 cycles with 1.25 %, step up 43,008 with 1.77 %; 10 % corrupted samples, 30,720 with 1.70 % and 49,152 with 2.90 % | `make test` (`test_top_pwr_cap`) |
+| Power cap, mixed reads, writes and activates on both subchannels | the same | missed: the step down never settles within 3 % (overshoot 0.00 % and 1.15 %, it settles high, +7.4 % in the last half of seed 1); the step up settles in 30,720 cycles with 2.29 % (clean) and 67,584 with 2.85 % (corrupted) | `make test` (`test_top_pwr_cap_mixed`) |
+| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.44 % above | `make test` (`test_top_pwr_corner_stuck`) |
+| Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); urgent passes were 40 of about 6,700 column passes with no temperature source (85 % before this rule) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
+| Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
+| Filters against SciPy `lfilter` | within 1 LSB | 0 LSB over 20,000 samples per stream with about 180 seeded restarts each, 2 seeds | `make test` (`test_fir`) |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +334.9 ps (reduced build +335.1 ps) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1187.2 ps (reduced build +1345.9 ps) | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 196,463 (reduced build, two ranks per subchannel and two bank groups, 105,558); cells per unit in `doc/architecture.rst` | `make synth` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met yet, see known issues | `make pnr` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the reduced build of an earlier commit (before the changes of this release's refresh, credit, loop and filter work) | `make gate_x` |
+| One top-level test on the netlist | passes | `path_random` seed 1 passed (12,695 cycles compared) on the same netlist | `make gate_top` |
+| Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, from the 82 passing top-level runs of the CI run; test-plan bins 644 of 648 in that run, because the activate-pair bins still looked for slot 0 after slot 7 on one subchannel, which the scheduler may no longer offer. With the bins moved to slot 1, `test_top_faw_boundary` alone hits all five | `make coverage` |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 1 to 2), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks; 129 s on two cores (faw 60 s, order 31 s, refresh guard 7 s, refresh gate 25 s) | `make formal` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 31 rows in the CI run: 28 killed, 1 survivor proved equivalent by eqy (M019), 1 waived with its reason (M030). Six rows drawn since for the restructured RAA counters (M032 to M035) and the period mean (M036, M037) are in the table and run in CI | `make mutants-ci` |
+| Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
+| `.ci/run` time | under 60 minutes on two cores | 44 minutes on eight cores, with a layout and a synthesis running beside it (183 passed, 0 failed in the checks before coverage, 2 known failures). Not measured on two cores after this change set; 67 minutes before it, a miss | `.ci/run` |
 
 ## Known issues
 
-- The power-cap target is missed. In the configuration of `test_top_pwr_cap` (window 256 cycles,
-  estimation period 2,048 cycles, KP 0x2000, KI 0x4000, setpoint step 300 mW, reads only), the
-  best figures are: with clean telemetry the step down never settles within 3 % (it holds at
-  +3.2 %) with 5.68 % overshoot, and the step up settles in 79,872 cycles with 6.20 % overshoot;
-  with 10 % corrupted samples the steps settle in 77,824 and 71,680 cycles with 4.22 % and 5.90 %
-  overshoot. A second round of 15 configurations (sample rates, slew, credit depth, window and
-  period, gains) was no better across the board. Both runs are listed in `dv/known_issues.txt`.
-  The diagnosis of that round: the controller steps on one smoothed telemetry sample per period,
-  which differs from the period mean by 5 to 9 % because the 12-tap filter spans about half a
-  period of bursty power, and a small PT_SLEW clips the short refresh peaks, which biases the
-  reading low by about 3 %. The fix we expect to work, not yet built, is to average the held
-  telemetry value over the estimation period and convert it with EST_RECIP on the shared
-  multiplier, as the estimator does, so the controller regulates the period mean.
-- The whole block is 212,387 cells, twice the size of the guide. The RAA counters with their
-  precomputed outcomes, the rolling-window buckets and the statistics counters are the largest
-  parts by their unit synthesis, but a per-unit breakdown of the whole block has not been made,
-  because the synthesis flattens the design.
-- `make pnr` has not been run on this block. Past 40,000 cells the layout must run at reduced
-  sizes or unit by unit, and neither configuration is set up yet. A run on an earlier state of the
-  command path reached detailed routing and was stopped, so there is no routed result, no
-  fast-corner figure and no gate-level test.
-- After reset the smoothing filters start from zero, so the first 11 smoothed values of each
-  stream are pulled towards 0. A DIMM can leave the lost state after GOOD_RUN samples while its
-  smoothed temperature still reads low, so its thermal step can be low for a few samples.
-- The pull-in exemption can defeat the column caps when ranks owe refresh often. With no
-  temperature source the refresh interval halves, and at the reset EXEMPT_TIMEOUT of 256 about
-  85 % of capped reads passed exempt in a bandwidth-cap run. The bandwidth-cap and power-cap tests
-  set EXEMPT_TIMEOUT low or drive temperatures.
+- The power-cap target is missed with mixed traffic (`test_top_pwr_cap_mixed`, both seeds listed in
+  `dv/known_issues.txt`). The controller now steps on the period mean, and one tuning round of 11
+  configurations (estimation period, PT_SLEW, sample interval and setpoint step, gains always from
+  the rule) met the target on reads but not on the mix. With the rule's gains the mixed loop
+  closes only about 0.75 of the error per period, so the real slope is about half the rule's
+  estimate; faster gains would be fitted rather than set by the rule. PT_SLEW is a trade-off: 1000
+  still clips some clean samples, and 2500 let a clamped spike push one corrupted run to 10.9 %
+  overshoot.
+- The release is not tagged, because `make pnr` has not passed. The layout runs at two ranks per
+  subchannel and two bank groups, which is still 118,922 cells after the flow's synthesis,
+  about three times the size at which a layout here finishes in a few hours. The first attempt, on the RTL before this release's refresh, credit, loop and filter changes, placed the block at 41 % utilization, met setup after the clock tree (worst +101 ps) and finished global routing with no overflow and +26.8 ps of setup slack at the slow corner, and was stopped in detailed routing after 3 hours 50 minutes on a machine shared with the other builds, so there is no routed result, no DRC count and no fast-corner figure. The
+  structure cannot shrink further through the size defines, so the next step is a layout unit by
+  unit with the decision-to-permit units in one partition, or a smaller block.
+- The input minimum delay is given against the ideal clock, so after the clock tree the layout
+  inserted 5,709 hold buffers for 1,773 endpoints. A source latency for the scheduler's clock would
+  describe the ports better.
+- The whole block is 196,463 cells, about twice the guide. `doc/architecture.rst` has the
+  cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
+  windows, about 6,000 cells to gain; the statistics counters).
+- A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
+  outrun a slow rate, because STARVE_BOUND is sanitized per rank while the ages are per bank.
+  Only the bound checker flags a saturated credit, and no register shows it.
+- MIN_SHARE is clamped to at least 1, so with a subchannel limit below 4 the minimum share can
+  still exceed that limit by up to 3 per window. Urgent passes are bounded only by the scheduler
+  sending the refresh, and the specification gives no cycle figure for how long a rank may stay
+  urgent.
+- In the power tests the reference model runs inexact (it takes the design's accept bits) and its
+  minimum-share check prints activates left out with the rank below MIN_SHARE. An inexact run
+  cannot tell a throttle from another leave-out, so these lines are not counted, and the minimum
+  share under the power cap is not checked. `test_top_min_share` checks it exactly.
 - A reset of the block sets every rank's debt to the postponement limit. Repeated resets can bring
   the DRAM to its pull-in limit, after which the scheduler must skip refreshes and the rank stays
   urgent, with its reads and writes exempt, until the DRAM's next refresh interval. The
   specification states this.
-- `top_stats_log_1` fails: one forced-pass log entry written while the log overflows is not
-  predicted by the test's monitor. It is not yet known whether the monitor or the log is wrong.
-- `test_top_pwr_corner_stuck` judges the return from stuck telemetry against the excursion before
-  the event. Per-period power after the return still ran 9.57 % above the limit.
 - The starvation bound holds for the oldest command of a bank and assumes the scheduler offers it
   again promptly. Waits of up to 285 cycles at a bound of 80 were measured when the scheduler did
   not offer a command again, although the block never throttled a command past the bound. A
   command queued behind others of its bank waits for them first.
-- The formal proofs drive ranks 0 and 1 only, banks 0 to 3 in the gate proofs, with one fixed
-  configuration and no commit.
+- The formal proofs run on the two-rank build only. Register fields other than the timing,
+  refresh, RAA, TEMP_HIGH and STARVE_BOUND fields stay at their reset values, and the induction
+  lemmas name unit internals, so a rename there breaks the proof build. An activate at exactly
+  tFAW is about 38 steps from reset, and no bounded run shows it reachable.
+- The testbench runs at the reduced sizes only as far as `path_random` goes. The limit model, the
+  statistics monitor, the command types and the register model still assume four ranks in places
+  that test does not reach.
 - The emergency bound of F + 4 cycles with a metastable synchronizer is argued in the
   specification. The testbench drives the pin at random phases but models no metastability.
 - Most top-level tests let the scheduler model answer the refresh hints from its own copy of the
   refresh-guard model, and the reference model's copy treats both DIMMs as hot unless a test feeds
   it temperatures. The refresh, power and statistics tests that drive temperatures feed both.
+- Nothing checks the refresh-management request against RAAIMT except the testbench model, and
+  the bound checker's rule covers only RAAIMT at or below RAAMMT.
+- The thermal step tests poll STATUS every few cycles, so a wrong step shorter than that could be
+  missed.
 - Verilator 5.052 does not count an `if` arm whose only statement is `return`, so seven such arms
   count as missed in `make coverage`.
 - The crossing of the 32-bit DRAM-clock stamp wrap is tested only by `test_tap_wrap`, which takes
   about 16 minutes and is outside `make test`.
-- The gate's bound checker checks CA-bus overlap within one offer only, not a two-cycle command in
-  slot 7 against slot 0 of the next offer.
 - The Murphi model was written after the gate RTL, not before it.
-- `.ci/run` misses its two-core aim: 67 minutes (4,017 s) on two cores, against 60. Two rounds
-  went into it: one make job and one mutant copy per core with Verilator compiling through ccache,
-  then coverage taken from the runs of `make test` instead of 40 runs of its own, and mutant
-  targets that stop at their first failing run. In the two-core run the last 25 minutes ran
-  mutant rows alone, each of which rebuilds its target in a copy of the tree.
