@@ -376,9 +376,10 @@ depth 1), 30 s``). The second script fails the target when it finds no result to
 
 Every proof is unbounded. It is done by k-induction with the smtbmc engine and bitwuzla, and the
 depth in the table below is the induction depth, which also bounds the base case. With yices or
-boolector in place of bitwuzla, the induction step of ``formal_faw`` did not finish within the
-time-out (the two were run side by side). A proof that fails, times out (180 s) or ends undecided
-is reported as a failure.
+boolector in place of bitwuzla, the induction step of ``formal_faw`` did not finish within 180 s
+(the two were run side by side). A proof that fails, times out or ends undecided is reported as a
+failure. The time-out is 1200 s, because ``formal_faw`` took 60 s alone but did not finish in
+180 s inside a CI run with eight make jobs on eight cores.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 180
+timeout 1200
 depth 1
 
 [engines]

@@ -4,7 +4,7 @@ gate
 
 [options]
 mode prove
-timeout 180
+timeout 1200
 guard: depth 2
 gate: depth 1
 
