@@ -113,7 +113,7 @@ if it starts to pass.
 | Power cap, reads (window 256, EST_PERIOD 6144, gains from the rule) | within 3 % in 64,000 cycles, overshoot under 5 % | met: clean telemetry, step down 49,152 cycles with 1.25 %, step up 43,008 with 1.77 %; 10 % corrupted samples, 30,720 with 1.70 % and 49,152 with 2.90 % | `make test` (`test_top_pwr_cap`) |
 | Power cap, mixed reads, writes and activates on both subchannels | the same | missed: the step down never settles within 3 % (overshoot 0.00 % and 1.15 %, it settles high, +7.4 % in the last half of seed 1); the step up settles in 30,720 cycles with 2.29 % (clean) and 67,584 with 2.85 % (corrupted) | `make test` (`test_top_pwr_cap_mixed`) |
 | Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.44 % above | `make test` (`test_top_pwr_corner_stuck`) |
-| Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); urgent passes were 40 of about 6,700 column passes with no temperature source (85 % before this rule) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
+| Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent, where about 85 % passed exempt under the old pull-in exemption | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB over 20,000 samples per stream with about 180 seeded restarts each, 2 seeds | `make test` (`test_fir`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +334.9 ps (reduced build +335.1 ps) | `make synth` |
