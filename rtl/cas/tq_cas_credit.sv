@@ -3,7 +3,8 @@ module tq_cas_credit
   import tq_pkg::*;
 #(
     parameter int unsigned FRACTION_W = 8,
-    parameter int unsigned CREDIT_W   = 24,
+    parameter int unsigned DEBT_W     = 15,
+    parameter int unsigned CREDIT_W   = DEBT_W + FRACTION_W + 1,
     parameter int unsigned CHARGE_W   = 2
 ) (
     input  logic                       clk,

@@ -45,7 +45,7 @@ module tq_cas_limit
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     tq_cas_credit #(
         .FRACTION_W(FRACTION_W),
-        .CREDIT_W  (CREDIT_W),
+        .DEBT_W    (DEBT_W),
         .CHARGE_W  (CHARGE_W)
     ) u_rd (
         .clk      (clk),
@@ -60,7 +60,7 @@ module tq_cas_limit
 
     tq_cas_credit #(
         .FRACTION_W(FRACTION_W),
-        .CREDIT_W  (CREDIT_W),
+        .DEBT_W    (DEBT_W),
         .CHARGE_W  (CHARGE_W)
     ) u_wr (
         .clk      (clk),
@@ -75,7 +75,7 @@ module tq_cas_limit
 
     tq_cas_credit #(
         .FRACTION_W(FRACTION_W),
-        .CREDIT_W  (CREDIT_W),
+        .DEBT_W    (DEBT_W),
         .CHARGE_W  (CHARGE_W)
     ) u_emer_rd (
         .clk      (clk),
@@ -90,7 +90,7 @@ module tq_cas_limit
 
     tq_cas_credit #(
         .FRACTION_W(FRACTION_W),
-        .CREDIT_W  (CREDIT_W),
+        .DEBT_W    (DEBT_W),
         .CHARGE_W  (CHARGE_W)
     ) u_emer_wr (
         .clk      (clk),
