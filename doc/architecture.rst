@@ -3,7 +3,9 @@ Turquino-DPC micro-architecture
 
 The block is one clock domain. Every unit registers its outputs, and the units talk through
 SystemVerilog interfaces declared in ``rtl/if`` with records from ``tq_pkg``. The top level has flat
-ports and instantiates one copy of each unit.
+ports and instantiates one copy of each unit. The tap, the gate, the activate tracker and the
+permit units (refresh guard, activate budgets, column credits) sit one level down in
+``tq_decide``, so the decision-to-permit loop is one module and one layout partition.
 
 Command path
 ------------

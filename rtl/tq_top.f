@@ -13,4 +13,5 @@ rtl/pkg/tq_pkg.sv
 -f rtl/energy/energy.f
 -f rtl/thermal/thermal.f
 -f rtl/stats/stats.f
+rtl/top/tq_decide.sv
 rtl/top/tq_top.sv

@@ -88,10 +88,12 @@ def port_bits(netlist, design):
         line = line.strip()
         if not line:
             continue
-        match = re.fullmatch(r"(input|output|inout) (?:\[(\d+):(\d+)\] )?(\S+);", line)
+        # Interface ports of a partition are escaped names such as \cfg_if.cfg, ended by a space
+        match = re.fullmatch(r"(input|output|inout) (?:\[(\d+):(\d+)\] )?(\\\S+ |[^\s\\]+);", line)
         if not match:
             raise ReportError(f"{netlist}: cannot parse port line '{line}'")
         direction, msb, lsb, name = match.groups()
+        name = name.strip().lstrip("\\")
         if direction == "inout":
             raise ReportError(f"{netlist}: inout port {name} is not expected")
         if msb is None:
@@ -170,53 +172,71 @@ def core_area(metrics):
         raise ReportError(f"{metrics}: no core area ({error})") from error
 
 
+def partition_rows(work, design, platform, corners):
+    """Figures of one laid-out partition, each with its verdict (None for figures with no limit)."""
+    tail = Path(platform, design, "base")
+    reports = work / "reports" / tail
+    logs = work / "logs" / tail
+    results = work / "results" / tail
+    sta_report = reports / "7_pnr_sta.rpt"
+
+    rows = []
+    unrouted = unrouted_nets(sta_report)
+    rows.append(("unrouted nets", str(unrouted), unrouted == 0))
+    drc = drc_violations(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    rows.append(("router DRC violations", str(drc), drc == 0))
+    setups = []
+    for corner in corners:
+        setup, hold = corner_slacks(sta_report, corner)
+        setups.append(setup)
+        rows.append((f"{corner} setup worst slack (ps)", f"{setup:.2f}", setup >= 0))
+        rows.append((f"{corner} hold worst slack (ps)", f"{hold:.2f}", hold >= 0))
+    flow_setup = flow_setup_slack(reports / "6_finish.rpt")
+    if abs(flow_setup - min(setups)) > 0.01:
+        raise ReportError(f"setup slack {min(setups):.2f} over the corners disagrees with "
+                          f"{flow_setup:.2f} in 6_finish.rpt")
+    checked, missing = check_port_delays(results / "6_final.v", results / "6_final.sdc", design)
+    rows.append(("ports without min and max delay", f"{len(missing)} of {checked}", not missing))
+    rows.append(("cells (no fill or tap)", str(cell_count(logs / "6_report.log")), None))
+    rows.append(("core area (um^2)", f"{core_area(logs / '6_report.json'):.1f}", None))
+    return rows, missing
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Figures of a finished make pnr run, failing on any missed criterion.")
-    parser.add_argument("work", type=Path, help="flow work folder (WORK_HOME of make pnr)")
+    parser.add_argument("partitions", nargs="+", metavar="DESIGN=WORK",
+                        help="top module of a partition and its flow work folder (WORK_HOME)")
     parser.add_argument("--platform", default="asap7")
-    parser.add_argument("--design", default="tq_top")
     parser.add_argument("--corners", default="WC BC")
     args = parser.parse_args()
 
-    tail = Path(args.platform, args.design, "base")
-    reports = args.work / "reports" / tail
-    logs = args.work / "logs" / tail
-    results = args.work / "results" / tail
-    sta_report = reports / "7_pnr_sta.rpt"
+    failed = []
+    totals = {"cells (no fill or tap)": 0, "core area (um^2)": 0.0}
+    for entry in args.partitions:
+        design, _, work = entry.partition("=")
+        if not design or not work:
+            print(f"FAIL: pnr_report (cannot parse partition '{entry}')")
+            return 1
+        print(f"== {design}")
+        try:
+            rows, missing = partition_rows(Path(work), design, args.platform, args.corners.split())
+        except ReportError as error:
+            print(f"  report error: {error}")
+            failed.append(f"{design} (report error)")
+            continue
+        width = max(len(row[0]) for row in rows)
+        for figure, value, passed in rows:
+            verdict = "" if passed is None else ("pass" if passed else "FAIL")
+            print(f"  {figure:<{width}}  {value:>12}  {verdict}")
+            if figure in totals:
+                totals[figure] += float(value)
+        for port in missing[:20]:
+            print(f"    no delay: {port}")
+        failed += [f"{design} {row[0]}" for row in rows if row[2] is False]
 
-    rows = []  # figure, value, passed (None for figures with no limit)
-    try:
-        unrouted = unrouted_nets(sta_report)
-        rows.append(("unrouted nets", str(unrouted), unrouted == 0))
-        drc = drc_violations(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-        rows.append(("router DRC violations", str(drc), drc == 0))
-        setups = []
-        for corner in args.corners.split():
-            setup, hold = corner_slacks(sta_report, corner)
-            setups.append(setup)
-            rows.append((f"{corner} setup worst slack (ps)", f"{setup:.2f}", setup >= 0))
-            rows.append((f"{corner} hold worst slack (ps)", f"{hold:.2f}", hold >= 0))
-        flow_setup = flow_setup_slack(reports / "6_finish.rpt")
-        if abs(flow_setup - min(setups)) > 0.01:
-            raise ReportError(f"setup slack {min(setups):.2f} over the corners disagrees with "
-                              f"{flow_setup:.2f} in 6_finish.rpt")
-        checked, missing = check_port_delays(results / "6_final.v", results / "6_final.sdc",
-                                             args.design)
-        rows.append(("ports without min and max delay", f"{len(missing)} of {checked}", not missing))
-        rows.append(("cells (no fill or tap)", str(cell_count(logs / "6_report.log")), None))
-        rows.append(("core area (um^2)", f"{core_area(logs / '6_report.json'):.1f}", None))
-    except ReportError as error:
-        print(f"FAIL: pnr_report ({error})")
-        return 1
-
-    width = max(len(row[0]) for row in rows)
-    for figure, value, passed in rows:
-        verdict = "" if passed is None else ("pass" if passed else "FAIL")
-        print(f"{figure:<{width}}  {value:>12}  {verdict}")
-    for port in missing[:20]:
-        print(f"  no delay: {port}")
-    failed = [row[0] for row in rows if row[2] is False]
+    print(f"== all partitions: {totals['cells (no fill or tap)']:.0f} cells, "
+          f"{totals['core area (um^2)']:.1f} um^2 of core")
     if failed:
         print(f"FAIL: pnr_report ({', '.join(failed)})")
         return 1

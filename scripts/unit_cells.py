@@ -17,6 +17,7 @@ UNITS = [
     "tq_thermal",
     "tq_stats",
 ]
+CONTAINERS = {"tq_decide"}  # hold units, their own cells count as glue
 SPLIT_PARENT = "tq_ref_guard"
 SPLIT_CHILD = "tq_ref_raa"  # RAA counters, listed apart from the rest of the guard
 
@@ -119,8 +120,15 @@ def breakdown(path, top):
     if top not in local:
         raise StatError(f"{path}: no section for the top module {top}")
     found = {}
-    for n, child in children[top]:
-        found.setdefault(kind(child), []).append((n, child))
+    glue = local[top]
+    pending = list(children[top])
+    while pending:
+        n, child = pending.pop(0)
+        if kind(child) in CONTAINERS:
+            glue += n * local[child]
+            pending += [(n * m, grandchild) for m, grandchild in children[child]]
+        else:
+            found.setdefault(kind(child), []).append((n, child))
     missing = [unit for unit in UNITS if unit not in found]
     if missing:
         raise StatError(f"{path}: no instance of {', '.join(missing)} under {top}")
@@ -136,7 +144,7 @@ def breakdown(path, top):
             rows.append((f"{unit} RAA counters ({SPLIT_CHILD})", split))
         else:
             rows.append((unit, cells))
-    rows.append((f"glue ({top} itself)", local[top]))
+    rows.append((f"glue ({top} and {', '.join(sorted(CONTAINERS))})", glue))
 
     whole = total(top)
     listed = sum(cells for _, cells in rows)

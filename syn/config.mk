@@ -1,5 +1,7 @@
-export DESIGN_NAME     = tq_top
-export DESIGN_NICKNAME = tq_top
+# make pnr names the partition's top module
+PNR_TOP               ?= tq_top
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 export PLATFORM        = asap7
 
 # SOURCES
@@ -17,6 +19,7 @@ export VERILOG_DEFINES = $(addprefix -D ,$(TQ_REDUCED_DEFINES))
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export ADDER_MAP_FILE    :=
 
 # CORNERS

@@ -80,21 +80,46 @@ synth: $(SYNTH_LIBS)
 	$(PYTHON) scripts/unit_cells.py $(SYNTH_DIR)/units/stat.txt
 
 # LAYOUT
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PNR_FILE_LIST=$(CURDIR)/$(PNR_DIR)/verilog_files.txt
-PNR_LOGS = $(PNR_DIR)/logs/asap7/$(TOP)/base
+# The reduced build is still too large for a layout to finish here in a few hours, so make pnr lays
+# it out partition by partition. The decision-to-permit units share one partition, so their loop is
+# timed whole, and every other unit is a partition of its own.
+PNR_PARTS       := decide csr stats loop telem energy thermal
+PNR_TOP_decide  := tq_decide
+PNR_TOP_csr     := tq_csr
+PNR_TOP_stats   := tq_stats
+PNR_TOP_loop    := tq_cap_loop
+PNR_TOP_telem   := tq_telem
+PNR_TOP_energy  := tq_energy_est
+PNR_TOP_thermal := tq_thermal
+PNR_TARGETS     := $(addprefix pnr_,$(PNR_PARTS))
+
+# The thermal unit is small and has the configuration bus on its ports, so at the usual
+# utilization its die is too small for its pins.
+PNR_UTIL_thermal := 20
+
+# $(call pnr_flow,part) runs the stock flow on one partition in a work folder of its own
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) PNR_TOP=$(PNR_TOP_$(1)) \
+	  $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
+	  PNR_FILE_LIST=$(CURDIR)/$(PNR_DIR)/$(1)/verilog_files.txt
+
+.PHONY: $(PNR_TARGETS)
 
 # slang lists every file it parsed, in order, so the flow gets the same sources as the .f lists.
 # The flow times both corners together, so syn/pnr_sta.tcl times each one on the final design,
-# and the report fails the target on any missed criterion.
-pnr:
+# and the report fails the target on any missed criterion of any partition.
+pnr: $(PNR_TARGETS)
+	$(PYTHON) scripts/pnr_report.py $(foreach part,$(PNR_PARTS),$(PNR_TOP_$(part))=$(PNR_DIR)/$(part))
+
+$(PNR_TARGETS): pnr_%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(PNR_DIR)
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) --Mall $(PNR_DIR)/verilog_files.txt
-	$(PNR_FLOW)
-	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run > /dev/null \
-	  || { tail -n 20 $(PNR_LOGS)/7_pnr_sta.log; exit 1; }
-	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+	@test -n "$(PNR_TOP_$*)" || { echo "no partition named $*"; exit 1; }
+	mkdir -p $(PNR_DIR)/$*
+	$(SLANG) -q --allow-toplevel-iface-ports --top $(PNR_TOP_$*) -f $(RTL_F) \
+	  --Mall $(PNR_DIR)/$*/verilog_files.txt
+	$(call pnr_flow,$*)
+	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run \
+	  > /dev/null || { tail -n 20 $(PNR_DIR)/$*/logs/asap7/$(PNR_TOP_$*)/base/7_pnr_sta.log; exit 1; }
 
 # MUTANTS
 mutants:

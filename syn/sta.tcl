@@ -39,13 +39,13 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 # DECISION TO PERMIT LOOP
 # The issue bus lanes are kept as nets in synthesis, so the loop from the gate decision through
 # the bus into the activate tracker state can be selected by name.
-set issue_nets [get_nets -quiet {issue_if.lane*}]
+set issue_nets [get_nets -quiet {issue_if.lane* u_decide.issue_if.lane*}]
 set registers {}
 foreach cell [all_registers -cells] {
   dict set registers [get_full_name $cell] 1
 }
 set faw_flops {}
-foreach pin [get_pins -quiet -of_objects [get_nets -quiet {u_faw_track.*}] -filter "direction == output"] {
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet {u_decide.u_faw_track.*}] -filter "direction == output"] {
   set cell [get_cells -of_objects $pin]
   if {[dict exists $registers [get_full_name $cell]]} {
     lappend faw_flops $cell

@@ -57,9 +57,6 @@ module tq_top
   tq_cfg_if cfg_if ();
   tq_cand_if cand_if ();
   tq_issue_if issue_if ();
-  tq_faw_if faw_if ();
-  tq_budget_if budget_if ();
-  tq_cas_if cas_if ();
   tq_ref_if ref_if ();
   tq_limit_if limit_if ();
   tq_telem_if telem_if ();
@@ -90,43 +87,28 @@ module tq_top
       .loop_if  (loop_if.unit)
   );
 
-  // COMMAND PATH
-  tq_cmd_tap u_cmd_tap (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sched_valid(sched_valid_i),
-      .sched_ca0  (sched_ca0_i),
-      .sched_ca1  (sched_ca1_i),
-      .sched_cs   (sched_cs_i),
-      .sched_slot (sched_slot_i),
-      .cand_if    (cand_if.tap)
-  );
-
-  tq_faw_track u_faw_track (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg_if  (cfg_if.unit),
-      .issue_if(issue_if.unit),
-      .faw_if  (faw_if.faw)
-  );
-
-  tq_gate u_gate (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_if      (cfg_if.unit),
-      .cand_if     (cand_if.unit),
-      .faw_if      (faw_if.gate),
-      .budget_if   (budget_if.gate),
-      .cas_if      (cas_if.gate),
-      .ref_if      (ref_if.gate),
-      .therm_if    (therm_if.unit),
-      .issue_if    (issue_if.gate),
-      .sched_accept(sched_accept_o),
-      .phy_valid   (phy_valid_o),
-      .phy_ca0     (phy_ca0_o),
-      .phy_ca1     (phy_ca1_o),
-      .phy_cs      (phy_cs_o),
-      .phy_slot    (phy_slot_o)
+  // DECISION AND PERMITS
+  tq_decide u_decide (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sched_valid_i (sched_valid_i),
+      .sched_ca0_i   (sched_ca0_i),
+      .sched_ca1_i   (sched_ca1_i),
+      .sched_cs_i    (sched_cs_i),
+      .sched_slot_i  (sched_slot_i),
+      .sched_accept_o(sched_accept_o),
+      .phy_valid_o   (phy_valid_o),
+      .phy_ca0_o     (phy_ca0_o),
+      .phy_ca1_o     (phy_ca1_o),
+      .phy_cs_o      (phy_cs_o),
+      .phy_slot_o    (phy_slot_o),
+      .cfg_if        (cfg_if.unit),
+      .telem_if      (telem_if.unit),
+      .therm_if      (therm_if.unit),
+      .limit_if      (limit_if.unit),
+      .cand_out      (cand_if.tap),
+      .issue_out     (issue_if.gate),
+      .ref_out       (ref_if.ref_guard)
   );
 
   // STATISTICS
@@ -142,35 +124,6 @@ module tq_top
       .therm_if (therm_if.unit),
       .loop_if  (loop_if.unit),
       .stats_bus(stats_bus.target)
-  );
-
-  // PERMIT UNITS
-  tq_ref_guard u_ref_guard (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg_if  (cfg_if.unit),
-      .issue_if(issue_if.unit),
-      .telem_if(telem_if.unit),
-      .ref_if  (ref_if.ref_guard)
-  );
-
-  tq_act_budget u_act_budget (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg_if   (cfg_if.unit),
-      .issue_if (issue_if.unit),
-      .limit_if (limit_if.unit),
-      .budget_if(budget_if.budget)
-  );
-
-  tq_cas_limit u_cas_limit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg_if  (cfg_if.unit),
-      .issue_if(issue_if.unit),
-      .limit_if(limit_if.unit),
-      .therm_if(therm_if.unit),
-      .cas_if  (cas_if.cas)
   );
 
   // POWER AND THERMAL

@@ -72,7 +72,10 @@ subchannel, in order, three cycles later. The contract at the ports and register
 - A C register header, `sw/tq_regs.h`, generated from the register table in the specification by
   `scripts/gen_regs_h.py` and checked against the RTL by `test_csr`.
 - Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH` and `TQ_BANK_GROUPS` (default 4 and 8)
-  set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`.
+  set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`. The layout
+  runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate budgets
+  and column credits, so the decision-to-permit loop is laid out whole) and each of the other
+  units alone. A partition port that joins two partitions gets half the period on each side.
 
 ## Building and testing
 
@@ -90,7 +93,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
 | `make model` | rumur model check of the offer and replay rule | no |
-| `make pnr` | the stock OpenROAD flow at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
+| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
 | `make gate_x`, `make gate_top` | after `make pnr`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; one top-level test (`path_random`, seed 1) on the netlist at the reduced sizes | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
