@@ -1898,9 +1898,10 @@ as it was.
 In the transposed form the restart loads delay ``k`` (k = 0 to 10) with ``x[r]`` times the sum of
 taps ``k+1`` to 11, which is the state after a constant input. These partial sums come from the
 products of the graph with at most three adders and a multiplexer in front of the delay registers.
-``make test_fir`` compares every output with SciPy ``lfilter`` run from the initial state
-``lfilter_zi`` times the restart sample, and found no difference (0 LSB) over 20,000 samples per
-stream and 2 seeds, with about 180 restarts per stream.
+``make test_fir`` compares every output with the exactly rounded sum, which is itself checked
+against SciPy ``lfilter`` run from the initial state ``lfilter_zi`` times the restart sample. It
+found no difference over 20,000 samples per stream and 2 seeds, with about 150 restarts and 164 to
+207 ties per stream.
 
 Shift-and-add graph
 ^^^^^^^^^^^^^^^^^^^

@@ -4,6 +4,10 @@ module tb_fir;
 
   localparam int SAMPLES = 20000;  // per stream
   localparam int DRAIN_CYCLES = 20;
+  localparam int STRETCH = 500;  // samples per stimulus stretch
+  localparam int STRETCHES = 5;
+  localparam int HOLD_MIN = 12;  // samples at one level in the step stretch
+  localparam int HOLD_MAX = 20;
 
   logic                             clk;
   logic                             rst_n;
@@ -60,6 +64,7 @@ module tb_fir;
   int          received [3];
   int          level    [3];
   int          seeds    [3];
+  int          hold     [3];
   int          unknown;
 
   function automatic bit chance(int per_mille);
@@ -81,13 +86,22 @@ module tb_fir;
   function automatic int next_value(int stream, int low, int high);
     int value;
     int phase;
-    phase = (sent[stream] / 500) % 4;
+    phase = (sent[stream] / STRETCH) % STRETCHES;
     if (chance(20)) level[stream] = pick(low, high);
     case (phase)
       0: value = level[stream] + pick(-200, 200);
       1: value = chance(500) ? low : high;
       2: value = level[stream] + pick(-20000, 20000);
-      default: value = chance(100) ? (chance(500) ? low : high) : level[stream] + pick(-3, 3);
+      3: value = chance(100) ? (chance(500) ? low : high) : level[stream] + pick(-3, 3);
+      default: begin
+        // Six samples after a step from a to b the sum is 512 (a + b), a tie whenever a + b is odd
+        if (hold[stream] == 0) begin
+          level[stream] = pick(low, high);
+          hold[stream]  = pick(HOLD_MIN, HOLD_MAX);
+        end
+        hold[stream]--;
+        value = level[stream];
+      end
     endcase
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
@@ -96,7 +110,7 @@ module tb_fir;
   // sample of a stream restarts it whether or not the seed input is set.
   function automatic bit next_seed(int stream);
     bit seed_in;
-    seed_in = chance(((sent[stream] / 500) % 4 == 1) ? 30 : 2);
+    seed_in = chance(((sent[stream] / STRETCH) % STRETCHES == 1) ? 30 : 2);
     seeds[stream] += int'(seed_in || sent[stream] == 0);
     return seed_in;
   endfunction
@@ -135,6 +149,7 @@ module tb_fir;
       sent[s] = 0;
       received[s] = 0;
       seeds[s] = 0;
+      hold[s] = 0;
     end
     level[0] = 20000;
     level[1] = 600;
