@@ -1,5 +1,6 @@
 NETLIST_DIR     := $(BUILD)/netlist
-NETLIST         ?= $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+NETLIST_WORK    := $(PNR_DIR)/top
+NETLIST         ?= $(NETLIST_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
 NETLIST_DEFINES := $(addprefix -D,$(TQ_REDUCED_DEFINES))
 IVERILOG        ?= iverilog
 VVP             ?= vvp
@@ -11,11 +12,25 @@ NETLIST_CELLS    = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty
 NETLIST_TEST    := path_random
 NETLIST_SEED    := 1
 
-.PHONY: gate_x gate_top netlist_present
+.PHONY: gate_netlist gate_x gate_top netlist_present
+
+# NETLIST OF THE WHOLE BLOCK
+# make pnr lays out partitions only, so the stock flow runs just its synthesis step on the whole
+# block, with the layout's configuration and reduced sizes. The synthesis takes about 20 minutes,
+# so gate_x and gate_top only check that the netlist is there and never rebuild it.
+PNR_TOP_top     := $(TOP)
+
+gate_netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(NETLIST_WORK)
+	$(SLANG) -q --allow-toplevel-iface-ports --top $(TOP) -f $(RTL_F) \
+	  --Mall $(NETLIST_WORK)/verilog_files.txt
+	$(call pnr_flow,top) synth
+	@test -f $(NETLIST) || { echo "FAIL: the flow left no $(NETLIST)"; exit 1; }
 
 netlist_present:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
-	@test -f $(NETLIST) || { echo "FAIL: $(NETLIST) is missing (make pnr first)"; exit 1; }
+	@test -f $(NETLIST) || { echo "FAIL: $(NETLIST) is missing (make gate_netlist first)"; exit 1; }
 
 # RESET FROM UNKNOWN STATE
 # Icarus keeps X, so every flop starts unknown and only the reset can clear it.
@@ -26,7 +41,7 @@ gate_x: netlist_present
 	@$(call run_test,gate_x,$(VVP) -n $(NETLIST_DIR)/gate_x.vvp)
 
 # TOP-LEVEL TEST ON THE NETLIST
-# The netlist is laid out at reduced sizes, so the testbench is built with the same defines. The
+# The netlist is synthesized at reduced sizes, so the testbench is built with the same defines. The
 # bound checkers need the RTL hierarchy and are left out.
 $(NETLIST_DIR)/flat.v: $(NETLIST) $(SYNTH_LIBS) dv/gate/netlist_flat.tcl | netlist_present
 	@mkdir -p $(@D)
