@@ -191,10 +191,10 @@ def partition_rows(work, design, platform, corners):
         setups.append(setup)
         rows.append((f"{corner} setup worst slack (ps)", f"{setup:.2f}", setup >= 0))
         rows.append((f"{corner} hold worst slack (ps)", f"{hold:.2f}", hold >= 0))
-    flow_setup = flow_setup_slack(reports / "6_finish.rpt")
-    if abs(flow_setup - min(setups)) > 0.01:
-        raise ReportError(f"setup slack {min(setups):.2f} over the corners disagrees with "
-                          f"{flow_setup:.2f} in 6_finish.rpt")
+    # The flow's own figure comes from the constraints it was run with, which syn/pnr_sta.tcl
+    # replaces with syn/tq.sdc as it is now, so the two agree only while the budgets are unchanged.
+    rows.append(("flow setup worst slack (ps)", f"{flow_setup_slack(reports / '6_finish.rpt'):.2f}",
+                 None))
     checked, missing = check_port_delays(results / "6_final.v", results / "6_final.sdc", design)
     rows.append(("ports without min and max delay", f"{len(missing)} of {checked}", not missing))
     rows.append(("cells (no fill or tap)", str(cell_count(logs / "6_report.log")), None))

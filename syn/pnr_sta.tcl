@@ -1,6 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+# The constraints are read again from syn/tq.sdc, so every partition is judged by the budgets as
+# they are now, even one laid out before a budget changed.
+read_sdc $::env(SDC_FILE)
+
 # The flow reports the worst slack over both corners together, so each corner is timed here
 # with the parasitics that the flow extracted from the routed design.
 set spef $::env(RESULTS_DIR)/6_final.spef

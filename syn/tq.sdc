@@ -9,24 +9,46 @@ set input_max [expr {0.35 * $clk_period}]
 set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.35 * $clk_period}]
 set output_min 0
+set split_fraction 0.3
+set split_earliest_fraction 0.2
+set split_late_fraction 0.64
+set reset_max [expr {0.1 * $clk_period}]
 
 set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
+# The reset comes from the flop of a reset synchronizer beside the block, so it arrives early. It
+# also forces the PHY, accept and energy outputs low and the gate into its reset phase without a
+# flop, so it reaches every partition boundary.
+set_input_delay -clock clk -max $reset_max [get_ports rst_n]
+
 # PARTITION PORTS
 # make pnr lays the block out in partitions. A port named through an interface (cfg_if.cfg and
-# the like) joins two partitions, and each side gets half the period, so a path across the
-# boundary still fits in one cycle. The receiving side is held against data that changes at the
-# clock edge, which covers any sender.
-set boundary_max [expr {0.5 * $clk_period}]
+# the like) joins two partitions. The sending side must deliver by a split point and the
+# receiving side has the rest of the period, so a path across the boundary still fits in one
+# cycle once the partitions join. Unit outputs are registered and split early. The thermal
+# outputs split earliest, because the emergency level enters the gate decision directly. The
+# issue bus and the refresh guard's outputs are decided in the cycle they are used, and the
+# statistics bus carries the APB address, so they split late. The receiving side is held against
+# data that changes at the clock edge, which covers any sender.
+set split_late {issue_out issue_if ref_out ref_if stats_bus}
+set split_earliest {therm_if}
 foreach port [get_ports -quiet *.*] {
+  set group [lindex [split [get_full_name $port] .] 0]
+  if {$group in $split_late} {
+    set split [expr {$split_late_fraction * $clk_period}]
+  } elseif {$group in $split_earliest} {
+    set split [expr {$split_earliest_fraction * $clk_period}]
+  } else {
+    set split [expr {$split_fraction * $clk_period}]
+  }
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock clk -max $boundary_max $port
+    set_input_delay -clock clk -max $split $port
     set_input_delay -clock clk -min 0 $port
   } else {
-    set_output_delay -clock clk -max $boundary_max $port
+    set_output_delay -clock clk -max [expr {$clk_period - $split}] $port
     set_output_delay -clock clk -min 0 $port
   }
 }
