@@ -75,7 +75,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
   set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`. The layout
   runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate budgets
   and column credits, so the decision-to-permit loop is laid out whole) and each of the other
-  units alone. A partition port that joins two partitions gets half the period on each side.
+  units alone. A partition port that joins two partitions splits the period between the sending
+  and the receiving side, early for registered unit outputs and late for the issue bus
+  (`syn/tq.sdc`).
 
 ## Building and testing
 
@@ -94,7 +96,8 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
 | `make model` | rumur model check of the offer and replay rule | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
-| `make gate_x`, `make gate_top` | after `make pnr`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; one top-level test (`path_random`, seed 1) on the netlist at the reduced sizes | no |
+| `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
+| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; one top-level test (`path_random`, seed 1) on the netlist at the reduced sizes | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
 bitwuzla, OpenSTA, Icarus Verilog for `gate_x`, Python 3 with NumPy, SciPy 1.18.1 from PyPI
@@ -110,22 +113,22 @@ if it starts to pass.
 |---|---|---|---|
 | Commands delayed with no limit binding | 0 | 0 over the 68 top-level runs with a cycle-exact prediction, MODE 0xF not binding included | `make test` (`test_top_delayed`, `test_top_transparency_modes`) |
 | Passes per full offer, four candidates every cycle | 2 per subchannel | every full offer passed exactly two (6,145 of 6,145), 1.568 per offer overall because only 78 % of the offers were full while ranks refresh at the halved interval | `make test` (`test_top_throughput`) |
-| Latency from offer to PHY and response | 3 cycles | 3 cycles | `make test` (`test_top_throughput`) |
-| Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds), pin to withhold 3 to 6 cycles for filters of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
-| Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout or after the sample that completes a bad run, loop update 8 and limits 13 cycles after the switch, so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
-| Power cap, reads (window 256, EST_PERIOD 6144, gains from the rule) | within 3 % in 64,000 cycles, overshoot under 5 % | met: clean telemetry, step down 49,152 cycles with 1.25 %, step up 43,008 with 1.77 %; 10 % corrupted samples, 30,720 with 1.70 % and 49,152 with 2.90 % | `make test` (`test_top_pwr_cap`) |
+| Latency from offer to PHY and response | 3 cycles | 3 cycles, compared by the scoreboard in every cycle of the cycle-exact runs | `make test` (every exact `test_top_*` run) |
+| Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds). The test asserts that no forbidden activate passes from F + 2 cycles after the first clock edge that samples the pin high, for filters F of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
+| Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout, seen at `irq_o` (`test_top_pwr_fallback`), loop update 8 and limits 13 cycles after a switch (`test_loop`), so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
+| Power cap after a step in the limit (window 256, EST_PERIOD 6144, gains from the rule) | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | missed with mixed traffic, met with reads. Reads: settled in 49,152 cycles (step down) and 43,008 (step up) with overshoots of 1.25 % and 1.77 %; with corrupted samples 30,720 and 49,152 cycles, 1.70 % and 2.90 % | `make test` (`test_top_pwr_cap`) |
 | Power cap, mixed reads, writes and activates on both subchannels | the same | missed: the step down never settles within 3 % (overshoot 0.00 % and 1.15 %, it settles high, +7.4 % in the last half of seed 1); the step up settles in 30,720 cycles with 2.29 % (clean) and 67,584 with 2.85 % (corrupted) | `make test` (`test_top_pwr_cap_mixed`) |
 | Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.44 % above | `make test` (`test_top_pwr_corner_stuck`) |
-| Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent, where about 85 % passed exempt under the old pull-in exemption | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
+| Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
-| Filters against SciPy `lfilter` | within 1 LSB | 0 LSB over 20,000 samples per stream with about 180 seeded restarts each, 2 seeds | `make test` (`test_fir`) |
+| Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +334.9 ps (reduced build +335.1 ps) | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1187.2 ps (reduced build +1345.9 ps) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 196,463 (reduced build, two ranks per subchannel and two bank groups, 105,558); cells per unit in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met yet, see known issues | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the reduced build of an earlier commit (before the changes of this release's refresh, credit, loop and filter work) | `make gate_x` |
-| One top-level test on the netlist | passes | `path_random` seed 1 passed (12,695 cycles compared) on the same netlist | `make gate_top` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
+| One top-level test on the netlist | passes | `path_random` seed 1 passed on the same netlist, 12,695 cycles compared. That run throttled nothing, so the netlist test covers the pass-through and hint paths only | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, all 648 test-plan bins, from the 82 passing top-level runs | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 1 to 2), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks; 129 s on two cores (faw 60 s, order 31 s, refresh guard 7 s, refresh gate 25 s) | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 36 rows: 33 killed, 1 survivor proved equivalent by eqy (M019), 2 waived with their reasons (M030, M036) | `make mutants-ci` |
@@ -164,14 +167,18 @@ if it starts to pass.
   minimum-share check prints activates left out with the rank below MIN_SHARE. An inexact run
   cannot tell a throttle from another leave-out, so these lines are not counted, and the minimum
   share under the power cap is not checked. `test_top_min_share` checks it exactly.
+- Nothing passes during a reset of the block. A reset must be shorter than one tREFI less 8
+  cycles (1,240 cycles at the reset TREFI), or the DRAM can miss refreshes, as the specification
+  states.
 - A reset of the block sets every rank's debt to the postponement limit. Repeated resets can bring
   the DRAM to its pull-in limit, after which the scheduler must skip refreshes and the rank stays
   urgent, with its reads and writes exempt, until the DRAM's next refresh interval. The
   specification states this.
 - The starvation bound holds for the oldest command of a bank and assumes the scheduler offers it
-  again promptly. Waits of up to 285 cycles at a bound of 80 were measured when the scheduler did
-  not offer a command again, although the block never throttled a command past the bound. A
-  command queued behind others of its bank waits for them first.
+  again promptly. `test_top_starve` measured waits from the first throttle leave-out of up to 287
+  cycles at a bound of 80 and 310 at a bound of 64 when the scheduler did not offer a command
+  again, although the block never throttled a command past the bound. A command queued behind
+  others of its bank waits for them first.
 - The formal proofs run on the two-rank build only. Register fields other than the timing,
   refresh, RAA, TEMP_HIGH and STARVE_BOUND fields stay at their reset values, and the induction
   lemmas name unit internals, so a rename there breaks the proof build. An activate at exactly
@@ -184,12 +191,13 @@ if it starts to pass.
 - Most top-level tests let the scheduler model answer the refresh hints from its own copy of the
   refresh-guard model, and the reference model's copy treats both DIMMs as hot unless a test feeds
   it temperatures. The refresh, power and statistics tests that drive temperatures feed both.
-- Nothing checks the refresh-management request against RAAIMT except the testbench model, and
-  the bound checker's rule covers only RAAIMT at or below RAAMMT.
+- The refresh-management request is checked against RAAIMT by the testbench's model in every
+  cycle of every top-level run, but it is not in the formal proofs.
 - The thermal step tests poll STATUS every few cycles, so a wrong step shorter than that could be
   missed.
 - Verilator 5.052 does not count an `if` arm whose only statement is `return`, so seven such arms
   count as missed in `make coverage`.
-- The crossing of the 32-bit DRAM-clock stamp wrap is tested only by `test_tap_wrap`, which takes
-  about 16 minutes and is outside `make test`.
+- The crossing of the 32-bit DRAM-clock stamp wrap is tested only by `test_tap_wrap`, which is
+  outside `make test` because it simulates 537 million cycles (24 CPU minutes). It passed once on
+  this release's RTL.
 - The Murphi model was written after the gate RTL, not before it.
