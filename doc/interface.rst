@@ -18,7 +18,9 @@ Clocking and reset
 
 There is one clock, ``clk``, the 320 MHz controller clock, and one synchronous active-low reset,
 ``rst_n``. One controller cycle carries eight DRAM clocks (DDR5-5120). The APB port runs on the same
-clock. The emergency input is the only asynchronous input.
+clock. The emergency input is the only asynchronous input. Because ``rst_n`` gates outputs without
+a flop, it must come from the flop of a reset synchronizer and arrive within a tenth of the cycle
+(312 ps), which ``syn/tq.sdc`` gives as its input delay.
 
 While ``rst_n`` is low the block accepts nothing: every ``sched_accept_o`` bit, every
 ``phy_valid_o`` bit and every hint is 0, ``PREADY`` is 0 and ``irq_o`` is 0, in every cycle with
