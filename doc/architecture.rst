@@ -139,11 +139,11 @@ and times it before placement on data pins. The README gives the latest figures.
 runs from the tap's C1 flops through the gate's priority chain and the issue bus into the tracker's
 first-slot flops, and is reported on its own.
 
-The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Six run from the APB
+The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Five run from the APB
 address port, which carries a 35% input delay, through the register decode into the increment of
-CLAMP_COUNT in tq_csr (slack +334.9 ps to +553.7 ps). The other four start at one register and end
-in four others (slack +533.0 ps to +560.9 ps). The mapped netlist names neither, so we have not
-placed them in a unit. None of the ten is on the decision-to-permit loop, which has +1187.2 ps.
+CLAMP_COUNT in tq_csr (slack +341.6 ps to +524.4 ps). The other five start at one of two registers
+and end in five others (slack +510.6 ps to +540.1 ps). The mapped netlist names neither, so we have
+not placed them in a unit. None of the ten is on the decision-to-permit loop, which has +1184.6 ps.
 
 Area
 ----

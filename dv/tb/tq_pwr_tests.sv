@@ -535,7 +535,9 @@ package tq_pwr_test_pkg;
       longint seen, irq;
       wait_status({label, " PWR_SRC estimator"}, 32'hC, 32'h4, stale + 4000, seen);
       wait_cycles(8);
-      irq = pwr.irq_rise_after(from);
+
+      // the COMMIT_DONE rise of the last commit can fall after the reference strobe
+      irq = pwr.irq_rise_after(from > env.commit_cycle + 1 ? from : env.commit_cycle + 2);
       latency = irq < 0 ? 1 << 30 : int'(irq - bound_from);
       $display("INFO %s %s: source change due %0d, irq_o rose %0d, STATUS polled %0d, %0d cycles from the reference strobe",
                name, label, due, irq, seen, latency);
@@ -925,7 +927,7 @@ package tq_pwr_test_pkg;
       inexact();
       cfg.density = 3;
       cfg.req_rate = 60;
-      cfg.rank_mask = 4'h3;
+      cfg.rank_mask = (1 << RANKS_PER_DIMM) - 1;
       cfg.p_pd = 0;
       cfg.p_sr = 0;
       cfg.p_mode = 0;
@@ -993,16 +995,18 @@ package tq_pwr_test_pkg;
 
     function longint total_pde();
       longint n = 0;
-      foreach (pwr.dram.pde_count[s, r]) if (r >= 2) n += pwr.dram.pde_count[s][r];
+      foreach (pwr.dram.pde_count[s, r]) if (r >= RANKS_PER_DIMM) n += pwr.dram.pde_count[s][r];
       return n;
     endfunction
 
-    // Background power of ranks 2 and 3, from their cycles in each state since a mark
+    // Background power of the ranks of DIMM 1, from their cycles in each state since a mark
     function real idle_rank_mw(longint from, longint to, longint pd_mark[NUM_SUBCH][NUM_RANKS]);
+      real ranks = real'(NUM_SUBCH * (NUM_RANKS - RANKS_PER_DIMM));
       real pd = 0.0;
-      foreach (pd_mark[s, r]) if (r >= 2) pd += real'(pwr.dram.rank_cycles(s, r, PS_PD) - pd_mark[s][r]);
+      foreach (pd_mark[s, r])
+        if (r >= RANKS_PER_DIMM) pd += real'(pwr.dram.rank_cycles(s, r, PS_PD) - pd_mark[s][r]);
       pd = pd / real'(to - from);
-      return (pd * pwr.dram.bg_pd + (4.0 - pd) * pwr.dram.bg_active) * MW_PER_PJ_CYCLE;
+      return (pd * pwr.dram.bg_pd + (ranks - pd) * pwr.dram.bg_active) * MW_PER_PJ_CYCLE;
     endfunction
   endclass
 

@@ -563,7 +563,7 @@ package tq_ref_test_pkg;
       c.raaimt = 2;
       c.raammt = 2 + seed % 2;
       c.ref_dec = 1;
-      cfg.rank_mask = 4'h3;
+      cfg.rank_mask = (1 << RANKS_PER_DIMM) - 1;
       foreach (env.sched[s]) env.sched[s].guard_rfmsb = 70;
       stop_traffic();
       write_limits(c);
@@ -838,7 +838,7 @@ package tq_ref_test_pkg;
     bit hot;
     int bucket_len = 32;
     longint measure_cycles = 24000;
-    int starve_bound = 512;
+    int starve_bound;
     longint samples;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed, bit budget,
@@ -846,7 +846,10 @@ package tq_ref_test_pkg;
       super.new(name, vif, avif, seed);
       this.budget = budget;
       this.hot = hot;
-      starve_bound = budget ? 1024 : 512;
+      // The column bound is 512 cycles at four ranks and scales with them, because a read or write
+      // waits for the commands of the other ranks of its subchannel. With two ranks at 512 cycles,
+      // reads and writes were seldom or never forced.
+      starve_bound = budget ? 1024 : 128 * NUM_RANKS;
     endfunction
 
     virtual function void configure();

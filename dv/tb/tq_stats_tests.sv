@@ -98,8 +98,9 @@ package tq_stats_test_pkg;
     // Tight activate budget and bandwidth caps under both throttles
     task throttle_setup(int starve);
       base_setup(starve);
-      for (int i = 0; i < NUM_RANKS_TOTAL; i++)
-        reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * i), $urandom_range(12, 4));
+      for (int s = 0; s < NUM_SUBCH; s++)
+        for (int r = 0; r < NUM_RANKS; r++)
+          reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * (4 * s + r)), $urandom_range(12, 4));
       reg_write(REG_MIN_SHARE, 1);
       for (int s = 0; s < NUM_SUBCH; s++) begin
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'($urandom_range(8, 2)), 6'h0, 10'($urandom_range(48, 8))});
@@ -524,13 +525,14 @@ package tq_stats_test_pkg;
       check_all_counters();
       print_counters();
       for (int i = tq_stats_monitor::C_WITHHELD; i < tq_stats_monitor::C_PT; i++) hit += mon.total[i] != 0;
-      $display("MEASURED %s seed=%0d withheld_counters_hit=%0d of 24", name, seed, hit);
+      $display("MEASURED %s seed=%0d withheld_counters_hit=%0d of %0d", name, seed, hit, NUM_KINDS * NUM_RANKS_TOTAL);
       if (mon.total[tq_stats_monitor::C_THROTTLED] == 0) fail("no throttle leave-out was produced");
       if (mon.total[tq_stats_monitor::C_FORCED] == 0) fail("no pass was forced");
       if (mon.total[tq_stats_monitor::C_UNRECOGNIZED] == 0) fail("no reserved command passed");
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < NUM_KINDS; k++) begin
+        int first = tq_stats_monitor::C_WITHHELD + tq_stats_monitor::WITHHELD_PER_KIND * k;
         longint n = 0;
-        for (int i = 0; i < 8; i++) n += mon.total[tq_stats_monitor::C_WITHHELD + 8 * k + i];
+        for (int i = 0; i < tq_stats_monitor::WITHHELD_PER_KIND; i++) n += mon.total[first + i];
         if (n == 0) fail($sformatf("no leave-out of kind %0d", k));
       end
       finish_checks();

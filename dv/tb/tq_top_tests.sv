@@ -945,7 +945,7 @@ package tq_top_test_pkg;
       light = new cfg;
       light.req_rate = 30;
       light.req_burst = 1;
-      light.rank_mask = 1 << $urandom_range(3);
+      light.rank_mask = 1 << $urandom_range(NUM_RANKS - 1);
       env.sched[1].cfg = light;
       env.model.budget.clear_counts();
       traffic_start();
@@ -968,7 +968,7 @@ package tq_top_test_pkg;
     endfunction
 
     virtual task body();
-      int c, s = $urandom_range(1), r = $urandom_range(3), idx;
+      int c, s = $urandom_range(NUM_SUBCH - 1), r = $urandom_range(NUM_RANKS - 1), idx;
       longint last, commit;
       bit [31:0] flags;
       base_setup();

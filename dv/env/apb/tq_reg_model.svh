@@ -68,6 +68,21 @@ typedef struct {
 
 class tq_reg_model;
 
+  // RANK SLOTS
+  // The map gives rank r of subchannel s the index 4s + r at every size (RANK_ACT_LIMIT, their
+  // clamp flags, WITHHELD and the log argument). A build with fewer ranks leaves the upper slots of
+  // each subchannel without a rank, and the specification says nothing of their registers, so they
+  // are kept in the map but no rule is applied to them and their reads are not compared.
+  localparam int RANK_SLOTS = 4;  // per subchannel
+
+  static function int rank_slot(int s, int r);
+    return RANK_SLOTS * s + r;
+  endfunction
+
+  static function bit slot_has_rank(int slot);
+    return slot % RANK_SLOTS < tq_pkg::NUM_RANKS;
+  endfunction
+
   // REGISTER TABLE
   reg_desc_t desc[bit [11:0]];
   bit [11:0] order[$];
@@ -182,7 +197,7 @@ class tq_reg_model;
     shadow(12'h10C, "TIMING", "TFAW", 7, 0, 32);
     shadow(12'h10C, "TIMING", "TRRD_S", 15, 8, 8);
     shadow(12'h10C, "TIMING", "TRRD_L", 23, 16, 13);
-    for (int i = 0; i < 8; i++)
+    for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
       shadow(12'h110 + 4 * i, $sformatf("RANK_ACT_LIMIT%0d", i), "LIMIT", 15, 0, 1024);
     for (int i = 0; i < 2; i++)
       shadow(12'h130 + 4 * i, $sformatf("SUBCH_ACT_LIMIT%0d", i), "LIMIT", 15, 0, 2048);
@@ -280,7 +295,7 @@ class tq_reg_model;
     field(12'h808, "UNRECOGNIZED", "COUNT", 31, 0, ACC_RW, 0, all);
     field(12'h80C, "FALLBACK_EVENTS", "COUNT", 31, 0, ACC_RW, 0, all);
     field(12'h810, "EMERGENCY_EVENTS", "COUNT", 31, 0, ACC_RW, 0, all);
-    for (int i = 0; i < 24; i++)
+    for (int i = 0; i < tq_pkg::NUM_KINDS * tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
       field(12'h820 + 4 * i, $sformatf("WITHHELD%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
     for (int i = 0; i < 5; i++)
       field(12'h880 + 4 * i, $sformatf("PT_REJECT%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
@@ -443,7 +458,23 @@ class tq_reg_model;
     end else if (!dynamic_known) begin
       check = ~desc[addr].dynamic;
     end
+    if (!rank_reg_present(addr)) check = 0;
+    if (addr == 12'h00C) check &= ~slotless_flags();
     return 0;
+  endfunction
+
+  // Every register but a RANK_ACT_LIMIT (shadow or active) of a slot with no rank in this build
+  static function bit rank_reg_present(bit [11:0] addr);
+    bit [11:0] shadow_addr = addr >= 12'h500 ? addr - 12'h400 : addr;
+    if (shadow_addr < 12'h110 || shadow_addr >= 12'h130) return 1;
+    return slot_has_rank((shadow_addr - 12'h110) >> 2);
+  endfunction
+
+  static function bit [31:0] slotless_flags();
+    bit [31:0] m = 0;
+    for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
+      if (!slot_has_rank(i)) m[tq_pkg::CLF_RANK_LIMIT0 + i] = 1'b1;
+    return m;
   endfunction
 
   // COMMIT
@@ -564,7 +595,7 @@ class tq_reg_model;
   function void sanitize(input bit [31:0] shadow[64], output sanitized_t s);
     int bucket_len, w, trrd_s, trrd_l, tfaw, c, period, raw, r;
     int chan, subch[2], rank, smallest;
-    int raaimt, raammt, frac_min, frac_max, rate_min;
+    int raaimt, raammt, frac_min, frac_max, rate_min, starve_floor;
     bit [15:0] prev_up, up, fixed, tmin, tmax;
 
     work.value = shadow;
@@ -619,23 +650,25 @@ class tq_reg_model;
       store(12'h130 + 4 * i, 0, 16, 13 + i, raw, subch[i]);
     end
     smallest = 32'h7FFF_FFFF;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++) begin
+      if (!slot_has_rank(i)) continue;
       raw = get(12'h110 + 4 * i, 0, 16);
       r = cap(floor_one(raw, RULE_RANK_ZERO), c, RULE_RANK_CEIL);
-      rank = cap(r, subch[i / 4], RULE_RANK_SUBCH);
-      store(12'h110 + 4 * i, 0, 16, 5 + i, raw, rank);
+      rank = cap(r, subch[i / RANK_SLOTS], RULE_RANK_SUBCH);
+      store(12'h110 + 4 * i, 0, 16, tq_pkg::CLF_RANK_LIMIT0 + i, raw, rank);
       smallest = min2(smallest, rank);
     end
     raw = get(12'h13C, 0, 16);
     r = cap(floor_one(raw, RULE_SHARE_ZERO), smallest, RULE_SHARE_RANK);
     store(12'h13C, 0, 16, 16, raw, r);
 
-    // MIN_SHARE against the subchannel and channel limits, each with its own flag and count
+    // MIN_SHARE against the subchannel and channel limits, each with its own flag and count. The
+    // specification derives the divisors 4 and 8 from the ranks of a subchannel and of the channel.
     raw = r;
-    r = share_fit(r, min2(subch[0], subch[1]) / 4, RULE_SHARE_SUBCH);
+    r = share_fit(r, min2(subch[0], subch[1]) / tq_pkg::NUM_RANKS, RULE_SHARE_SUBCH);
     store(12'h13C, 0, 16, 45, raw, r);
     raw = r;
-    r = share_fit(r, chan / 8, RULE_SHARE_CHAN);
+    r = share_fit(r, chan / tq_pkg::NUM_RANKS_TOTAL, RULE_SHARE_CHAN);
     store(12'h13C, 0, 16, 46, raw, r);
 
     // Credits
@@ -655,14 +688,17 @@ class tq_reg_model;
     rate_field(12'h15C, 0, 24, RULE_EMER_RATE_ZERO, RULE_EMER_RATE_HIGH);
     rate_field(12'h15C, 16, 24, RULE_EMER_RATE_ZERO, RULE_EMER_RATE_HIGH);
 
-    // Starvation, against the slowest programmed read or write cap, then refresh and RAA
+    // Starvation, against the slowest programmed read or write cap, then refresh and RAA. One
+    // command of each rank of a subchannel at 256 / Rmin cycles apiece gives 1024 / Rmin at four
+    // ranks.
     raw = get(12'h160, 0, 16);
     r = at_least(raw, 16, RULE_STARVE_LOW);
     store(12'h160, 0, 16, 25, raw, r);
     raw = r;
     rate_min = 512;
     for (int i = 0; i < 4; i++) rate_min = min2(rate_min, get(12'h140 + 4 * i, 0, 10));
-    store(12'h160, 0, 16, 47, raw, at_least(r, (1024 + rate_min - 1) / rate_min, RULE_STARVE_CAP));
+    starve_floor = (256 * tq_pkg::NUM_RANKS + rate_min - 1) / rate_min;
+    store(12'h160, 0, 16, 47, raw, at_least(r, starve_floor, RULE_STARVE_CAP));
     raw = get(12'h164, 0, 16);
     store(12'h164, 0, 16, 26, raw, at_least(raw, 64, RULE_TREFI_LOW));
     raw = get(12'h164, 16, 4);

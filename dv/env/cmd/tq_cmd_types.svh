@@ -48,8 +48,9 @@ function automatic logic [NUM_BANKS-1:0] tq_scope(cmd_class_e cls, logic [CA_W-1
   int bg = int'(ca[CA_BG_LSB+:BG_W]);
   logic [NUM_BANKS-1:0] s = '0;
   case (cls)
-    CLS_ACT, CLS_RD, CLS_WR, CLS_PRE_PB: s[4*bg+ba] = 1'b1;
-    CLS_REF_SB, CLS_RFM_SB, CLS_PRE_SB: for (int g = 0; g < NUM_BG; g++) s[4*g+ba] = 1'b1;
+    CLS_ACT, CLS_RD, CLS_WR, CLS_PRE_PB: s[BANKS_PER_BG*bg+ba] = 1'b1;
+    CLS_REF_SB, CLS_RFM_SB, CLS_PRE_SB:
+      for (int g = 0; g < NUM_BG; g++) s[BANKS_PER_BG*g+ba] = 1'b1;
     default: s = '1;
   endcase
   return s;
@@ -138,7 +139,7 @@ class tq_cmd;
   endfunction
 
   function int bank();
-    return 4 * bg + ba;
+    return BANKS_PER_BG * bg + ba;
   endfunction
 
   function bit overlaps(tq_cmd other);
@@ -158,6 +159,12 @@ function automatic tq_cmd tq_encode(tq_op_e op, int sub, int rank, int bg = 0, i
   tq_cmd c = new();
   logic [CA_W-1:0] w0 = CA_W'($urandom);
   logic [CA_W-1:0] w1 = CA_W'($urandom);
+
+  // A rank or bank group beyond the build's sizes would alias onto a smaller one in the CA words
+  if (rank < 0 || rank >= NUM_RANKS || bg < 0 || bg >= NUM_BG || ba < 0 || ba >= BANKS_PER_BG)
+    $fatal(1, "%s to rank %0d, bank group %0d, bank %0d of subchannel %0d beyond the sizes",
+           op.name(), rank, bg, ba, sub);
+
   c.op = op;
   c.sub = sub;
   c.rank = rank;
@@ -222,10 +229,10 @@ function automatic tq_cmd tq_encode(tq_op_e op, int sub, int rank, int bg = 0, i
   c.two_cycle = op inside {OP_ACT, OP_RD, OP_WR, OP_WRP, OP_MRW, OP_MRR, OP_RSV2} ||
                 (op == OP_RSV1 && !w0[1]);
   case (op)
-    OP_ACT, OP_RD, OP_WR, OP_WRP, OP_PREPB: c.scope = NUM_BANKS'(1) << (4 * bg + ba);
+    OP_ACT, OP_RD, OP_WR, OP_WRP, OP_PREPB: c.scope = NUM_BANKS'(1) << (BANKS_PER_BG * bg + ba);
     OP_REFSB, OP_RFMSB, OP_PRESB: begin
       c.scope = '0;
-      for (int g = 0; g < NUM_BG; g++) c.scope[4*g+ba] = 1'b1;
+      for (int g = 0; g < NUM_BG; g++) c.scope[BANKS_PER_BG*g+ba] = 1'b1;
     end
     default: c.scope = '1;
   endcase
@@ -294,7 +301,7 @@ class tq_cmd_cfg;
   int p_row_hit = 55;
   int p_ap = 25;
   int p_wrp = 10;
-  int rank_mask = 4'hF;  // ranks that receive requests
+  int rank_mask = (1 << NUM_RANKS) - 1;  // ranks that receive requests
   int p_refsb = 30;      // same-bank instead of all-bank refresh
   int p_ref_early = 2;   // per cycle, refresh a rank that owes one before it is urgent
   bit ref_lazy = 0;      // refresh only when urgent

@@ -1,17 +1,17 @@
 // LIMIT COMBINER (tq_cap_loop) AND EMERGENCY QUALIFICATION (tq_thermal)
-// Limits are kept flat: 0 to 7 rank (subchannel*4+rank), 8 and 9 subchannel, 10 channel, 11 and
-// 12 read rate, 13 and 14 write rate.
+// Limits are kept flat: the rank limits first (subchannel*NUM_RANKS+rank), then the subchannel
+// limits, the channel limit, the read rates and the write rates.
 //
 // Inputs are kept per environment cycle and hold from that cycle on. A test can set the applied
 // loop fraction, the thermal steps or the qualified emergency level. With none set the fraction
 // follows the safe level of a loop with no power source, the steps follow SAFE_STEP (no temperature
 // source) and the emergency level is qualified from the pin.
 class tq_limit_model;
-  localparam int NUM_LIMITS = 15;
-  localparam int LIM_SUBCH = 8;
-  localparam int LIM_CHAN = 10;
-  localparam int LIM_RD = 11;
-  localparam int LIM_WR = 13;
+  localparam int LIM_SUBCH = NUM_RANKS_TOTAL;
+  localparam int LIM_CHAN = LIM_SUBCH + NUM_SUBCH;
+  localparam int LIM_RD = LIM_CHAN + 1;
+  localparam int LIM_WR = LIM_RD + NUM_SUBCH;
+  localparam int NUM_LIMITS = LIM_WR + NUM_SUBCH;
   localparam int FULL = 'hFFFF000;
   localparam int NO_LIMIT = 32'h7FFF_FFFF;
 
@@ -117,6 +117,8 @@ class tq_limit_model;
     return 512;
   endfunction
 
+  // The specification gives the factors 4 and 8 as figures, not as rank counts, so they stay at
+  // every size, like the ceilings.
   static function int emer_value(int i, tq_active_cfg cfg);
     if (i < LIM_SUBCH) return cfg.emer_act;
     if (i < LIM_CHAN) return 4 * cfg.emer_act;
@@ -143,7 +145,7 @@ class tq_limit_model;
   function void publish(tq_active_cfg cfg);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++)
-        rank_limit[s][r] = combiner_idle ? cfg.rank_limit[s][r] : lim[4*s+r];
+        rank_limit[s][r] = combiner_idle ? cfg.rank_limit[s][r] : lim[NUM_RANKS*s+r];
       subch_limit[s] = combiner_idle ? cfg.subch_limit[s] : lim[LIM_SUBCH+s];
       rd_rate[s] = combiner_idle ? cfg.rd_rate[s] : lim[LIM_RD+s];
       wr_rate[s] = combiner_idle ? cfg.wr_rate[s] : lim[LIM_WR+s];
@@ -156,7 +158,7 @@ class tq_limit_model;
     int v = ceiling(i, cfg.bucket_len);
     pc = NO_LIMIT;
     if (cfg.mode[MODE_BUDGET]) begin
-      if (i < LIM_SUBCH) v = min2(v, cfg.rank_limit[i/4][i%4]);
+      if (i < LIM_SUBCH) v = min2(v, cfg.rank_limit[i/NUM_RANKS][i%NUM_RANKS]);
       else if (i < LIM_CHAN) v = min2(v, cfg.subch_limit[i-LIM_SUBCH]);
       else if (i == LIM_CHAN) v = min2(v, cfg.chan_limit);
     end
@@ -170,11 +172,11 @@ class tq_limit_model;
     end
     if (cfg.mode[MODE_THERMAL]) begin
       if (i < LIM_SUBCH) begin
-        int k = min2(step[(i % 4) / RANKS_PER_DIMM], 4);
+        int k = min2(step[(i % NUM_RANKS) / RANKS_PER_DIMM], THERM_STEPS);
         if (k >= 1) v = min2(v, cfg.therm_act[k-1]);
       end else if (i >= LIM_RD) begin
         for (int d = 0; d < NUM_DIMMS; d++) begin
-          int k = min2(step[d], 4);
+          int k = min2(step[d], THERM_STEPS);
           if (k >= 1) v = min2(v, i < LIM_WR ? cfg.therm_rd[k-1] : cfg.therm_wr[k-1]);
         end
       end
@@ -260,7 +262,7 @@ class tq_limit_model;
       int v;
       if (thermal_idle) step[d] = 0;
       else if (latest_int(step_at[d], cycle + 1, v)) step[d] = v;
-      else step[d] = min2(cfg.safe_step, 4);
+      else step[d] = min2(cfg.safe_step, THERM_STEPS);
     end
   endfunction
 endclass

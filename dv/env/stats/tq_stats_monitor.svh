@@ -17,9 +17,10 @@ class tq_stats_monitor;
   localparam int C_FALLBACK = 3;
   localparam int C_EMERGENCY = 4;
   localparam int C_WITHHELD = 5;
-  localparam int C_PT = 29;
-  localparam int C_TT = 34;
-  localparam int NUM_COUNTERS = 39;
+  localparam int WITHHELD_PER_KIND = NUM_SUBCH * tq_reg_model::RANK_SLOTS;
+  localparam int C_PT = C_WITHHELD + NUM_KINDS * WITHHELD_PER_KIND;
+  localparam int C_TT = C_PT + NUM_REJECT;
+  localparam int NUM_COUNTERS = C_TT + NUM_REJECT;
 
   tq_cmd_env env;
   virtual tq_cmd_if vif;
@@ -49,7 +50,7 @@ class tq_stats_monitor;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_prev;
   longint urgent_rises[$];
   tq_log_event_t log_expected[$];
-  longint cause_at[10][$];  // expected INT_STATUS set cycles by cause
+  longint cause_at[NUM_INT][$];  // expected INT_STATUS set cycles by cause
 
   // APB ACCESS
   bit access_open;
@@ -69,10 +70,10 @@ class tq_stats_monitor;
   endfunction
 
   static function bit [11:0] address(int i);
-    if (i < C_WITHHELD) return 12'h800 + 12'(4 * i);
-    if (i < C_PT) return 12'h820 + 12'(4 * (i - C_WITHHELD));
-    if (i < C_TT) return 12'h880 + 12'(4 * (i - C_PT));
-    return 12'h8A0 + 12'(4 * (i - C_TT));
+    if (i < C_WITHHELD) return REG_THROTTLED_CYCLES + 12'(4 * i);
+    if (i < C_PT) return REG_WITHHELD0 + 12'(4 * (i - C_WITHHELD));
+    if (i < C_TT) return REG_PT_REJECT0 + 12'(4 * (i - C_PT));
+    return REG_TT_REJECT0 + 12'(4 * (i - C_TT));
   endfunction
 
   static function string counter_name(int i);
@@ -223,7 +224,7 @@ class tq_stats_monitor;
           // The ports are sampled before rst_n is raised for the release cycle, so the reset state
           // that the hints show from that cycle on is seen one step late.
           longint rise = (cycle == release_cycle + 1) ? release_cycle : cycle;
-          expect_log(5, 4 * s + r, 1, rise);
+          expect_log(5, tq_reg_model::rank_slot(s, r), 1, rise);
           expect_cause(INT_REF_URGENT, rise + 2);
           urgent_rises.push_back(rise);
         end
@@ -247,7 +248,7 @@ class tq_stats_monitor;
     bit any = 1'b0;
     decisions++;
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      bit withheld[3][NUM_RANKS];
+      bit withheld[NUM_KINDS][NUM_RANKS];
       int lane = 0;  // passes take the PHY lanes in offer order
       foreach (withheld[k, r]) withheld[k][r] = 1'b0;
       for (int j = 0; j < NUM_CAND; j++) begin
@@ -275,11 +276,14 @@ class tq_stats_monitor;
         end
         if (res == OUT_PASS_FORCED) begin
           add(C_FORCED, d);
-          expect_log(6, 4 * s + rank, int'(cls), d, NUM_PASS * s + lane - 1);
+          expect_log(6, tq_reg_model::rank_slot(s, rank), int'(cls), d, NUM_PASS * s + lane - 1);
           expect_cause(INT_STARVE, d + 2);
         end
       end
-      foreach (withheld[k, r]) if (withheld[k][r]) add(C_WITHHELD + 8 * k + 4 * s + r, d);
+      foreach (withheld[k, r]) begin
+        int i = C_WITHHELD + WITHHELD_PER_KIND * k + tq_reg_model::rank_slot(s, r);
+        if (withheld[k][r]) add(i, d);
+      end
     end
     if (any) add(C_THROTTLED, d);
   endfunction

@@ -1,0 +1,44 @@
+include syn/reduced.mk
+
+RED_DIR     := $(BUILD)/top_reduced
+RED_SIM     := $(RED_DIR)/sim
+RED_DEFINES := $(addprefix -D,$(TQ_REDUCED_DEFINES))
+
+# SEEDS AND TESTS
+# The first seed of each test's own list
+red_seed = $(firstword $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)))
+
+# Left out:
+# - faw_boundary, width_hold_replay, reset_mid_traffic and self_refresh_exit play directed cases
+#   (dv/tests/cases) written for four ranks and eight bank groups.
+# - throughput needs 75 % of the offers to carry four candidates, which two ranks of eight banks per
+#   subchannel cannot supply.
+RED_NAMES := path_random decode_classes transparency act_limits min_share split_r4 zero_budget \
+             bw_cap mode_change starve transparency_modes \
+             $(REF_NAMES) \
+             pwr_emergency pwr_cap pwr_cap_mixed pwr_fallback pwr_thermal pwr_corner_ref \
+             pwr_corner_stuck pwr_pd_hint \
+             $(STATS_NAMES) $(THERM_NAMES)
+
+RED_TARGETS := $(addprefix test_reduced_,$(RED_NAMES))
+
+.PHONY: test_top_reduced top_reduced_sim $(RED_TARGETS)
+
+top_reduced_sim: $(RED_SIM)
+
+$(RED_SIM): $(TOP_DEPS) syn/reduced.mk
+	@mkdir -p $(RED_DIR)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(RED_DEFINES) --top-module tb_top -Mdir $(RED_DIR) -o sim \
+	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
+
+# One run per test. The targets, logs (reduced_<test>_<seed>) and coverage files are named apart
+# from those of the full-size runs, which test_top_delayed and the coverage merge collect, so these
+# targets must stay out of TOP_TESTS.
+$(RED_TARGETS): test_reduced_%: $(RED_SIM) $(TOP_DIR)/cases.txt
+	@mkdir -p $(RED_DIR)/cov
+	@test -n "$(call red_seed,$*)" || { echo "FAIL: reduced_$* (no seed list)"; exit 1; }
+	@$(call run_test,reduced_$*_$(call red_seed,$*),$(RED_SIM) +test=$* +seed=$(call red_seed,$*) \
+	  +verilator+seed+$(call red_seed,$*) $(TOP_RUN_ARGS) \
+	  +verilator+coverage+file+$(RED_DIR)/cov/$*_$(call red_seed,$*).dat)
+
+test_top_reduced: $(RED_TARGETS)

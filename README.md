@@ -93,6 +93,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
+| `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
 | `make model` | rumur model check of the offer and replay rule | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
@@ -122,10 +123,14 @@ if it starts to pass.
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +334.9 ps (reduced build +335.1 ps) | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1187.2 ps (reduced build +1345.9 ps) | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 196,463 (reduced build, two ranks per subchannel and two bank groups, 105,558); cells per unit in `doc/architecture.rst` | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
+| `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
+| `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
+| `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
+| `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met yet, see known issues | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | One top-level test on the netlist | passes | `path_random` seed 1 passed on the same netlist, 12,695 cycles compared. That run throttled nothing, so the netlist test covers the pass-through and hint paths only | `make gate_top` |
@@ -153,7 +158,7 @@ if it starts to pass.
 - The input minimum delay is given against the ideal clock, so after the clock tree the layout
   inserted 5,709 hold buffers for 1,773 endpoints. A source latency for the scheduler's clock would
   describe the ports better.
-- The whole block is 196,463 cells, about twice the guide. `doc/architecture.rst` has the
+- The whole block is 196,540 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
@@ -183,9 +188,12 @@ if it starts to pass.
   refresh, RAA, TEMP_HIGH and STARVE_BOUND fields stay at their reset values, and the induction
   lemmas name unit internals, so a rename there breaks the proof build. An activate at exactly
   tFAW is about 38 steps from reset, and no bounded run shows it reachable.
-- The testbench runs at the reduced sizes only as far as `path_random` goes. The limit model, the
-  statistics monitor, the command types and the register model still assume four ranks in places
-  that test does not reach.
+- At the reduced sizes the design packs the per-rank registers (RANK_ACT_LIMIT), the WITHHELD
+  counters and the event-log rank argument densely, while the specification gives index 4s + r,
+  which it states for the full-size block. The testbench keeps 4s + r, so 11 of the 39 runs of
+  `make test_top_reduced` fail on that alone and are listed in `dv/known_issues.txt`. Two more
+  fail on the power loop: the mixed-traffic miss, and one period 5.07 % above the limit after
+  stuck telemetry returns (`pwr_corner_stuck`, bound 5 %). The other 26 pass.
 - The emergency bound of F + 4 cycles with a metastable synchronizer is argued in the
   specification. The testbench drives the pin at random phases but models no metastability.
 - Most top-level tests let the scheduler model answer the refresh hints from its own copy of the
