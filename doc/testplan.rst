@@ -265,20 +265,172 @@ outcome.
        idle-rank power-down hints.
      -
    * - stats_counters, stats_access, stats_wrap, stats_telem, stats_log, stats_irq, stats_reset
-     - 1-3
+     - 1-2 (stats_counters 1-3)
      - Every counter against its real source, access timing and wait states, the wrap of every
        counter, the event log with its codes, overflow and emptying, every interrupt cause at
        ``irq_o``, and reset of the block while counting.
      -
+   * - therm_reset_step, therm_lost_step
+     - 1-2
+     - Both DIMMs come back from the lost state at a temperature the filters have not seen, after
+       GOOD_RUN 8 on odd seeds and 3 on even seeds. In therm_reset_step the first samples after
+       reset put both DIMMs above a threshold. In therm_lost_step DIMM 0 is lost by a bad status
+       run and DIMM 1 by silence, and both come back warmer. Every STATUS read shows SAFE_STEP
+       while the DIMM is lost and then the step of the new temperature, and every TEMP_FILT read
+       shows the old smoothed value until it shows the new one, with nothing in between.
+     -
    * - top_delayed
      - all runs
-     - Sums the delayed count of every run of the suite; the total must be 0.
+     - Depends on every other ``test_top_*`` target and reads the log of each of their runs by
+       name. Each log must hold exactly one summary line with ``delayed=<n>`` or
+       ``delayed=unchecked`` for its test and seed, except a known failure that stopped before its
+       summary, which is left out and counted. A missing or unparsable log fails the check, and so
+       does a total above 0 or no cycle-exact run at all. The PASS or FAIL line gives the total and
+       the number of runs summed, not cycle-exact and left out.
      -
 
 Cases that break the scheduler obligations on purpose (candidates of one offer with
 overlapping scopes, needed for ORDER) are marked ``illegal`` and run with ``$assertoff``, because
 the bound checker of the gate asserts those obligations. Every other case runs with the
 assertions on.
+
+Unit and register testbenches
+-----------------------------
+
+Each unit testbench drives one unit (or two that share an interface) through its interfaces and
+compares its outputs with a reference model written from the specification, every cycle unless
+the table says otherwise. Most of them compile the unit's bound checker in and count its
+assertion failures themselves, so a failing run still reaches its summary line. Every run goes
+through scripts/run_test.sh under its own name (for example ``test_faw_seed1_inject`` or
+``reg_access_2``), which is the name a line of dv/known_issues.txt gives. ``make test`` runs
+every target below except ``test_tap_wrap`` and ``test_reg_stats``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 44 10 8
+
+   * - Make target
+     - Testbench
+     - What it checks
+     - Runs
+     - In CI
+   * - ``test_tap``
+     - dv/unit/tap/tb_tap.sv (tq_cmd_tap)
+     - Class, scope and stamp of every candidate against a decode reference taken from the
+       command truth table: every opcode with every CA9 and CA10, every bank of every rank,
+       two-cycle commands in slot 7, random traffic with resets of one cycle and longer. The
+       inject run forces faults onto the candidate records and passes only when the checker
+       reports each of them.
+     - seeds 1-3, seed 1 inject
+     - yes
+   * - ``test_tap_wrap``
+     - as ``test_tap``
+     - A run across the wrap of the 32-bit DRAM-clock time, after 2^29 cycles (about 16 minutes).
+     - seed 4
+     - no
+   * - ``test_lib``
+     - dv/unit/tap/tb_lib.sv (tq_sync, tq_ram_1p, tq_ram_2p)
+     - The synchronizers and both RAM wrappers against behavioural references, including a read of
+       the word being written.
+     - seeds 1-2
+     - yes
+   * - ``test_faw``
+     - dv/unit/faw/tb_faw.sv (tq_faw_track)
+     - First legal slots from the issue bus against faw_ref_pkg: the reset rule, slot 7 then slot
+       0, the tFAW boundary, tRRD_S against tRRD_L, two activates per subchannel, TIMING changed
+       while distances run, random TIMING and traffic with a reset in the middle. Some values are
+       worked out by hand. In the inject run each fault must raise exactly its own checker flag.
+     - seeds 1-3, seed 1 inject
+     - yes
+   * - ``test_gate``
+     - dv/unit/gate/tb_gate.sv (tq_gate)
+     - Responses and PHY lanes against the model of tb_gate_pkg: width, holds and their renewal,
+       replay, first legal slot, two activates to one rank, RAA blocks, activate and column
+       permits, the column exemption, exempt classes under a closed throttle, the starvation guard
+       and a STARVE_BOUND change, reset in traffic, a scheduler that keeps rules 2 to 4, random
+       traffic. The fourth run allows illegal offers. It adds same-offer order over overlapping
+       scopes and the slot 7 spill, which the bound checker must flag exactly as expected, and
+       replays protocol_*.txt and five top-level cases.
+     - seeds 1-3, seed 4 illegal
+     - yes
+   * - ``test_csr``
+     - dv/unit/csr/tb_csr.sv (tq_csr)
+     - Reset values and masks of every register against sw/tq_regs.h (``scripts/gen_regs_h.py
+       --check`` first fails if the header differs from the specification's table), APB
+       access types, PPROT, PSLVERR, the first access after reset, the statistics bus with wait
+       states, the sanitizer rules worked out by hand and random commits against tb_csr_ref.sv,
+       commit and cause-clear races, the timebase, interrupts.
+     - seeds 1-3
+     - yes
+   * - ``test_ref``
+     - dv/unit/ref/tb_ref.sv (tq_ref_guard)
+     - Every output against ref_guard_model_pkg: the reset state, same-bank set completion, the
+       pull-in time-out, urgent with no time-out, self-refresh, RAA counts with an activate and a
+       refresh on one bank in one cycle, RAAMMT lowered and raised, RAA saturation, the halved
+       interval while hot or lost, random traffic under random sanitized configurations.
+     - seeds 1-4
+     - yes
+   * - ``test_budget``
+     - dv/unit/budget/tb_budget.sv (tq_act_budget, tq_cas_limit)
+     - Permits against budget_ref_pkg with a small gate model: window rollover, a limit of one,
+       the split with a replaying subchannel, the minimum share, emergency permits with their
+       floor and debt, credit debt and saturation, transparent mode, random traffic. The run fails
+       when a listed event was not reached.
+     - seeds 1-3
+     - yes
+   * - ``test_loop``
+     - dv/unit/loop/tb_cap_loop.sv (tq_cap_loop)
+     - Limits, fraction and update strobe at every edge against tb_cap_loop_pkg: reset and monitor
+       mode, a static budget tightened and released, the power cap on telemetry, then the
+       estimator, then no source, step sequencing around the shared multiplier, thermal steps and
+       emergency, a random mix.
+     - seeds 1-3
+     - yes
+   * - ``test_loopchk``
+     - dv/unit/loopchk/tb_loopchk.sv (tq_cap_loop)
+     - The loop against a NumPy model, see below.
+     - seeds 1-4
+     - yes
+   * - ``test_telem``
+     - dv/unit/telem/tb_telem.sv (tq_telem)
+     - Accepted samples, reasons, source and fallback against telem_ref_pkg, over random phases of
+       bad, stuck and full-scale samples and random configurations with resets, two DIMMs going
+       stale in one cycle, and a fallback to no source.
+     - seeds 1-4
+     - yes
+   * - ``test_fir``
+     - dv/unit/telem/tb_fir.sv (tq_fir_filter)
+     - Every filter output of both configurations against SciPy ``lfilter`` with seeded restarts,
+       rounded to nearest with ties to even and compared exactly (fir_check.py). The stimulus must
+       give ties that round down and up, and ties below and above zero.
+     - seeds 1-2
+     - yes
+   * - ``test_therm``
+     - dv/unit/therm/tb_therm.sv (tq_thermal, tq_energy_est)
+     - Every output against therm_ref_pkg: the emergency pin through reset and pulses around each
+       filter length, thermal steps with hysteresis, power-down requests, background energy,
+       random traffic with a reset in the middle. The fourth run drives the energy accumulator
+       into saturation.
+     - seeds 1-3, seed 4 saturate
+     - yes
+   * - ``test_reg``
+     - dv/tb_reg/tb_reg_top.sv (tq_top)
+     - The register map through APB on the whole block with idle telemetry: reg_reset,
+       reg_access (strobes, PPROT, read-only, unmapped, W1S, W1C and WC fields), reg_sanitize,
+       reg_commit (timing of the copy, races with APB writes), reg_reset_mid (reset during a
+       transfer and a commit) and reg_stats (statistics block).
+     - 6 tests, seeds 1-3
+     - yes
+   * - ``test_reg_stats``
+     - as ``test_reg``
+     - reg_stats alone, logged as ``reg_stats_only_<seed>``. It is the target of the statistics
+       rows of the mutant table.
+     - seeds 1-3
+     - in ``make mutants-ci`` only
+
+The top-level thermal recovery tests of dv/tb/therm.mk run on tb_top and are listed with the
+other top-level tests above. The netlist tests ``gate_x`` and ``gate_top`` (dv/gate/gate.mk) need
+a synthesized netlist and are outside CI.
 
 Power loop against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -325,8 +477,8 @@ the specification, plus LOST for a candidate offered in reset or answered in res
 Cover points
 ------------
 
-The covergroups are in tq_cmd_cov.svh and are read from the coverage files with
-``make top_cov``.
+The covergroups are in tq_cmd_cov.svh. ``make coverage`` reads them from the merged data of the
+top-level runs and checks every bin (see `Coverage`_).
 
 - cg_pass: class x slot x rank of every command on the PHY.
 - cg_outcome: outcome by candidate position, possible pairs only.
@@ -654,13 +806,28 @@ Coverage
 --------
 
 We measure code coverage of the RTL on the top-level testbench (tb_top), because only there do
-all units run together against their models. ``make coverage`` builds its own Verilator model of
-tb_top in ``$(BUILD)/cov`` from the same sources as the top-level simulation, with the bound
-checkers of rtl/tq_chk.f. The build adds ``--coverage-line`` to the usual ``--coverage-user``.
+all units run together against their models. The top-level simulation of dv/tb/top.mk is built
+with ``--coverage-line`` on top of the usual ``--coverage-user`` and with the bound checkers of
+rtl/tq_chk.f, so the runs of ``make test`` give the data and no run is made for coverage alone.
 Toggle coverage is not collected.
 
-The target runs a subset of the top-level tests on that model, merges the data files with
-``verilator_coverage`` and checks three figures:
+Runs
+~~~~
+
+- Every run of every ``test_top_*`` target except ``test_top_delayed`` writes
+  ``$(BUILD)/top/cov/<test>_<seed>.dat`` when it ends. A failing run stops before it writes
+  its file.
+- dv/cov/coverage.mk gives each of these targets an order-only prerequisite
+  ``cov_clear_<test>`` that removes the test's data files before its runs start. A file left
+  from an earlier make therefore never reaches the merge, also under ``make -j``.
+- ``make coverage`` depends on every top-level test and merges exactly the data files of their
+  runs, with the names taken from the seed lists. Inside ``make ci`` it uses the runs of
+  ``make test``. Called on its own, it runs every top-level test first.
+- The runs listed in dv/known_issues.txt (pwr_cap_mixed, both seeds) fail, write no data file
+  and are left out. Every other run must have left its data file.
+
+Checks
+~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -668,6 +835,9 @@ The target runs a subset of the top-level tests on that model, merges the data f
 
    * - Check
      - Passes when
+   * - coverage_runs
+     - Every run that is not a known failure left its data file, and at least one file is
+       merged. The line gives the number of runs merged and of known failures left out.
    * - coverage_lines
      - At least 90 % of the RTL lines are hit.
    * - coverage_branches
@@ -676,18 +846,9 @@ The target runs a subset of the top-level tests on that model, merges the data f
      - Every bin of the test-plan covergroups is hit.
 
 Each check prints ``PASS: name (figure)`` or ``FAIL: name (figure)``, and the target fails if any
-of them fails. A run that fails leaves no data file, so it is reported as ``FAIL:
-coverage_runs`` and the target fails, although the figures from the other runs are still
-printed. A missing tool, an unreadable data file or a malformed exclusion is reported as a
-FAIL line and fails the target as well.
-
-Runs
-~~~~
-
-The top-level simulation of dv/tb/top.mk is itself built with ``--coverage-line``, so every run of
-every top-level test writes its data file to ``$(BUILD)/top/cov`` as part of ``make test``, and
-``make coverage`` merges those files. No run is made twice. A failing run writes no data, and the
-known failures of dv/known_issues.txt (pwr_cap_mixed) leave their runs out.
+of them fails. When a data file is missing, the figures of the other runs are still merged and
+printed. A missing tool, an unreadable data file or a malformed exclusion is reported as a FAIL
+line and fails the target as well.
 
 How the figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -749,74 +910,24 @@ shows up as soon as a test reaches the code.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` inside a full ``.ci/run`` on six cores, when the
-coverage set was still a separate build with 40 runs of its own (one seed of every test), before
-it was taken from the runs of ``make test``. pwr_cap seed 2 gave no data in that run, so the
-figures come from the other 39.
+The measured figures are in the README, section "Measured results". ``make coverage`` writes the
+table of every file and the list of points not hit to ``$(BUILD)/cov/report.txt``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 20 25
+In our run of ``make BUILD=build_flow coverage`` the points not hit fell into these groups:
 
-   * - Check
-     - Hit / total
-     - Figure
-     - Result
-   * - coverage_lines
-     - 1660 / 1675
-     - 99.1 %
-     - PASS
-   * - coverage_branches
-     - 670 / 697
-     - 96.1 %
-     - PASS
-   * - coverage_points
-     - 648 / 648 bins
-     - 100 %
-     - PASS
-
-The least covered files are these:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 18 30
-
-   * - File
-     - Lines
-     - Branches
-     - Missed
-   * - rtl/budget/tq_act_budget.sv
-     - 42 / 44
-     - 6 / 8
-     - Both early returns of allow_of (see below).
-   * - rtl/ref/tq_ref_guard.sv
-     - 22 / 22
-     - 14 / 16
-     - The ``level == 0`` arms of both level functions.
-   * - rtl/csr/tq_csr.sv
-     - 110 / 114
-     - 44 / 49
-     - Reads of CLAMP_FLAGS1, CLAMP_COUNT and the reciprocal word, and the CLAMP_COUNT write.
-       No top-level test reads or writes them.
-   * - rtl/budget/tq_act_split.sv
-     - 38 / 40
-     - 21 / 23
-     - Both early returns of its allow function (see below).
-   * - rtl/stats/tq_stats.sv
-     - 94 / 97
-     - 36 / 39
-     - A few readout words.
-
-The other missed points are saturations that no test drives to the limit: the refresh debt
-clamp at DEBT_MAX and the RAA count at COUNT_MAX (tq_ref_rank, tq_ref_raa), the energy
-accumulator and the mW clamp (tq_energy_conv), the idle count of tq_therm_pd, the quiet timer
-of tq_telem_check, the setpoint clamp of tq_cap_pi and the upper clamp of the sanitizer.
-
-Note that Verilator 5.052 does not count an if arm whose statement is a ``return``. Seven such
-arms read 0 (tq_act_budget lines 32 and 33, tq_act_split lines 29 and 30, ceiling_at_reset of
-tq_cap_combine). Four of them were certainly taken, because fewer calls leave that if through
-its else than reach it through the else of the if above. We count them as missed all the same,
-because the figures are never corrected by hand.
+- Early ``return`` arms. Verilator 5.052 does not count an if arm whose statement is a
+  ``return``, so the early returns of the allow functions of tq_act_budget and tq_act_split and
+  of ceiling_at_reset in tq_cap_combine read 0 whether they were taken or not. We count them as
+  missed all the same, because the figures are never corrected by hand.
+- Register paths that no top-level test uses: reads of CLAMP_FLAGS1, CLAMP_COUNT and the
+  reciprocal word and writes of CLAMP_FLAGS1 and CLAMP_COUNT (tq_csr), and the telemetry power
+  and loop fraction readouts of tq_stats.
+- The ``level == 0`` arms of both level functions of tq_ref_guard.
+- Saturations and clamps that no test drives to the limit: the refresh debt at DEBT_MAX and the
+  pull-in floor (tq_ref_rank), the energy accumulator and the mW clamp (tq_energy_conv), the
+  period sum and mean clamps (tq_cap_mean), the setpoint clamp (tq_cap_pi), a limit of zero
+  raised to one (tq_cap_combine), the quiet timer (tq_telem_check), the idle count
+  (tq_therm_pd) and the upper clamp of the sanitizer.
 
 Cover points
 ~~~~~~~~~~~~
@@ -831,28 +942,28 @@ register testbench and are not checked here. Cross bins count like any other bin
    :widths: 16 14 70
 
    * - Covergroup
-     - Bins hit
+     - Bins
      - Test-plan entry
    * - cg_pass
-     - 507 / 507
+     - 507
      - class x slot x rank of every command on the PHY, with the cross
    * - cg_outcome
-     - 21 / 21
+     - 21
      - outcome by candidate position
    * - cg_act_pair
-     - 5 / 5
+     - 5
      - activate pairs across the offer boundary
    * - cg_hold
-     - 17 / 17
+     - 17
      - fresh and renewed holds, width drops, pass pattern of full offers
    * - cg_exempt
-     - 12 / 12
+     - 12
      - every exempt class passed
    * - cg_reset
-     - 9 / 9
+     - 9
      - commands in flight at reset, reset length, offer at release
    * - cg_sched
-     - 77 / 77
+     - 77
      - outcomes and replays as the scheduler sees them
 
 The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit only by

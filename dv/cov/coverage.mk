@@ -8,23 +8,52 @@ VL_COVERAGE    ?= verilator_coverage
 
 # RUNS IN THE COVERAGE SET
 # The top-level simulation is built with line coverage, so every run of every top-level test
-# writes its own data file into $(COV_DATA) and the coverage figures come from the runs that
-# make test does anyway. A run that fails writes no data file, and a known failure leaves its
-# run out.
-COV_TESTS := $(filter test_top_%,$(filter-out test_top_delayed,$(TOP_TESTS)))
+# writes its own data file, <test>_<seed>.dat in $(COV_DATA), and the coverage figures come from
+# the runs that make test does anyway. A run that fails stops before it writes its data file, and
+# the runs listed in dv/known_issues.txt are left out and counted.
+COV_TESTS    := $(filter test_top_%,$(filter-out test_top_delayed,$(TOP_TESTS)))
+COV_NAMES    := $(COV_TESTS:test_top_%=%)
+COV_RUNS     := $(foreach t,$(COV_NAMES),$(addprefix $(t)_,$(call top_seeds,$(t))))
+COV_UNSEEDED := $(foreach t,$(COV_NAMES),$(if $(call top_seeds,$(t)),,$(t)))
 
-.PHONY: coverage
+# Each test's data files are removed before its runs start, so a data file is merged only when
+# a run of this make wrote it.
+COV_CLEAR    := $(addprefix cov_clear_,$(COV_NAMES))
 
+.PHONY: coverage $(COV_CLEAR)
+
+$(COV_CLEAR): cov_clear_%:
+	@rm -f $(foreach s,$(call top_seeds,$*),$(COV_DATA)/$*_$(s).dat)
+
+$(COV_TESTS): test_top_%: | cov_clear_%
+
+# MERGE AND CHECK
 coverage: $(COV_TESTS)
 	@rm -rf $(COV_MERGED) $(COV_DIR)/annotate; mkdir -p $(COV_DIR)
-	@status=0; runs=$$(ls $(COV_DATA)/*.dat 2> /dev/null | wc -l); \
-	if [ $$runs -gt 0 ]; then echo "PASS: coverage_runs ($$runs top-level runs gave data)"; \
-	else echo "FAIL: coverage_runs (no data file in $(COV_DATA))"; status=1; fi; \
-	if [ $$runs -gt 0 ] && $(VL_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat; then \
+	@status=0; known=$${KNOWN_ISSUES:-dv/known_issues.txt}; files=""; merged=0; left=0; missing=""; \
+	for t in $(COV_UNSEEDED); do missing="$$missing $$t(no seed list)"; done; \
+	for run in $(COV_RUNS); do \
+	  if [ -f "$$known" ] && cut -f1 "$$known" | grep -qxF "top_$$run"; then left=$$((left + 1)); \
+	  elif [ -f $(COV_DATA)/$$run.dat ]; then \
+	    files="$$files $(COV_DATA)/$$run.dat"; merged=$$((merged + 1)); \
+	  else \
+	    missing="$$missing $$run"; \
+	  fi; \
+	done; \
+	if [ -z "$$missing" ] && [ $$merged -gt 0 ]; then \
+	  echo "PASS: coverage_runs ($$merged top-level runs merged, $$left known failures left out)"; \
+	elif [ -z "$$missing" ]; then \
+	  echo "FAIL: coverage_runs (no run to merge, $$left known failures left out)"; status=1; \
+	else \
+	  echo "FAIL: coverage_runs ($$merged top-level runs merged, no data file from:$$missing)"; \
+	  status=1; \
+	fi; \
+	if [ $$merged -gt 0 ] && $(VL_COVERAGE) --write $(COV_MERGED) $$files; then \
 	  $(VL_COVERAGE) --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_MERGED) > /dev/null; \
 	  python3 dv/cov/cov_check.py $(COV_MERGED) --exclusions $(COV_EXCLUSIONS) \
 	    --groups $(COV_GROUPS) --target $(COV_TARGET) --report $(COV_DIR)/report.txt || status=1; \
 	else \
-	  echo "FAIL: coverage_merge ($(VL_COVERAGE) could not merge $(COV_DATA))"; status=1; \
+	  echo "FAIL: coverage_merge ($(VL_COVERAGE) could not merge the data files of $(COV_DATA))"; \
+	  status=1; \
 	fi; \
 	exit $$status

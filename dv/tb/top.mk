@@ -33,17 +33,7 @@ TOP_NAMES := path_random faw_boundary width_hold_replay reset_mid_traffic self_r
 TOP_TARGETS := $(addprefix test_top_,$(TOP_NAMES))
 TOP_TESTS += $(TOP_TARGETS) test_top_delayed
 
-# Units that the top still ties to their idle values, read from its tie-off lines; the reference
-# model gives open permits for them
-TOP_IDLE_budget   := budget_if.rank_ok
-TOP_IDLE_cas      := cas_if.rd_allow
-TOP_IDLE_ref      := ref_if.act_block
-TOP_IDLE_combiner := limit_if.rank_act_limit
-TOP_IDLE_thermal  := therm_if.emergency
-TOP_IDLE_ARGS = $(foreach u,budget cas ref combiner thermal,\
-                  $(if $(shell grep -E '^\s*assign\s+$(TOP_IDLE_$(u))\s*=' rtl/top/tq_top.sv),+idle_$(u)))
-
-TOP_RUN_ARGS = +case_index=$(TOP_DIR)/cases.txt +verilator+rand+reset+2 $(strip $(TOP_IDLE_ARGS))
+TOP_RUN_ARGS = +case_index=$(TOP_DIR)/cases.txt +verilator+rand+reset+2
 
 .PHONY: $(TOP_TARGETS) test_top_delayed top_sim top_cov
 
@@ -67,14 +57,43 @@ $(TOP_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
 	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; exit $$fail
 
-# Commands delayed with no throttle binding, over every run of the suite
-test_top_delayed: $(TOP_TARGETS)
-	@total=0; runs=0; for f in $(TOP_LOGS)/top_*.log; do \
-	  d=$$(sed -n 's/^SUMMARY .* delayed=\([0-9]*\).*/\1/p' $$f | head -n1); \
-	  [ -n "$$d" ] || continue; total=$$((total + d)); runs=$$((runs + 1)); \
+# COMMANDS DELAYED WITH NO LIMIT BINDING
+# ref.mk, pwr.mk, stats.mk and therm.mk add their tests to TOP_TESTS after this file is read, so
+# the prerequisites of test_top_delayed are expanded a second time, when every file is in.
+top_seeds        = $(strip $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)))
+TOP_SUMMED_TESTS = $(filter-out test_top_delayed,$(filter test_top_%,$(TOP_TESTS)))
+TOP_SUMMED_NAMES = $(TOP_SUMMED_TESTS:test_top_%=%)
+TOP_SUMMED_RUNS  = $(foreach t,$(TOP_SUMMED_NAMES),$(addprefix $(t):,$(call top_seeds,$(t))))
+TOP_UNSEEDED     = $(foreach t,$(TOP_SUMMED_NAMES),$(if $(call top_seeds,$(t)),,$(t)))
+
+.SECONDEXPANSION:
+
+# Logs are read by name, so a stale log of a test or seed no longer in the lists is never counted.
+# A known failure that stops before its summary line is left out and counted.
+test_top_delayed: $$(TOP_SUMMED_TESTS)
+	@known=$${KNOWN_ISSUES:-dv/known_issues.txt}; total=0; exact=0; unchecked=0; left=0; bad=""; \
+	for t in $(TOP_UNSEEDED); do bad="$$bad $$t(no seed list)"; done; \
+	for run in $(TOP_SUMMED_RUNS); do \
+	  test=$${run%:*}; seed=$${run#*:}; name=top_$${test}_$$seed; log=$(TOP_LOGS)/$$name.log; \
+	  if [ ! -f "$$log" ]; then bad="$$bad $$name(no log)"; continue; fi; \
+	  lines=$$(grep -E "^SUMMARY $$test seed=$$seed .*delayed=" "$$log"); \
+	  count=$$(printf '%s' "$$lines" | grep -c '^'); \
+	  if [ "$$count" -eq 0 ] && [ -f "$$known" ] && cut -f1 "$$known" | grep -qxF "$$name"; then \
+	    left=$$((left + 1)); continue; \
+	  fi; \
+	  if [ "$$count" -ne 1 ]; then bad="$$bad $$name($$count summary lines)"; continue; fi; \
+	  d=$$(printf '%s\n' "$$lines" | sed 's/.* delayed=\([^ ]*\).*/\1/'); \
+	  case "$$d" in \
+	    unchecked) unchecked=$$((unchecked + 1)) ;; \
+	    ''|*[!0-9]*) bad="$$bad $$name(delayed=$$d)" ;; \
+	    *) total=$$((total + d)); exact=$$((exact + 1)) ;; \
+	  esac; \
 	done; \
-	if [ $$total -eq 0 ] && [ $$runs -gt 0 ]; then echo "PASS: top_delayed (delayed=$$total over $$runs runs)"; \
-	else echo "FAIL: top_delayed (delayed=$$total over $$runs runs)"; exit 1; fi
+	runs="$$exact runs, $$unchecked not cycle-exact, $$left known failures without a summary"; \
+	if [ -n "$$bad" ]; then echo "FAIL: top_delayed (missing or unparsable:$$bad)"; exit 1; \
+	elif [ $$exact -eq 0 ]; then echo "FAIL: top_delayed (no cycle-exact run to sum)"; exit 1; \
+	elif [ $$total -ne 0 ]; then echo "FAIL: top_delayed (delayed=$$total over $$runs)"; exit 1; \
+	else echo "PASS: top_delayed (delayed=$$total over $$runs)"; fi
 
 top_cov:
 	verilator_coverage --write $(TOP_DIR)/cov/merged.dat $(TOP_DIR)/cov/*_*.dat
