@@ -151,14 +151,15 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (196,463 cells in the last run). The hierarchical total is higher because no logic is
+quote (196,540 cells in the last run). The hierarchical total is higher because no logic is
 merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the
 cells of the unit and of every module below it. A submodule that yosys inlines into its parent
 would be counted with the parent unit, but in the last run every submodule kept a module of its
-own. The cells left in ``tq_top`` itself are listed as glue, and there were none. The RAA
-counters (the eight ``tq_ref_raa``) are listed apart from the rest of the refresh guard.
+own. The cells left in ``tq_top`` and in ``tq_decide``, which only holds units, are listed as
+glue. The RAA counters (the eight ``tq_ref_raa``) are listed apart from the rest of the refresh
+guard.
 
 .. list-table::
    :header-rows: 1
@@ -168,49 +169,49 @@ counters (the eight ``tq_ref_raa``) are listed apart from the rest of the refres
      - Cells
      - Share
    * - ``tq_csr``
-     - 23,469
-     - 10.7 %
+     - 23,583
+     - 10.8 %
    * - ``tq_cmd_tap``
      - 2,797
      - 1.3 %
    * - ``tq_faw_track``
-     - 17,680
+     - 17,649
      - 8.1 %
    * - ``tq_gate``
-     - 21,698
+     - 21,676
      - 9.9 %
    * - ``tq_ref_guard`` without the RAA counters
-     - 4,138
+     - 4,136
      - 1.9 %
    * - RAA counters (8 ``tq_ref_raa``)
      - 56,416
      - 25.8 %
    * - ``tq_act_budget``
-     - 14,465
+     - 14,380
      - 6.6 %
    * - ``tq_cas_limit``
      - 7,228
      - 3.3 %
    * - ``tq_cap_loop``
-     - 15,979
+     - 15,948
      - 7.3 %
    * - ``tq_telem``
-     - 12,380
+     - 12,422
      - 5.7 %
    * - ``tq_energy_est``
-     - 6,486
+     - 6,488
      - 3.0 %
    * - ``tq_thermal``
-     - 2,374
+     - 2,382
      - 1.1 %
    * - ``tq_stats``
-     - 33,618
-     - 15.4 %
-   * - Glue (``tq_top`` itself)
-     - 0
-     - 0 %
+     - 33,471
+     - 15.3 %
+   * - Glue (``tq_top`` and ``tq_decide`` themselves)
+     - 76
+     - 0.0 %
    * - Total
-     - 218,728
+     - 218,652
      - 100 %
 
 We cut the RAA counters by applying each count's step one cycle late. A bank keeps a base count
