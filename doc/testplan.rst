@@ -966,8 +966,9 @@ register testbench and are not checked here. Cross bins count like any other bin
      - 77
      - outcomes and replays as the scheduler sees them
 
-The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit only by
-reset_mid_traffic seed 2, which is why that seed is in the set. An exclusion line of the form
+The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit by few runs.
+In our run these were reset_mid_traffic, ref_reset and ref_watchdog with seed 2 and both seeds of
+stats_reset, so a change to those seeds can leave it unhit. An exclusion line of the form
 ``cover<TAB>regex<TAB>reason`` can waive a bin that the design cannot produce. There is none
 today, and a waived bin that is hit fails the check.
 
