@@ -237,3 +237,94 @@ synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no
   per counter with a pending carry, and one shared incrementer for the upper 24 bits served in
   turn, would save about 1,500 cells by our estimate (not synthesized). A read then adds the
   pending carry on the way out.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on the reduced build (two ranks per subchannel, two bank
+groups), partition by partition. The whole reduced block is 121,801 cells after the flow's
+synthesis, and a first attempt on an earlier version of it was stopped in detailed routing after
+nearly four hours. ``tq_decide`` holds the tap, the
+gate, the activate tracker and the three permit units, so the decision-to-permit loop is placed
+and timed whole. Every other unit is a partition of its own.
+
+A partition port that joins two partitions is named through its interface (``cfg_if.cfg``,
+``issue_out.lane``), and ``syn/tq.sdc`` splits the cycle at such a port. The sending side must
+deliver the signal by the split point and the receiving side has the rest, so two partitions
+that each meet their constraints meet the cycle together. The split points come from the
+synthesized partitions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Ports
+     - Split
+     - Reason
+   * - ``issue_out``, ``issue_if``, ``ref_out``, ``ref_if``, ``stats_bus``
+     - 64 %
+     - The issue bus leaves the gate's priority chain in the cycle it is used (about 1,180 ps
+       after the clock before placement), the refresh hints are gated with ``rst_n``, and the
+       statistics bus carries the APB address. The statistics counters need about 620 ps after
+       the bus.
+   * - ``therm_if``
+     - 20 %
+     - The qualified emergency level enters the gate decision, about 1,000 ps before the issue
+       bus.
+   * - Every other interface
+     - 30 %
+     - Registered unit outputs, at most about 310 ps after the clock before placement.
+
+The minimum delay of a partition input is 0, so the receiving side is held against data that
+changes at the clock edge. The reset arrives within a tenth of the cycle. The routed partitions
+are timed at both corners against ``syn/tq.sdc`` as it is now (``syn/pnr_sta.tcl``).
+
+The second layout attempt ran every partition at once on a machine that the other builds and a
+full ``.ci/run`` shared, so the routers ran far slower than on an idle machine. The figures come
+from ``make pnr``'s report script on each finished partition:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 14 14 14 14 12
+
+   * - Partition
+     - Cells
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+   * - ``tq_energy_est``
+     - 7,812
+     - +448.1
+     - +52.9
+     - +524.3
+     - +13.7
+     - 0
+   * - ``tq_thermal``
+     - 2,272
+     - +112.1
+     - +8.2
+     - +216.6
+     - +2.3
+     - 0
+   * - ``tq_telem``
+     - 14,005
+     - +563.2
+     - +44.7
+     - +751.8
+     - +32.3
+     - 0
+
+Every net of these three is routed and every port has a minimum and a maximum delay.
+``tq_energy_est`` and ``tq_telem`` were laid out under the first budgets (half the cycle on each
+side of a partition port) and pass the present ones. The other four did not finish:
+
+- ``tq_decide`` (41,867 cells after synthesis) placed with a worst setup slack of −96.9 ps at the
+  slow corner, from the emergency input to the issue bus, which the repair after the clock tree
+  took to +17.5 ps. Hold repair then found 2,201 endpoints with data from a partition input that
+  changes at the clock edge against a clock delayed by the tree. It took the worst hold slack from
+  −254 ps to −209 ps (into the activate budget's rank permit) and the total from −164 ns to
+  −33 ns, and was stopped there.
+- The detailed router of ``tq_csr`` was stopped by the machine running out of memory.
+- ``tq_stats`` and ``tq_cap_loop`` were still in detailed routing.
