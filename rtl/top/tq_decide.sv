@@ -27,9 +27,9 @@ module tq_decide
     tq_limit_if.unit limit_if,
 
     // TO THE OTHER PARTITIONS
-    tq_cand_if.tap       cand_out,
-    tq_issue_if.gate     issue_out,
-    tq_ref_if.ref_guard  ref_out
+    tq_cand_if.tap      cand_out,
+    tq_issue_if.gate    issue_out,
+    tq_ref_if.ref_guard ref_out
 );
 
   tq_cand_if cand_if ();
@@ -108,20 +108,20 @@ module tq_decide
   );
 
   // OUTPUTS TO THE OTHER PARTITIONS
-  assign cand_out.cand         = cand_if.cand;
-  assign cand_out.now          = cand_if.now;
+  assign cand_out.cand      = cand_if.cand;
+  assign cand_out.now       = cand_if.now;
 
-  assign issue_out.lane        = issue_if.lane;
-  assign issue_out.outcome     = issue_if.outcome;
-  assign issue_out.stalled     = issue_if.stalled;
-  assign issue_out.offered     = issue_if.offered;
-  assign issue_out.withheld    = issue_if.withheld;
-  assign issue_out.charged     = issue_if.charged;
+  assign issue_out.lane     = issue_if.lane;
+  assign issue_out.outcome  = issue_if.outcome;
+  assign issue_out.stalled  = issue_if.stalled;
+  assign issue_out.offered  = issue_if.offered;
+  assign issue_out.withheld = issue_if.withheld;
+  assign issue_out.charged  = issue_if.charged;
 
-  assign ref_out.col_exempt    = ref_if.col_exempt;
-  assign ref_out.act_block     = ref_if.act_block;
-  assign ref_out.pullin        = ref_if.pullin;
-  assign ref_out.urgent        = ref_if.urgent;
-  assign ref_out.rfm_req       = ref_if.rfm_req;
+  assign ref_out.col_exempt = ref_if.col_exempt;
+  assign ref_out.act_block  = ref_if.act_block;
+  assign ref_out.pullin     = ref_if.pullin;
+  assign ref_out.urgent     = ref_if.urgent;
+  assign ref_out.rfm_req    = ref_if.rfm_req;
 
 endmodule

@@ -172,9 +172,9 @@ module tq_top
   );
 
   // HINT PORTS
-  assign hint_pullin_o            = ref_if.pullin;
-  assign hint_urgent_o            = ref_if.urgent;
-  assign hint_rfm_o               = ref_if.rfm_req;
-  assign hint_powerdown_o         = therm_if.pd_req;
+  assign hint_pullin_o    = ref_if.pullin;
+  assign hint_urgent_o    = ref_if.urgent;
+  assign hint_rfm_o       = ref_if.rfm_req;
+  assign hint_powerdown_o = therm_if.pd_req;
 
 endmodule
