@@ -149,7 +149,10 @@ if it starts to pass.
   closes only about 0.75 of the error per period, so the real slope is about half the rule's
   estimate; faster gains would be fitted rather than set by the rule. PT_SLEW is a trade-off: 1000
   still clips some clean samples, and 2500 let a clamped spike push one corrupted run to 10.9 %
-  overshoot.
+  overshoot. Best figures (`test_top_pwr_cap_mixed`): the step down never settles within 3 % and
+  runs 7.4 % high in the last half of seed 1, and the step up settles in 30,720 cycles with 2.29 %
+  overshoot. The tuning round ran the same test with its period, slew, interval and setpoint-step
+  plusargs.
 - Release 1.0 is not tagged, because `make pnr` has not passed after two attempts, and this miss
   is recorded here. The first attempt laid out the whole reduced build (118,922 cells) and was
   stopped in detailed routing. The second lays out partitions and ran on a machine shared with
