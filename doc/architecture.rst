@@ -315,10 +315,17 @@ from ``make pnr``'s report script on each finished partition:
      - +751.8
      - +32.3
      - 0
+   * - ``tq_cap_loop``
+     - 17,367
+     - +562.7
+     - +69.8
+     - +742.2
+     - +17.6
+     - 0
 
-Every net of these three is routed and every port has a minimum and a maximum delay.
-``tq_energy_est`` and ``tq_telem`` were laid out under the first budgets (half the cycle on each
-side of a partition port) and pass the present ones. The other four did not finish:
+Every net of these four is routed and every port has a minimum and a maximum delay.
+``tq_energy_est``, ``tq_telem`` and ``tq_cap_loop`` were laid out under the first budgets (half the cycle on each
+side of a partition port) and pass the present ones. The other three did not finish:
 
 - ``tq_decide`` (41,867 cells after synthesis) placed with a worst setup slack of −96.9 ps at the
   slow corner, from the emergency input to the issue bus, which the repair after the clock tree
@@ -327,4 +334,4 @@ side of a partition port) and pass the present ones. The other four did not fini
   −254 ps to −209 ps (into the activate budget's rank permit) and the total from −164 ns to
   −33 ns, and was stopped there.
 - The detailed router of ``tq_csr`` was stopped by the machine running out of memory.
-- ``tq_stats`` and ``tq_cap_loop`` were still in detailed routing.
+- ``tq_stats`` was still in detailed routing.

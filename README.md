@@ -131,7 +131,7 @@ if it starts to pass.
 | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: three of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`), three were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | One top-level test on the netlist | passes | `path_random` seed 1 passed on the same netlist, 12,695 cycles compared. That run throttled nothing, so the netlist test covers the pass-through and hint paths only | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, all 648 test-plan bins, from the 82 passing top-level runs | `make coverage` |
@@ -156,9 +156,9 @@ if it starts to pass.
 - Release 1.0 is not tagged, because `make pnr` has not passed after two attempts, and this miss
   is recorded here. The first attempt laid out the whole reduced build (118,922 cells) and was
   stopped in detailed routing. The second lays out partitions and ran on a machine shared with
-  every other build: `tq_energy_est`, `tq_thermal` and `tq_telem` passed every criterion, the
-  router of `tq_csr` was stopped when the machine ran out of memory, `tq_stats` and `tq_cap_loop`
-  were still in detailed routing, and `tq_decide` (41,867 cells after synthesis) met
+  every other build: `tq_energy_est`, `tq_thermal`, `tq_telem` and `tq_cap_loop` passed every
+  criterion, the router of `tq_csr` was stopped when the machine ran out of memory, `tq_stats` was
+  still in detailed routing, and `tq_decide` (41,867 cells after synthesis) met
   setup after the clock tree (+17.5 ps at the slow corner) but was stopped during hold repair with
   a worst hold slack of −209 ps on a path from a partition input. The figures per partition are in
   `doc/architecture.rst`.
