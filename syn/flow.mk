@@ -97,6 +97,10 @@ PNR_TARGETS     := $(addprefix pnr_,$(PNR_PARTS))
 # utilization its die is too small for its pins.
 PNR_UTIL_thermal := 20
 
+# $(call pnr_sources,top,list) writes the files slang parsed for a top, in order, so the flow gets
+# the same sources as the .f lists. A partition's interface ports become ports of its own.
+pnr_sources = $(SLANG) -q --allow-toplevel-iface-ports --top $(1) -f $(RTL_F) --Mall $(2)
+
 # $(call pnr_flow,part) runs the stock flow on one partition in a work folder of its own
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) PNR_TOP=$(PNR_TOP_$(1)) \
@@ -105,7 +109,6 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
 
 .PHONY: $(PNR_TARGETS)
 
-# slang lists every file it parsed, in order, so the flow gets the same sources as the .f lists.
 # The flow times both corners together, so syn/pnr_sta.tcl times each one on the final design,
 # and the report fails the target on any missed criterion of any partition.
 pnr: $(PNR_TARGETS)
@@ -115,8 +118,7 @@ $(PNR_TARGETS): pnr_%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_TOP_$*)" || { echo "no partition named $*"; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
-	$(SLANG) -q --allow-toplevel-iface-ports --top $(PNR_TOP_$*) -f $(RTL_F) \
-	  --Mall $(PNR_DIR)/$*/verilog_files.txt
+	$(call pnr_sources,$(PNR_TOP_$*),$(PNR_DIR)/$*/verilog_files.txt)
 	$(call pnr_flow,$*)
 	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run \
 	  > /dev/null || { tail -n 20 $(PNR_DIR)/$*/logs/asap7/$(PNR_TOP_$*)/base/7_pnr_sta.log; exit 1; }

@@ -23,8 +23,7 @@ PNR_TOP_top     := $(TOP)
 gate_netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(NETLIST_WORK)
-	$(SLANG) -q --allow-toplevel-iface-ports --top $(TOP) -f $(RTL_F) \
-	  --Mall $(NETLIST_WORK)/verilog_files.txt
+	$(call pnr_sources,$(TOP),$(NETLIST_WORK)/verilog_files.txt)
 	$(call pnr_flow,top) synth
 	@test -f $(NETLIST) || { echo "FAIL: the flow left no $(NETLIST)"; exit 1; }
 

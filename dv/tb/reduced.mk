@@ -28,8 +28,7 @@ top_reduced_sim: $(RED_SIM)
 
 $(RED_SIM): $(TOP_DEPS) syn/reduced.mk
 	@mkdir -p $(RED_DIR)
-	$(VERILATOR) $(VL_SIM_FLAGS) $(RED_DEFINES) --top-module tb_top -Mdir $(RED_DIR) -o sim \
-	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
+	$(call top_build,$(RED_DIR),$(RED_DEFINES))
 
 # One run per test. The targets, logs (reduced_<test>_<seed>) and coverage files are named apart
 # from those of the full-size runs, which test_top_delayed and the coverage merge collect, so these

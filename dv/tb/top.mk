@@ -39,10 +39,13 @@ TOP_RUN_ARGS = +case_index=$(TOP_DIR)/cases.txt +verilator+rand+reset+2
 
 top_sim: $(TOP_SIM)
 
+# $(call top_build,folder,extra options) builds tb_top with the design and its bound checkers
+top_build = $(VERILATOR) $(VL_SIM_FLAGS) $(2) --top-module tb_top -Mdir $(1) -o sim \
+	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
+
 $(TOP_SIM): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VL_SIM_FLAGS) --coverage-line --top-module tb_top -Mdir $(TOP_DIR) -o sim \
-	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
+	$(call top_build,$(TOP_DIR),--coverage-line)
 
 $(TOP_DIR)/cases.txt: $(TOP_CASES)
 	@mkdir -p $(TOP_DIR)
