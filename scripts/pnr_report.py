@@ -117,7 +117,8 @@ def port_delays(sdc):
         elif line.startswith(("set_input_delay", "set_output_delay")):
             match = re.fullmatch(r"(set_input_delay|set_output_delay) -?[0-9.]+"
                                  r" -clock \[get_clocks \{\S+\}\](?: -(rise|fall))?(?: -(min|max))?"
-                                 r" -add_delay \[get_ports \{(\S+)\}\]", line)
+                                 r" -add_delay(?: -reference_pin \[get_pins \{\S+\}\])?"
+                                 r" \[get_ports \{(\S+)\}\]", line)
             if not match:
                 raise ReportError(f"{sdc}: cannot parse '{line}'")
             command, _, min_max, port = match.groups()
@@ -143,6 +144,21 @@ def check_port_delays(netlist, sdc, design):
             missing.append(f"{port} (output {'/'.join(sorted({'min', 'max'} - kinds))})")
     checked = len(ports["input"] - clocks) + len(ports["output"])
     return checked, missing
+
+
+# RUN TIME AND MEMORY
+def run_resources(time_log):
+    """Wall-clock hours and the peak resident memory in GB of the largest flow process."""
+    text = read(time_log)
+    elapsed = re.findall(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([0-9:.]+)$", text,
+                         re.MULTILINE)
+    peak = re.findall(r"^\s*Maximum resident set size \(kbytes\): (\d+)$", text, re.MULTILINE)
+    if len(elapsed) != 1 or len(peak) != 1:
+        raise ReportError(f"{time_log}: no single wall-clock time and peak memory")
+    seconds = 0.0
+    for field in elapsed[0].split(":"):
+        seconds = 60 * seconds + float(field)
+    return seconds / 3600, int(peak[0]) / 1024 ** 2
 
 
 # SIZE
@@ -199,6 +215,9 @@ def partition_rows(work, design, platform, corners):
     rows.append(("ports without min and max delay", f"{len(missing)} of {checked}", not missing))
     rows.append(("cells (no fill or tap)", str(cell_count(logs / "6_report.log")), None))
     rows.append(("core area (um^2)", f"{core_area(logs / '6_report.json'):.1f}", None))
+    hours, peak_gb = run_resources(work / "time.txt")
+    rows.append(("flow run time (h)", f"{hours:.2f}", None))
+    rows.append(("peak memory of one process (GB)", f"{peak_gb:.1f}", None))
     return rows, missing
 
 

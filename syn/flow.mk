@@ -109,6 +109,7 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
 
 .PHONY: $(PNR_TARGETS)
 
+# /usr/bin/time keeps the run time and the peak memory of the largest flow process for the report.
 # The flow times both corners together, so syn/pnr_sta.tcl times each one on the final design,
 # and the report fails the target on any missed criterion of any partition.
 pnr: $(PNR_TARGETS)
@@ -119,7 +120,7 @@ $(PNR_TARGETS): pnr_%:
 	@test -n "$(PNR_TOP_$*)" || { echo "no partition named $*"; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
 	$(call pnr_sources,$(PNR_TOP_$*),$(PNR_DIR)/$*/verilog_files.txt)
-	$(call pnr_flow,$*)
+	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt $(call pnr_flow,$*)
 	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run \
 	  > /dev/null || { tail -n 20 $(PNR_DIR)/$*/logs/asap7/$(PNR_TOP_$*)/base/7_pnr_sta.log; exit 1; }
 

@@ -14,15 +14,28 @@ set split_earliest_fraction 0.2
 set split_late_fraction 0.64
 set reset_max [expr {0.1 * $clk_period}]
 
-set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# Port delays are counted from the clock arrival at one register of this block, because every
+# flop that drives an input or takes an output sits on the same clock tree. Against the bare clock
+# edge a propagated tree turned every input path into a hold violation of about the insertion
+# delay, which the joined design never sees. Referred to the tree, a boundary output must not
+# change before the clock reaches the register, and an input is timed from that arrival, so setup
+# and hold across a boundary are split as they will be once the partitions join. OpenSTA keeps one
+# reference pin per port, so it applies to the maximum delays as well. Before the clock tree is
+# built the reference latency is zero.
+set clock_leaf [lindex [all_registers -clock_pins] 0]
+if {$clock_leaf eq ""} {
+  error "no register clock pin to refer the port delays to"
+}
+
+set_input_delay -clock clk -max $input_max -reference_pin $clock_leaf [all_inputs -no_clocks]
+set_input_delay -clock clk -min $input_min -reference_pin $clock_leaf [all_inputs -no_clocks]
+set_output_delay -clock clk -max $output_max -reference_pin $clock_leaf [all_outputs]
+set_output_delay -clock clk -min $output_min -reference_pin $clock_leaf [all_outputs]
 
 # The reset comes from the flop of a reset synchronizer beside the block, so it arrives early. It
 # also forces the PHY, accept and energy outputs low and the gate into its reset phase without a
 # flop, so it reaches every partition boundary.
-set_input_delay -clock clk -max $reset_max [get_ports rst_n]
+set_input_delay -clock clk -max $reset_max -reference_pin $clock_leaf [get_ports rst_n]
 
 # PARTITION PORTS
 # make pnr lays the block out in partitions. A port named through an interface (cfg_if.cfg and
@@ -31,8 +44,8 @@ set_input_delay -clock clk -max $reset_max [get_ports rst_n]
 # cycle once the partitions join. Unit outputs are registered and split early. The thermal
 # outputs split earliest, because the emergency level enters the gate decision directly. The
 # issue bus and the refresh guard's outputs are decided in the cycle they are used, and the
-# statistics bus carries the APB address, so they split late. The receiving side is held against
-# data that changes at the clock edge, which covers any sender.
+# statistics bus carries the APB address, so they split late. A boundary input may change as soon
+# as the clock reaches the reference register, and a boundary output no earlier than that.
 set split_late {issue_out issue_if ref_out ref_if stats_bus}
 set split_earliest {therm_if}
 foreach port [get_ports -quiet *.*] {
@@ -45,11 +58,11 @@ foreach port [get_ports -quiet *.*] {
     set split [expr {$split_fraction * $clk_period}]
   }
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock clk -max $split $port
-    set_input_delay -clock clk -min 0 $port
+    set_input_delay -clock clk -max $split -reference_pin $clock_leaf $port
+    set_input_delay -clock clk -min 0 -reference_pin $clock_leaf $port
   } else {
-    set_output_delay -clock clk -max [expr {$clk_period - $split}] $port
-    set_output_delay -clock clk -min 0 $port
+    set_output_delay -clock clk -max [expr {$clk_period - $split}] -reference_pin $clock_leaf $port
+    set_output_delay -clock clk -min 0 -reference_pin $clock_leaf $port
   }
 }
 
