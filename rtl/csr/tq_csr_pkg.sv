@@ -3,7 +3,7 @@ package tq_csr_pkg;
   import tq_pkg::*;
 
   localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned NUM_WORDS = 63;  // 0x100 to 0x1F8
+  localparam int unsigned NUM_WORDS = 64;  // 0x100 to 0x1FC
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
   localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 75
@@ -55,9 +55,11 @@ package tq_csr_pkg;
   localparam int unsigned W_EW_BG0 = 60;
   localparam int unsigned W_EW_BG1 = 61;
   localparam int unsigned W_PD_IDLE = 62;
+  localparam int unsigned W_CREDIT_CFG = 63;
 
   // RESET VALUES
   localparam words_t RESET_WORDS = {
+    32'h0100_4000,  // CREDIT_CFG
     32'h0000_0200,  // PD_IDLE
     32'h0000_003C,  // EW_BG1
     32'h00FA_0258,  // EW_BG0
@@ -74,9 +76,9 @@ package tq_csr_pkg;
     32'h0000_0FA0,  // PT_SLEW
     32'hEA60_0000,  // PT_RANGE
     32'h0000_FFFF,  // PT_STATUS_MASK
-    32'hFFFF_0800,  // PI_LIMITS
-    32'h4000_01F4,  // PI_CFG
-    32'h0100_0400,  // PI_GAIN
+    32'hFFFF_0100,  // PI_LIMITS
+    32'h1000_01F4,  // PI_CFG
+    32'h0800_0100,  // PI_GAIN
     32'h0000_4E20,  // PWR_LIMIT
     32'h0040_0040,  // THERM_COL_RATE3
     32'h0080_0080,  // THERM_COL_RATE2
@@ -175,9 +177,9 @@ package tq_csr_pkg;
     c.kp              = w[W_PI_GAIN][15:0];
     c.ki              = w[W_PI_GAIN][31:16];
     c.setpoint_step   = w[W_PI_CFG][15:0];
-    c.safe_frac       = w[W_PI_CFG][31:16];
-    c.frac_min        = w[W_PI_LIMITS][15:0];
-    c.frac_max        = w[W_PI_LIMITS][31:16];
+    c.safe_budget     = w[W_PI_CFG][31:16];
+    c.budget_min      = w[W_PI_LIMITS][15:0];
+    c.budget_max      = w[W_PI_LIMITS][31:16];
     c.pt_status_mask  = w[W_PT_STATUS_MASK][15:0];
     c.pt_min          = w[W_PT_RANGE][15:0];
     c.pt_max          = w[W_PT_RANGE][31:16];
@@ -203,6 +205,8 @@ package tq_csr_pkg;
     c.bg_pd           = w[W_EW_BG0][31:16];
     c.bg_sr           = w[W_EW_BG1][15:0];
     c.pd_idle         = w[W_PD_IDLE][15:0];
+    c.credit_depth    = w[W_CREDIT_CFG][19:0];
+    c.budget_step     = w[W_CREDIT_CFG][31:20];
     return c;
   endfunction
 
@@ -257,9 +261,9 @@ package tq_csr_pkg;
     w[W_PI_GAIN][15:0]        = c.kp;
     w[W_PI_GAIN][31:16]       = c.ki;
     w[W_PI_CFG][15:0]         = c.setpoint_step;
-    w[W_PI_CFG][31:16]        = c.safe_frac;
-    w[W_PI_LIMITS][15:0]      = c.frac_min;
-    w[W_PI_LIMITS][31:16]     = c.frac_max;
+    w[W_PI_CFG][31:16]        = c.safe_budget;
+    w[W_PI_LIMITS][15:0]      = c.budget_min;
+    w[W_PI_LIMITS][31:16]     = c.budget_max;
     w[W_PT_STATUS_MASK][15:0] = c.pt_status_mask;
     w[W_PT_RANGE][15:0]       = c.pt_min;
     w[W_PT_RANGE][31:16]      = c.pt_max;
@@ -285,6 +289,8 @@ package tq_csr_pkg;
     w[W_EW_BG0][31:16]        = c.bg_pd;
     w[W_EW_BG1][15:0]         = c.bg_sr;
     w[W_PD_IDLE][15:0]        = c.pd_idle;
+    w[W_CREDIT_CFG][19:0]     = c.credit_depth;
+    w[W_CREDIT_CFG][31:20]    = c.budget_step;
     return w;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -16,6 +16,7 @@ module tq_gate_pick
     input logic [ALLOW_W-1:0] wr_allow,
     input logic [ALLOW_W-1:0] emer_rd_allow,
     input logic [ALLOW_W-1:0] emer_wr_allow,
+    input logic credit_ok,  // energy credit permit
     input logic [NUM_RANKS-1:0] col_exempt,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
     input logic emergency,
@@ -29,12 +30,21 @@ module tq_gate_pick
     output logic [NUM_RANKS-1:0] stalled,
     output logic [NUM_RANKS-1:0] offered,
     output logic [NUM_RANKS-1:0][NUM_KINDS-1:0] withheld,
-    output logic [NUM_RANKS-1:0][NUM_KINDS-1:0] charged
+    output logic [NUM_RANKS-1:0][NUM_KINDS-1:0] charged,
+    output logic [NUM_CAND-1:0] credit_out,
+    output logic [NUM_CAND-1:0] other_out
 );
 
   // PERMITS FOR n = 1 AND n = 2
+  // The other_* permits leave the energy credit out. They only sort leave-outs for the loop.
+  logic [NUM_RANKS-1:0] act_other_one;
+  logic [NUM_RANKS-1:0] act_other_two;
   logic [NUM_RANKS-1:0] act_ok_one;
   logic [NUM_RANKS-1:0] act_ok_two;
+  logic                 rd_other_one;
+  logic                 rd_other_two;
+  logic                 wr_other_one;
+  logic                 wr_other_two;
   logic                 rd_ok_one;
   logic                 rd_ok_two;
   logic                 wr_ok_one;
@@ -42,17 +52,23 @@ module tq_gate_pick
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      act_ok_one[r] = (min_share_ok[r] || (rank_ok[r] && subch_allow >= ALLOW_W'(1) &&
-                                           chan_allow >= ALLOW_W'(1)))
-                      && (!emergency || emer_rank_ok[r]);
-      act_ok_two[r] = (min_share_ok[r] || (rank_ok[r] && subch_allow >= ALLOW_W'(2) &&
-                                           chan_allow >= ALLOW_W'(2)))
-                      && (!emergency || emer_rank_ok[r]);
+      act_other_one[r] = (min_share_ok[r] || (rank_ok[r] && subch_allow >= ALLOW_W'(1) &&
+                                              chan_allow >= ALLOW_W'(1)))
+                         && (!emergency || emer_rank_ok[r]);
+      act_other_two[r] = (min_share_ok[r] || (rank_ok[r] && subch_allow >= ALLOW_W'(2) &&
+                                              chan_allow >= ALLOW_W'(2)))
+                         && (!emergency || emer_rank_ok[r]);
+      act_ok_one[r] = act_other_one[r] && (min_share_ok[r] || credit_ok);
+      act_ok_two[r] = act_other_two[r] && (min_share_ok[r] || credit_ok);
     end
-    rd_ok_one = rd_allow >= ALLOW_W'(1) && (!emergency || emer_rd_allow >= ALLOW_W'(1));
-    rd_ok_two = rd_allow >= ALLOW_W'(2) && (!emergency || emer_rd_allow >= ALLOW_W'(2));
-    wr_ok_one = wr_allow >= ALLOW_W'(1) && (!emergency || emer_wr_allow >= ALLOW_W'(1));
-    wr_ok_two = wr_allow >= ALLOW_W'(2) && (!emergency || emer_wr_allow >= ALLOW_W'(2));
+    rd_other_one = rd_allow >= ALLOW_W'(1) && (!emergency || emer_rd_allow >= ALLOW_W'(1));
+    rd_other_two = rd_allow >= ALLOW_W'(2) && (!emergency || emer_rd_allow >= ALLOW_W'(2));
+    wr_other_one = wr_allow >= ALLOW_W'(1) && (!emergency || emer_wr_allow >= ALLOW_W'(1));
+    wr_other_two = wr_allow >= ALLOW_W'(2) && (!emergency || emer_wr_allow >= ALLOW_W'(2));
+    rd_ok_one = rd_other_one && credit_ok;
+    rd_ok_two = rd_other_two && credit_ok;
+    wr_ok_one = wr_other_one && credit_ok;
+    wr_ok_two = wr_other_two && credit_ok;
   end
 
   // CHECKS THAT DO NOT DEPEND ON EARLIER OUTCOMES
@@ -66,6 +82,9 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] expired_hit;
   logic [NUM_CAND-1:0] permit_one;
   logic [NUM_CAND-1:0] permit_two;
+  logic [NUM_CAND-1:0] other_one;
+  logic [NUM_CAND-1:0] other_two;
+  logic [NUM_CAND-1:0] credit_applies;  // the energy credit can refuse the candidate
   logic [NUM_CAND-1:0] base_ok;  // valid, out of reset, not held, legal
 
   always_comb begin
@@ -83,6 +102,11 @@ module tq_gate_pick
                        (is_wr[c] && wr_ok_one);
       permit_two[c]  = (is_act[c] && act_ok_two[cand[c].rank]) || (is_rd[c] && rd_ok_two) ||
                        (is_wr[c] && wr_ok_two);
+      other_one[c]   = (is_act[c] && act_other_one[cand[c].rank]) || (is_rd[c] && rd_other_one) ||
+                       (is_wr[c] && wr_other_one);
+      other_two[c]   = (is_act[c] && act_other_two[cand[c].rank]) || (is_rd[c] && rd_other_two) ||
+                       (is_wr[c] && wr_other_two);
+      credit_applies[c] = is_rd[c] || is_wr[c] || (is_act[c] && !min_share_ok[cand[c].rank]);
       base_ok[c] = cand[c].valid && !reset_phase && !held_hit[c] && !early[c] && !raa_hit[c];
     end
   end
@@ -113,6 +137,7 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] width_fail;
   logic [NUM_CAND-1:0] second_act;
   logic [NUM_CAND-1:0] permitted;
+  logic [NUM_CAND-1:0] other_permitted;
   logic [NUM_CAND-1:0] forced;
 
   always_comb begin
@@ -123,6 +148,7 @@ module tq_gate_pick
       width_fail[c] = $countones(passed) >= NUM_PASS;
       second_act[c] = |(rank_acts[c] & passed);
       permitted[c] = (|(same_kind[c] & passed)) ? permit_two[c] : permit_one[c];
+      other_permitted[c] = (|(same_kind[c] & passed)) ? other_two[c] : other_one[c];
       forced[c] = !exempt[c] && !permitted[c] && expired_hit[c];
       passed[c]     = base_ok[c] && !order_fail[c] && !width_fail[c] && !second_act[c] &&
                       (exempt[c] || permitted[c] || expired_hit[c]);
@@ -145,6 +171,8 @@ module tq_gate_pick
       else outcome[c] = OUT_PASS;
       throttle[c] = base_ok[c] && !order_fail[c] && !width_fail[c] && !second_act[c] &&
                     !exempt[c] && !permitted[c] && !expired_hit[c];
+      credit_out[c] = throttle[c] && !credit_ok && credit_applies[c];
+      other_out[c] = throttle[c] && !other_permitted[c];
     end
   end
 

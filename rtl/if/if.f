@@ -2,6 +2,7 @@ rtl/if/tq_budget_if.sv
 rtl/if/tq_cand_if.sv
 rtl/if/tq_cas_if.sv
 rtl/if/tq_cfg_if.sv
+rtl/if/tq_ecredit_if.sv
 rtl/if/tq_energy_if.sv
 rtl/if/tq_faw_if.sv
 rtl/if/tq_issue_if.sv

@@ -8,6 +8,8 @@ interface tq_issue_if;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] offered;  // rank had any candidate offered
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] withheld;  // throttle leave-outs by kind
   logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] charged;   // throttled kinds passed and charged
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] credit_out;  // throttle leave-out with the energy credit closed
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] other_out;  // throttle leave-out that another throttle refused
 
   modport gate(
       output lane,
@@ -15,7 +17,9 @@ interface tq_issue_if;
       output stalled,
       output offered,
       output withheld,
-      output charged
+      output charged,
+      output credit_out,
+      output other_out
   );
   modport unit(
       input lane,
@@ -23,6 +27,8 @@ interface tq_issue_if;
       input stalled,
       input offered,
       input withheld,
-      input charged
+      input charged,
+      input credit_out,
+      input other_out
   );
 endinterface

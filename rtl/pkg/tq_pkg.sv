@@ -56,13 +56,20 @@ package tq_pkg;
   localparam int unsigned TEMP_W = 16;
   localparam int unsigned MW_W = 16;
   localparam int unsigned GAIN_W = 16;
-  localparam int unsigned FRAC_W = 16;  // loop fraction, 0x10000 would be 1.0, so 0xFFFF is full scale
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned THERM_STEPS = 4;  // steps 1..4 above step 0
   localparam int unsigned STEP_W = 3;
   localparam int unsigned RUN_W = 8;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned CNT_W = 32;
+
+  // ENERGY CREDIT
+  localparam int unsigned EFRAC_W = 4;  // fraction bits of the credit and its refill, 1/16 pJ
+  localparam int unsigned EDEPTH_W = 20;  // credit depth in pJ
+  localparam int unsigned EREFILL_W = 22;  // refill per cycle, up to 262,143 pJ
+  localparam int unsigned ECREDIT_W = 28;  // signed credit
+  localparam int unsigned EHELD_W = 4;  // throttle leave-outs of one cycle, 0..8
+  localparam int unsigned BSTEP_W = 12;  // budget ramp step in mW per bucket
 
   localparam logic [RATE_W-1:0] RATE_FULL = RATE_W'(2 * 256);  // two per cycle
 
@@ -204,9 +211,11 @@ package tq_pkg;
     logic [GAIN_W-1:0] kp;
     logic [GAIN_W-1:0] ki;
     logic [MW_W-1:0] setpoint_step;
-    logic [FRAC_W-1:0] safe_frac;
-    logic [FRAC_W-1:0] frac_min;
-    logic [FRAC_W-1:0] frac_max;
+    logic [MW_W-1:0] safe_budget;
+    logic [MW_W-1:0] budget_min;
+    logic [MW_W-1:0] budget_max;
+    logic [EDEPTH_W-1:0] credit_depth;
+    logic [BSTEP_W-1:0] budget_step;
     logic [15:0] pt_status_mask;
     logic [MW_W-1:0] pt_min;
     logic [MW_W-1:0] pt_max;
@@ -248,6 +257,7 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CLAMP_COUNT = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_EST_RECIP = 12'h020;  // computed by the sanitizer
 
   localparam logic [31:0] ID_VALUE = 32'h5451_0100;
 
@@ -300,9 +310,7 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_EW_BG0 = 12'h1F0;
   localparam logic [APB_ADDR_W-1:0] REG_EW_BG1 = 12'h1F4;
   localparam logic [APB_ADDR_W-1:0] REG_PD_IDLE = 12'h1F8;
-
-  // Read-only state computed by the sanitizer
-  localparam logic [APB_ADDR_W-1:0] REG_EST_RECIP = 12'h5FC;
+  localparam logic [APB_ADDR_W-1:0] REG_CREDIT_CFG = 12'h1FC;
 
   // Statistics and readouts, served by tq_stats through the register bus
   localparam logic [APB_ADDR_W-1:0] STATS_BASE = 12'h800;
@@ -318,8 +326,9 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TT_REJECT0 = 12'h8A0;  // 5 registers, by reject_e
   localparam logic [APB_ADDR_W-1:0] REG_EST_POWER = 12'h8C0;
   localparam logic [APB_ADDR_W-1:0] REG_TELEM_POWER = 12'h8C4;
-  localparam logic [APB_ADDR_W-1:0] REG_LOOP_FRAC = 12'h8C8;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_BUDGET = 12'h8C8;
   localparam logic [APB_ADDR_W-1:0] REG_TEMP_FILT = 12'h8CC;
+  localparam logic [APB_ADDR_W-1:0] REG_CREDIT_LEVEL = 12'h8D0;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'hC00;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_INDEX = 12'hC04;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA_LO = 12'hC08;
@@ -368,7 +377,7 @@ package tq_pkg;
   localparam int unsigned CLF_THERM_SAFE = 36;
   localparam int unsigned CLF_PWR_LIMIT = 37;
   localparam int unsigned CLF_SETPOINT_STEP = 38;
-  localparam int unsigned CLF_FRAC = 39;
+  localparam int unsigned CLF_BUDGET = 39;
   localparam int unsigned CLF_PT_RANGE = 40;
   localparam int unsigned CLF_PT_TIMING = 41;
   localparam int unsigned CLF_TT_RANGE = 42;
@@ -377,6 +386,8 @@ package tq_pkg;
   localparam int unsigned CLF_SHARE_SUBCH = 45;
   localparam int unsigned CLF_SHARE_CHAN = 46;
   localparam int unsigned CLF_STARVE_CAP = 47;
-  localparam int unsigned NUM_CLAMP_FLAGS = 48;
+  localparam int unsigned CLF_CREDIT_DEPTH = 48;
+  localparam int unsigned CLF_BUDGET_STEP = 49;
+  localparam int unsigned NUM_CLAMP_FLAGS = 50;
 
 endpackage

@@ -26,6 +26,9 @@ module tq_decide
     tq_therm_if.unit therm_if,
     tq_limit_if.unit limit_if,
 
+    // ENERGY CREDIT, REFILL IN AND PERMIT STATE OUT
+    tq_ecredit_if.credit ecredit_out,
+
     // TO THE OTHER PARTITIONS
     tq_cand_if.tap      cand_out,
     tq_issue_if.gate    issue_out,
@@ -38,6 +41,7 @@ module tq_decide
   tq_faw_if faw_if ();
   tq_budget_if budget_if ();
   tq_cas_if cas_if ();
+  tq_ecredit_if ecredit_if ();
 
   // COMMAND PATH
   tq_cmd_tap u_cmd_tap (
@@ -69,6 +73,7 @@ module tq_decide
       .cas_if      (cas_if.gate),
       .ref_if      (ref_if.gate),
       .therm_if    (therm_if),
+      .ecredit_if  (ecredit_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept_o),
       .phy_valid   (phy_valid_o),
@@ -107,6 +112,22 @@ module tq_decide
       .cas_if  (cas_if.cas)
   );
 
+  tq_energy_credit u_energy_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_if    (cfg_if),
+      .issue_if  (issue_if.unit),
+      .ecredit_if(ecredit_if.credit)
+  );
+
+  // ENERGY CREDIT PORTS
+  assign ecredit_if.in_force     = ecredit_out.in_force;
+  assign ecredit_if.refill       = ecredit_out.refill;
+  assign ecredit_out.permit      = ecredit_if.permit;
+  assign ecredit_out.level       = ecredit_if.level;
+  assign ecredit_out.credit_held = ecredit_if.credit_held;
+  assign ecredit_out.other_held  = ecredit_if.other_held;
+
   // OUTPUTS TO THE OTHER PARTITIONS
   assign cand_out.cand      = cand_if.cand;
   assign cand_out.now       = cand_if.now;
@@ -117,6 +138,8 @@ module tq_decide
   assign issue_out.offered  = issue_if.offered;
   assign issue_out.withheld = issue_if.withheld;
   assign issue_out.charged  = issue_if.charged;
+  assign issue_out.credit_out = issue_if.credit_out;
+  assign issue_out.other_out  = issue_if.other_out;
 
   assign ref_out.col_exempt = ref_if.col_exempt;
   assign ref_out.act_block  = ref_if.act_block;

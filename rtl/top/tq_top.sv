@@ -63,6 +63,7 @@ module tq_top
   tq_energy_if energy_if ();
   tq_therm_if therm_if ();
   tq_loop_if loop_if ();
+  tq_ecredit_if ecredit_if ();
   tq_regbus_if stats_bus ();
 
   // REGISTERS
@@ -106,6 +107,7 @@ module tq_top
       .telem_if      (telem_if.unit),
       .therm_if      (therm_if.unit),
       .limit_if      (limit_if.unit),
+      .ecredit_out   (ecredit_if.credit),
       .cand_out      (cand_if.tap),
       .issue_out     (issue_if.gate),
       .ref_out       (ref_if.ref_guard)
@@ -123,6 +125,7 @@ module tq_top
       .energy_if(energy_if.unit),
       .therm_if (therm_if.unit),
       .loop_if  (loop_if.unit),
+      .ecredit_if(ecredit_if.unit),
       .stats_bus(stats_bus.target)
   );
 
@@ -135,6 +138,7 @@ module tq_top
       .energy_if(energy_if.unit),
       .therm_if (therm_if.unit),
       .limit_if (limit_if.loop),
+      .ecredit_if(ecredit_if.loop),
       .loop_if  (loop_if.loop)
   );
 

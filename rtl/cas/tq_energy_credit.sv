@@ -1,0 +1,118 @@
+// Channel energy credit of the power cap: charged by every pass, refilled by the loop's budget.
+module tq_energy_credit
+  import tq_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          tq_cfg_if.unit       cfg_if,
+          tq_issue_if.unit     issue_if,
+          tq_ecredit_if.credit ecredit_if
+);
+
+  localparam int unsigned LANE_W = WEIGHT_W + 1;  // two lanes of one subchannel
+  localparam int unsigned SUM_W = ECREDIT_W + 2;  // update before the cap and the floor
+  localparam int unsigned COUNT_W = $clog2(NUM_SUBCH * NUM_CAND + 1);
+
+  localparam logic signed [SUM_W-1:0] FLOOR = -(SUM_W'(1) << (ECREDIT_W - 1));
+
+  // CHARGES, ONE CYCLE LATE
+  // The weights are those of the energy estimator's command part. Only the weight select and one
+  // add of the two lanes follow the issue bus, so the charge of a cycle reaches the credit in the
+  // next one.
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][WEIGHT_W-1:0] lane_weight;
+  logic [NUM_SUBCH-1:0][  LANE_W-1:0]               charge_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      for (int unsigned l = 0; l < NUM_PASS; l++) begin
+        case (issue_if.lane[s][l].cls)
+          CLS_ACT:    lane_weight[s][l] = cfg_if.cfg.ew_act;
+          CLS_RD:     lane_weight[s][l] = cfg_if.cfg.ew_rd;
+          CLS_WR:     lane_weight[s][l] = cfg_if.cfg.ew_wr;
+          CLS_REF_AB: lane_weight[s][l] = cfg_if.cfg.ew_ref_ab;
+          CLS_REF_SB: lane_weight[s][l] = cfg_if.cfg.ew_ref_sb;
+          default:    lane_weight[s][l] = '0;
+        endcase
+        if (!issue_if.lane[s][l].valid) lane_weight[s][l] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) charge_q <= '0;
+    else begin
+      for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+        charge_q[s] <= LANE_W'(lane_weight[s][0]) + LANE_W'(lane_weight[s][1]);
+      end
+    end
+  end
+
+  // UPDATE
+  // The update and the same sum less the cap are formed side by side, so the cap needs no second
+  // carry chain after the first.
+  logic signed [ECREDIT_W-1:0] credit_q;
+  logic signed [    SUM_W-1:0] refill;
+  logic signed [    SUM_W-1:0] charge;
+  logic signed [    SUM_W-1:0] cap;
+  logic signed [    SUM_W-1:0] next_sum;
+  logic signed [    SUM_W-1:0] over_cap;
+  logic signed [ECREDIT_W-1:0] credit_next;
+
+  assign refill   = SUM_W'(ecredit_if.refill);
+  assign charge   = SUM_W'({charge_q[0], {EFRAC_W{1'b0}}}) + SUM_W'({charge_q[1], {EFRAC_W{1'b0}}});
+  assign cap      = SUM_W'({cfg_if.cfg.credit_depth, {EFRAC_W{1'b0}}});
+  assign next_sum = SUM_W'(credit_q) + refill - charge;
+  assign over_cap = SUM_W'(credit_q) + refill - charge - cap;
+
+  always_comb begin
+    if (!ecredit_if.in_force) credit_next = '0;
+    else if (!over_cap[SUM_W-1]) credit_next = ECREDIT_W'(cap);
+    else if (next_sum < FLOOR) credit_next = ECREDIT_W'(FLOOR);
+    else credit_next = ECREDIT_W'(next_sum);
+  end
+
+  logic permit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+      permit_q <= 1'b0;
+    end else begin
+      credit_q <= credit_next;
+      permit_q <= !ecredit_if.in_force || !credit_next[ECREDIT_W-1];
+    end
+  end
+
+  // WITHHOLD COUNTS FOR THE LOOP
+  logic [COUNT_W-1:0] credit_count;
+  logic [COUNT_W-1:0] other_count;
+  logic [EHELD_W-1:0] credit_held_q;
+  logic [EHELD_W-1:0] other_held_q;
+
+  always_comb begin
+    credit_count = '0;
+    other_count  = '0;
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        credit_count += COUNT_W'(issue_if.credit_out[s][c]);
+        other_count += COUNT_W'(issue_if.other_out[s][c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_held_q <= '0;
+      other_held_q  <= '0;
+    end else begin
+      credit_held_q <= credit_count;
+      other_held_q  <= other_count;
+    end
+  end
+
+  assign ecredit_if.permit      = permit_q;
+  assign ecredit_if.level       = credit_q;
+  assign ecredit_if.credit_held = credit_held_q;
+  assign ecredit_if.other_held  = other_held_q;
+
+endmodule
