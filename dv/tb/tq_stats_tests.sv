@@ -497,6 +497,54 @@ package tq_stats_test_pkg;
         end
     endfunction
 
+    // Without the power cap the credit is not in force and reads zero, whatever passes
+    task check_credit_idle();
+      bit [31:0] status, level, budget;
+      longint a;
+      reg_read(REG_STATUS, status);
+      stats_read(REG_CREDIT_LEVEL, level, a);
+      stats_read(REG_LOOP_BUDGET, budget, a);
+      $display("MEASURED %s seed=%0d status=%h credit_level=%0d loop_budget=%0d", name, seed, status, level, budget);
+      if (status[tq_reg_model::STATUS_IN_FORCE] !== 1'b0) fail($sformatf("STATUS reads %h without the power cap", status));
+      if (level !== 0) fail($sformatf("CREDIT_LEVEL reads %0d without the power cap", signed'(level)));
+      if (budget[31:16] !== 0) fail($sformatf("LOOP_BUDGET reads %h", budget));
+    endtask
+
+    // Registers of rank slots with no rank in this build read zero and ignore writes: the
+    // WITHHELD counters under traffic, and the rank limits with their clamp flags
+    task check_absent_ranks();
+      bit [31:0] data;
+      longint a;
+      int seen = 0;
+      for (int i = tq_stats_monitor::C_WITHHELD; i < tq_stats_monitor::C_PT; i++)
+        if (tq_stats_monitor::absent(i)) begin
+          load_counter(i, $urandom() | 1);
+          check_counter(i, data);
+          seen++;
+        end
+      for (int slot = 0; slot < 8; slot++)
+        if (tq_reg_model::absent(REG_RANK_ACT_LIMIT0 + 12'(4 * slot))) begin
+          reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * slot), 0);
+          reg_read(REG_RANK_ACT_LIMIT0 + 12'(4 * slot), data);
+          if (data !== 0) fail($sformatf("RANK_ACT_LIMIT%0d of an absent rank reads %h after a write", slot, data));
+          seen++;
+        end
+      if (seen > 0) begin
+        commit();
+        reg_read(REG_CLAMP_FLAGS0, data);
+        if ((64'(data) & tq_reg_model::absent_flags()) != 0)
+          fail($sformatf("CLAMP_FLAGS0 reads %h, with flags of absent ranks set", data));
+        for (int slot = 0; slot < 8; slot++)
+          if (tq_reg_model::absent(REG_RANK_ACT_LIMIT0 + ACTIVE_OFFSET + 12'(4 * slot))) begin
+            reg_read(REG_RANK_ACT_LIMIT0 + ACTIVE_OFFSET + 12'(4 * slot), data);
+            if (data !== 0) fail($sformatf("active RANK_ACT_LIMIT%0d of an absent rank reads %h", slot, data));
+          end
+      end
+      if (seen != 4 * tq_reg_model::num_absent())
+        fail($sformatf("%0d registers of absent ranks found, expected %0d", seen, 4 * tq_reg_model::num_absent()));
+      $display("INFO %s seed=%0d absent_rank_registers_checked=%0d", name, seed, seen);
+    endtask
+
     function void finish_checks();
       errors += mon.errors;
       $display("INFO %s seed=%0d decisions=%0d port_leaveouts=%0d statistics_accesses=%0d", name, seed,
@@ -580,9 +628,13 @@ package tq_stats_test_pkg;
       // refused accesses change nothing
       stats_write(REG_UNRECOGNIZED, 32'h1234, a, 4'hF, 3'b000, 1'b1);
       stats_write(REG_EST_POWER, 32'h1234, a, 4'hF, 3'b001, 1'b1);
+      stats_write(REG_LOOP_BUDGET, 32'h1234, a, 4'hF, 3'b001, 1'b1);
+      stats_write(REG_CREDIT_LEVEL, 32'h1234, a, 4'hF, 3'b001, 1'b1);
       stats_read(12'h814, data, a, 1'b1);
       if (data !== 0) fail($sformatf("read of the unlisted 0x814 returned %h", data));
       stats_write(12'h814, 32'hFFFF_FFFF, a, 4'hF, 3'b001, 1'b1);
+      check_credit_idle();
+      check_absent_ranks();
       traffic_off();
       check_all_counters();
 

@@ -3,14 +3,17 @@ TOP_TESTS += test_reg
 REG_DIR   := $(BUILD)/tb_reg
 REG_FILES := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/tb_reg/tq_reg_tb_if.sv \
              dv/tb_reg/tq_reg_test_pkg.sv dv/tb_reg/tb_reg_top.sv
-REG_TESTS ?= reg_reset reg_access reg_sanitize reg_commit reg_reset_mid reg_stats
+REG_TESTS ?= reg_reset reg_access reg_sanitize reg_commit reg_reset_mid reg_stats reg_credit
 REG_SEEDS ?= 1 2 3
+
+# $(call reg_build,folder,extra options)
+reg_build = $(VERILATOR) $(VL_SIM_FLAGS) $(2) --timescale 1ns/1ps +incdir+dv/env/apb +incdir+dv/tb_reg \
+	  --top-module tb_reg_top -Mdir $(1) -o sim -f $(RTL_F) -f $(CHK_F) $(REG_FILES)
 
 .PHONY: test_reg build_reg
 build_reg:
 	@mkdir -p $(REG_DIR)
-	$(VERILATOR) $(VL_SIM_FLAGS) --timescale 1ns/1ps +incdir+dv/env/apb +incdir+dv/tb_reg \
-	  --top-module tb_reg_top -Mdir $(REG_DIR) -o sim -f $(RTL_F) -f $(CHK_F) $(REG_FILES)
+	$(call reg_build,$(REG_DIR))
 
 # Every test runs with every seed before the target fails
 test_reg: build_reg
@@ -32,3 +35,23 @@ test_reg_stats: build_reg
 	    +verilator+coverage+file+$(REG_DIR)/cov_reg_stats_only_$$s.dat || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
 	done; \
 	exit $$fail
+
+# REGISTER TESTS AT THE REDUCED SIZES
+# One seed of each, run by test_top_reduced (logs reduced_<test>_1). Registers of the rank slots
+# with no rank are checked there.
+RED_REG_DIR     := $(BUILD)/tb_reg_reduced
+RED_REG_SIM     := $(RED_REG_DIR)/sim
+RED_REG_TARGETS := $(addprefix test_reduced_,$(REG_TESTS))
+
+.PHONY: $(RED_REG_TARGETS)
+
+$(RED_REG_SIM): $(REG_FILES) $(wildcard dv/env/apb/*.svh dv/tb_reg/*.svh) $(wildcard rtl/*/*.sv rtl/*.f rtl/*/*.f) \
+                syn/reduced.mk
+	@mkdir -p $(RED_REG_DIR)
+	$(call reg_build,$(RED_REG_DIR),$(RED_DEFINES))
+
+$(RED_REG_TARGETS): test_reduced_%: $(RED_REG_SIM)
+	@$(call run_test,reduced_$*_1,$(RED_REG_SIM) +test=$* +seed=1 \
+	  +verilator+coverage+file+$(RED_REG_DIR)/cov_$*_1.dat)
+
+test_top_reduced: $(RED_REG_TARGETS)

@@ -4,6 +4,13 @@ function bit [11:0] random_shadow();
   return model.shadow_addrs[$urandom_range(0, model.shadow_addrs.size() - 1)];
 endfunction
 
+// A RANK_ACT_LIMIT slot with a rank in this build
+function int random_rank_slot();
+  int slot;
+  do slot = $urandom_range(0, 7); while (!tq_reg_model::slot_has_rank(slot));
+  return slot;
+endfunction
+
 function bit [11:0] random_register();
   bit [11:0] a;
   do a = model.order[$urandom_range(0, model.order.size() - 1)]; while (model.is_stats(a));
@@ -92,7 +99,7 @@ task timed_commit(bit [11:0] watch, output longint copy);
   old_value = model.value[watch];
   wr(REG_CTRL, 32'h1);
   req = tb.cycle - 1;
-  new_value = watch == 12'h5FC ? model.next_set.recip :
+  new_value = watch == REG_EST_RECIP ? model.next_set.recip :
               model.next_set.value[tq_reg_model::ix(watch - 12'h400)];
 
   while (extra < 2 && tb.cycle < req + 64 + len + 32) begin
@@ -131,6 +138,14 @@ task timed_commit(bit [11:0] watch, output longint copy);
 endtask
 
 // SHADOW STIMULUS
+
+// Largest of the activate, read and write weights of the stimulus
+function int heaviest_weight();
+  int w = get_field(12'h1E4, 0, 16);
+  if (get_field(12'h1E4, 16, 16) > w) w = get_field(12'h1E4, 16, 16);
+  if (get_field(12'h1E8, 0, 16) > w) w = get_field(12'h1E8, 0, 16);
+  return w;
+endfunction
 
 function int field_max(int width);
   return (64'h1 << width) - 1;
@@ -171,6 +186,7 @@ task random_stim();
     else if (f.name == "LIMIT" && f.reg_name != "PWR_LIMIT") edges = '{1, c, 2 * c, 4 * c};
     else if (f.reg_name == "MIN_SHARE") edges = '{1, 8, c};
     else if (f.name inside {"RATE", "RD_RATE", "WR_RATE"}) edges = '{1, 512};
+    else if (f.reg_name == "CREDIT_CFG" && f.name == "DEPTH") edges = '{4 * heaviest_weight()};
     else if (f.name == "DEPTH") edges = '{2};
     else if (f.reg_name == "STARVE_BOUND") edges = '{16};
     else if (f.name == "TREFI") edges = '{64};
@@ -213,6 +229,7 @@ task random_stim();
   if ($urandom_range(0, 2) == 0) set_field(12'h1B8, 0, 16, near(get_field(12'h1B8, 16, 16), 16));
   if ($urandom_range(0, 2) == 0)
     set_field(12'h1B4, 16, 16, near(get_field(12'h1B8, $urandom_range(0, 1) * 16, 16), 16));
+  if ($urandom_range(0, 2) == 0) set_field(12'h1FC, 0, 20, near(4 * heaviest_weight(), 20));
   if ($urandom_range(0, 2) == 0) set_field(12'h1C0, 0, 16, near(get_field(12'h1C0, 16, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h1D4, 0, 16, near(get_field(12'h1D4, 16, 16), 16));
 
@@ -243,8 +260,8 @@ task directed_stim(rule_e rule);
     RULE_SUBCH_ZERO: set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, 0);
     RULE_SUBCH_CEIL: set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, 2 * c + 1);
     RULE_SUBCH_CHAN: set_field(12'h138, 0, 16, $urandom_range(1, 2047));
-    RULE_RANK_ZERO: set_field(12'h110 + 4 * $urandom_range(0, 7), 0, 16, 0);
-    RULE_RANK_CEIL: set_field(12'h110 + 4 * $urandom_range(0, 7), 0, 16, $urandom_range(c + 1, 16'hFFFF));
+    RULE_RANK_ZERO: set_field(12'h110 + 4 * random_rank_slot(), 0, 16, 0);
+    RULE_RANK_CEIL: set_field(12'h110 + 4 * random_rank_slot(), 0, 16, $urandom_range(c + 1, 16'hFFFF));
     RULE_RANK_SUBCH: set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(1, 1023));
     RULE_SHARE_ZERO: set_field(12'h13C, 0, 16, 0);
     RULE_SHARE_RANK: set_field(12'h13C, 0, 16, $urandom_range(1025, 16'hFFFF));
@@ -282,13 +299,13 @@ task directed_stim(rule_e rule);
       set_field(12'h19C + 4 * $urandom_range(0, 3), $urandom_range(0, 1) * 16, 10, $urandom_range(513, 1023));
     RULE_PWR_LIMIT_ZERO: set_field(12'h1AC, 0, 16, 0);
     RULE_SETPOINT_ZERO: set_field(12'h1B4, 0, 16, 0);
-    RULE_FRAC_MAX_ZERO: set_field(12'h1B8, 16, 16, 0);
-    RULE_FRAC_MIN_HIGH: begin
+    RULE_BUDGET_MAX_ZERO: set_field(12'h1B8, 16, 16, 0);
+    RULE_BUDGET_MIN_HIGH: begin
       set_field(12'h1B8, 16, 16, 16'h8000);
       set_field(12'h1B8, 0, 16, $urandom_range(16'h8001, 16'hFFFF));
     end
-    RULE_SAFE_FRAC_LOW: set_field(12'h1B4, 16, 16, $urandom_range(0, 16'h07FF));
-    RULE_SAFE_FRAC_HIGH: begin
+    RULE_SAFE_BUDGET_LOW: set_field(12'h1B4, 16, 16, $urandom_range(0, 255));
+    RULE_SAFE_BUDGET_HIGH: begin
       set_field(12'h1B8, 16, 16, 16'h3000);
       set_field(12'h1B4, 16, 16, $urandom_range(16'h3001, 16'hFFFF));
     end
@@ -305,14 +322,25 @@ task directed_stim(rule_e rule);
       else set_field(12'h1DC, 16, 8, 0);
     RULE_TT_RUNS_ZERO: set_field(12'h1E0, $urandom_range(0, 1) * 8, 8, 0);
     RULE_PD_IDLE_ZERO: set_field(12'h1F8, 0, 16, 0);
-    // a subchannel limit of 8 to 31 leaves room for shares below the reset MIN_SHARE of 8
-    RULE_SHARE_SUBCH: set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(8, 31));
-    // a channel limit of 32 to 63 fits the subchannel shares but not the eight of the channel
-    RULE_SHARE_CHAN: set_field(12'h138, 0, 16, $urandom_range(32, 63));
+    // either the depth below the reset weights or a heavy write weight above the reset depth
+    RULE_CREDIT_DEPTH_LOW:
+      if ($urandom_range(0, 1)) begin
+        set_field(12'h1FC, 0, 20, $urandom_range(0, 4 * 2000 - 1));
+      end else begin
+        set_field(12'h1E8, 0, 16, $urandom_range(4097, 16'hFFFF));
+        set_field(12'h1FC, 0, 20, $urandom_range(16384, 4 * get_field(12'h1E8, 0, 16) - 1));
+      end
+    RULE_BUDGET_STEP_ZERO: set_field(12'h1FC, 20, 12, 0);
+    // a subchannel limit of 8 to 8 x ranks - 1 leaves room for shares below the reset MIN_SHARE of 8
+    RULE_SHARE_SUBCH:
+      set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(8, 8 * NUM_RANKS - 1));
+    // such a channel limit fits the subchannel shares but not those of every rank of the channel
+    RULE_SHARE_CHAN: set_field(12'h138, 0, 16, $urandom_range(8 * NUM_RANKS, 8 * NUM_RANKS_TOTAL - 1));
     RULE_STARVE_CAP: begin
-      int rate = $urandom_range(1, 32);
+      int rate = $urandom_range(1, 8 * NUM_RANKS);
+      int floor = (256 * NUM_RANKS + rate - 1) / rate;
       set_field(12'h140 + 4 * $urandom_range(0, 3), 0, 10, rate);
-      set_field(12'h160, 0, 16, $urandom_range(16, (1024 + rate - 1) / rate - 1));
+      set_field(12'h160, 0, 16, $urandom_range(16, floor - 1));
     end
     default: ;
   endcase
@@ -494,9 +522,260 @@ task test_reg_access();
   wr(REG_CLAMP_COUNT, 32'h0, 4'b0001);
   rd_check(REG_CLAMP_COUNT);
   check_all();
+
+  check_absent();
 endtask
 
-// REG_SANITIZE
+// Registers and clamp flags of the rank slots with no rank read zero and ignore writes. A commit
+// of zero rank limits clamps every present rank and must leave the absent flags clear.
+task check_absent();
+  int seen = 0;
+  bit [31:0] data;
+  bit err;
+
+  foreach (model.order[i]) begin
+    bit [11:0] a = model.order[i];
+    if (!tq_reg_model::absent(a)) continue;
+    seen++;
+    for (int k = 0; k < 3; k++) begin
+      wr(a, k == 0 ? 32'hFFFF_FFFF : $urandom() | 32'h1, k == 2 ? 4'($urandom_range(1, 15)) : 4'hF);
+      rd(a, data);
+      check(data == 0, $sformatf("%s of an absent rank reads 0x%08h after a write", reg_name(a), data));
+    end
+  end
+
+  for (int i = 0; i < 8; i++) wr(12'h110 + 4 * i, 32'h0);
+  wr(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
+  do_commit();
+  check_active();
+  agent.read(REG_CLAMP_FLAGS0, data, err);
+  check((64'(data) & tq_reg_model::absent_flags()) == 0 &&
+        ((64'(data) | tq_reg_model::absent_flags()) >> tq_pkg::CLF_RANK_LIMIT0 & 64'hFF) == 64'hFF,
+        $sformatf("CLAMP_FLAGS0 reads 0x%08h after zero rank limits, absent flags 0x%016h", data,
+                  tq_reg_model::absent_flags()));
+
+  check(seen == 5 * tq_reg_model::num_absent(),
+        $sformatf("%0d registers of absent ranks in the map, expected %0d", seen,
+                  5 * tq_reg_model::num_absent()));
+  $display("INFO %s seed=%0d: %0d registers of absent ranks checked", test, seed, seen);
+endtask
+
+// REG_CREDIT
+
+// Reads a register and returns its first access cycle
+task read_at(bit [11:0] addr, output bit [31:0] data, output longint first);
+  bit err;
+  agent.read(addr, data, err);
+  first = tb.cycle - 1 - agent.last_wait;
+  checks++;
+  if (err) fail($sformatf("read of %s got PSLVERR", reg_name(addr)));
+endtask
+
+// Offers one all-bank refresh, an exempt class that the credit charges by EW_REF.AB
+task offer_refab(int s, int rank);
+  tb.sched_valid <= '0;
+  tb.sched_valid[s][0] <= 1'b1;
+  tb.sched_ca0[s][0] <= CA_W'(1 << CA_REF_NOT_RFM) | CA_W'(5'b10011);
+  tb.sched_ca1[s][0] <= '0;
+  tb.sched_cs[s][0] <= RANK_W'(rank);
+  tb.sched_slot[s][0] <= SLOT_W'($urandom());
+  @(posedge tb.clk);
+  tb.sched_valid <= '0;
+endtask
+
+// Credit level in pJ in cycle x, for a full credit charged once with the first cycle that
+// shows the charge at charged and a constant refill (1/16 pJ per cycle)
+function longint level_after(longint x, longint charged, int depth, int weight, int refill);
+  longint c;
+  if (x < charged) return depth;
+  c = 16 * longint'(depth) - 16 * longint'(weight) + (x - charged + 1) * refill;
+  if (c > 16 * longint'(depth)) c = 16 * longint'(depth);
+  return c >>> 4;
+endfunction
+
+localparam int CREDIT_SLACK = 3;  // cycles either side of the expected one that a readout may show
+localparam int LOOP_LAG = 32;  // budget change to refill and in-force change
+
+task test_reg_credit();
+  int bucket = $urandom_range(16, 64);
+  int budget_min = $urandom_range(1, 8);
+  int safe = budget_min + $urandom_range(8, 40);
+  int depth = $urandom_range(8000, 30000);
+  int weight = $urandom_range(depth + 1000, 16'hFFFF);
+  int entry_step = $urandom_range(1, 2);
+  int exit_step = $urandom_range(256, 2048);
+  int refill = 50 * safe;  // 1/16 pJ per cycle, A * 25 / 2^11 with A = SAFE_BUDGET << 12
+  int peak = 64 * 2000;  // four activates per cycle at the reset weights
+  int threshold = (peak + 49) / 50;  // budget whose refill reaches the peak
+  int v, level, prev;
+  longint copy, a, prev_a, limit;
+  bit [31:0] data;
+
+  model.forget_dynamic();
+  $display("INFO %s seed=%0d: BUCKET_LEN %0d BUDGET_MIN %0d SAFE_BUDGET %0d DEPTH %0d EW_REF.AB %0d steps %0d %0d",
+           test, seed, bucket, budget_min, safe, depth, weight, entry_step, exit_step);
+
+  // Power cap with no source: the request is SAFE_BUDGET. The period outlasts the test, so the
+  // estimate never becomes usable.
+  arm_irq(32'h2);
+  wr(REG_WINDOW, bucket);
+  wr(REG_EST_PERIOD, 20'hFFFFF);
+  wr(REG_PI_LIMITS, {16'hFFFF, 16'(budget_min)});
+  wr(REG_PI_CFG, {16'(safe), 16'd500});
+  wr(REG_CREDIT_CFG, {12'(entry_step), 20'(depth)});
+  wr(REG_EW_REF, {16'd6000, 16'(weight)});
+  wr(REG_MODE, 32'h4);
+  timed_commit(12'h500, copy);
+  check_active();
+
+  read_at(REG_STATUS, data, a);
+  check(data[3:2] == SRC_NONE,
+        $sformatf("STATUS reads 0x%08h after the entry, the power source is not SRC_NONE", data));
+  check(data[tq_reg_model::STATUS_IN_FORCE],
+        $sformatf("STATUS reads 0x%08h after the entry, CREDIT_IN_FORCE clear", data));
+
+  // Entry: no command energy, so the budget starts at BUDGET_MIN and ramps to SAFE_BUDGET
+  begin
+    int first = -1;
+    prev = 0;
+    limit = tb.cycle + ((safe - budget_min) / entry_step + 4) * bucket + 64;
+    do begin
+      read_at(REG_LOOP_BUDGET, data, a);
+      v = data[15:0];
+      if (first < 0) first = v;
+      check(data[31:16] == 0 && v >= prev && v <= safe && (v == safe || (v - first) % entry_step == 0),
+            $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d after 0x%04h, ramping from %0d to %0d by %0d",
+                      data, a, prev, first, safe, entry_step));
+      prev = v;
+    end while (v != safe && tb.cycle < limit);
+    $display("MEASURED %s seed=%0d entry_budget=%0d read_at=%0d copy=%0d", test, seed, first, a, copy);
+    check(first == budget_min || first == budget_min + entry_step,
+          $sformatf("LOOP_BUDGET reads %0d right after the entry, expected BUDGET_MIN %0d", first, budget_min));
+    check(v == safe, $sformatf("LOOP_BUDGET reads %0d at cycle %0d, SAFE_BUDGET %0d not reached", v, a, safe));
+  end
+
+  // Fill: up by at most the refill of every cycle, capped at DEPTH
+  prev = -1;
+  prev_a = 0;
+  limit = tb.cycle + 16 * depth / refill + 256;
+  do begin
+    read_at(REG_CREDIT_LEVEL, data, a);
+    level = int'(data);
+    check(level >= 0 && level <= depth && level >= prev &&
+          (prev < 0 || 16 * longint'(level - prev) <= (a - prev_a + 2) * refill + 16),
+          $sformatf("CREDIT_LEVEL reads %0d at cycle %0d after %0d at cycle %0d, filling to %0d by %0d/16 pJ a cycle",
+                    level, a, prev, prev_a, depth, refill));
+    prev = level;
+    prev_a = a;
+  end while (level != depth && tb.cycle < limit);
+  check(level == depth, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, DEPTH %0d not reached", level, a, depth));
+
+  // One refresh: the level drops by EW_REF.AB below zero and refills at the same rate
+  begin
+    int refreshes = tb.phy_refab;
+    int lowest = depth;
+    longint charged, lo, hi;
+    offer_refab($urandom_range(0, NUM_SUBCH - 1), $urandom_range(0, NUM_RANKS - 1));
+    idle(8);
+    check(tb.phy_refab == refreshes + 1, $sformatf("%0d all-bank refreshes reached the PHY, expected 1",
+                                                tb.phy_refab - refreshes));
+    // issue bus in the cycle before the PHY, charged one cycle later
+    charged = tb.phy_refab_cycle + 1;
+    limit = charged + 16 * longint'(weight) / refill + 256;
+    do begin
+      read_at(REG_CREDIT_LEVEL, data, a);
+      level = int'(data);
+      lo = depth;
+      hi = -(1 << 30);
+      for (longint x = a + 1 - CREDIT_SLACK; x <= a + 1 + CREDIT_SLACK; x++) begin
+        longint e = level_after(x, charged, depth, weight, refill);
+        if (e < lo) lo = e;
+        if (e > hi) hi = e;
+      end
+      check(level >= lo && level <= hi,
+            $sformatf("CREDIT_LEVEL reads %0d (0x%08h) at cycle %0d, expected %0d to %0d after a charge of %0d pJ first seen near cycle %0d",
+                      level, data, a, lo, hi, weight, charged));
+      if (level < lowest) lowest = level;
+    end while (level != depth && tb.cycle < limit);
+    check(level == depth, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, not back at DEPTH %0d", level, a, depth));
+    check(lowest < 0, $sformatf("CREDIT_LEVEL never read below zero after a charge of %0d pJ", weight));
+    $display("MEASURED %s seed=%0d lowest_level=%0d charged_cycle=%0d refilled_by=%0d", test, seed, lowest,
+             charged, a);
+  end
+
+  // Exit: the budget ramps to full scale by BUDGET_STEP per bucket; the credit stays in force,
+  // full, until the refill reaches four activates per cycle, then reads zero
+  begin
+    int steps = (16'hFFFF - safe + exit_step - 1) / exit_step;
+    longint full_at = -1, before_full = -1, last_below = -1, first_above = -1;
+    longint last_on = -1, first_off = -1, last_full_level = -1, first_zero_level = -1;
+    int k = 0;
+    bit in_force;
+
+    arm_irq(32'h2);
+    wr(REG_CREDIT_CFG, {12'(exit_step), 20'(depth)});
+    wr(REG_MODE, 32'h0);
+    timed_commit(12'h500, copy);
+    limit = copy + longint'(steps + 4) * bucket + 256;
+    prev = safe;
+    while (tb.cycle < limit && !(full_at >= 0 && first_off >= 0 && first_zero_level >= 0)) begin
+      case (k++ % 3)
+        0: begin
+          read_at(REG_LOOP_BUDGET, data, a);
+          v = data[15:0];
+          check(data[31:16] == 0 && v >= prev && (v == 16'hFFFF || (v - safe) % exit_step == 0),
+                $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d after %0d, ramping from %0d by %0d",
+                          data, a, prev, safe, exit_step));
+          prev = v;
+          if (v < threshold) last_below = a;
+          else if (first_above < 0) first_above = a;
+          if (v == 16'hFFFF && full_at < 0) full_at = a;
+          if (v != 16'hFFFF) before_full = a;
+        end
+        1: begin
+          read_at(REG_STATUS, data, a);
+          in_force = data[tq_reg_model::STATUS_IN_FORCE];
+          check(!(in_force && first_off >= 0),
+                $sformatf("STATUS.CREDIT_IN_FORCE reads 1 at cycle %0d, after it read 0 at cycle %0d", a, first_off));
+          if (in_force) last_on = a;
+          else if (first_off < 0) first_off = a;
+        end
+        default: begin
+          read_at(REG_CREDIT_LEVEL, data, a);
+          check(data == depth || data == 0,
+                $sformatf("CREDIT_LEVEL reads %0d at cycle %0d while the budget ramps, expected %0d or 0", data, a,
+                          depth));
+          check(!(data == depth && first_zero_level >= 0),
+                $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, after it read 0 at cycle %0d", data, a,
+                          first_zero_level));
+          if (data == depth) last_full_level = a;
+          else if (first_zero_level < 0) first_zero_level = a;
+        end
+      endcase
+    end
+    $display("MEASURED %s seed=%0d copy=%0d budget_last_below_%0d=%0d first_above=%0d in_force_last_on=%0d first_off=%0d level_last_full=%0d first_zero=%0d budget_full=%0d",
+             test, seed, copy, threshold, last_below, first_above, last_on, first_off, last_full_level,
+             first_zero_level, full_at);
+    check(full_at >= 0 && first_off >= 0 && first_zero_level >= 0,
+          $sformatf("by cycle %0d: LOOP_BUDGET full scale at %0d, CREDIT_IN_FORCE clear at %0d, CREDIT_LEVEL zero at %0d",
+                    limit, full_at, first_off, first_zero_level));
+    check(first_off > last_below,
+          $sformatf("CREDIT_IN_FORCE read 0 at cycle %0d, LOOP_BUDGET still below %0d at cycle %0d", first_off,
+                    threshold, last_below));
+    check(first_above < 0 || last_on <= first_above + LOOP_LAG,
+          $sformatf("CREDIT_IN_FORCE read 1 at cycle %0d, LOOP_BUDGET reached %0d by cycle %0d", last_on, threshold,
+                    first_above));
+    check(first_zero_level > last_on - CREDIT_SLACK && last_full_level < first_off + CREDIT_SLACK,
+          $sformatf("CREDIT_LEVEL full until %0d and zero from %0d, CREDIT_IN_FORCE 1 until %0d and 0 from %0d",
+                    last_full_level, first_zero_level, last_on, first_off));
+    // A reaches full scale at the bucket end that completes the last step
+    check(full_at >= copy + longint'(steps) * bucket - CREDIT_SLACK - 1 &&
+          before_full <= copy + longint'(steps) * bucket + CREDIT_SLACK,
+          $sformatf("LOOP_BUDGET read full scale first at cycle %0d and below it at %0d, expected from cycle %0d (%0d steps of %0d cycles after the copy at %0d)",
+                    full_at, before_full, copy + longint'(steps) * bucket, steps, bucket, copy));
+  end
+  check_active();
+endtask
 
 task test_reg_sanitize();
   int randoms = 48;
@@ -516,8 +795,8 @@ task test_reg_sanitize();
   set_field(12'h10C, 0, 8, 255);
   begin
     int c = tq_reg_model::ceiling(64, 255);
-    set_field(12'h110 + 4 * $urandom_range(0, 7), 0, 16, c + 1);
-    set_field(12'h110 + 4 * $urandom_range(0, 7), 0, 16, c);
+    set_field(12'h110 + 4 * random_rank_slot(), 0, 16, c + 1);
+    set_field(12'h110 + 4 * random_rank_slot(), 0, 16, c);
     set_field(12'h130, 0, 16, 2 * c + 1);
     set_field(12'h134, 0, 16, 2 * c);
     set_field(12'h138, 0, 16, 4 * c + 1);
@@ -767,7 +1046,8 @@ task test_reg_stats();
   model.stat_known[REG_LOG_STATUS] = 0;
   model.stat_known[REG_LOG_DATA_LO] = 0;
   model.stat_known[REG_LOG_DATA_HI] = 0;
-  rd_check(REG_LOOP_FRAC);
+  rd_check(REG_LOOP_BUDGET);
+  rd_check(REG_CREDIT_LEVEL);
   foreach (model.order[i])
     if (model.is_stats(model.order[i])) rd_check(model.order[i]);
   check_reset_log();
@@ -859,16 +1139,18 @@ task test_reg_stats();
   end
 endtask
 
-// With idle telemetry and no scheduler the log holds eight urgent entries (code 5, value 1, one
-// per rank) and two thermal step entries (code 4, value SAFE_STEP 4, one per DIMM)
+// With idle telemetry and no scheduler the log holds one urgent entry per rank (code 5, value 1,
+// argument 4s + r) and two thermal step entries (code 4, value SAFE_STEP 4, one per DIMM)
 task check_reset_log();
   bit [31:0] status, lo, hi;
   bit slverr;
   bit seen[int];
+  int entries = NUM_RANKS_TOTAL + 2;
   idle(40);
   agent.read(REG_LOG_STATUS, status, slverr);
-  check(!slverr && status == 32'd10, $sformatf("LOG_STATUS after reset reads 0x%08h, expected 10 entries", status));
-  for (int i = 0; i < 10; i++) begin
+  check(!slverr && status == entries,
+        $sformatf("LOG_STATUS after reset reads 0x%08h, expected %0d entries", status, entries));
+  for (int i = 0; i < entries; i++) begin
     int code, arg, value;
     agent.write(REG_LOG_INDEX, i, slverr);
     agent.read(REG_LOG_DATA_LO, lo, slverr);
@@ -876,14 +1158,15 @@ task check_reset_log();
     code = hi[7:0];
     arg = hi[15:8];
     value = hi[31:16];
-    check((code == 5 && arg < 8 && value == 1) || (code == 4 && arg < 2 && value == 4),
+    check((code == 5 && arg < 8 && tq_reg_model::slot_has_rank(arg) && value == 1) ||
+          (code == 4 && arg < 2 && value == 4),
           $sformatf("log entry %0d after reset reads %08h_%08h", i, hi, lo));
     check(!seen.exists(256 * code + arg), $sformatf("log entry %0d repeats code %0d arg %0d", i, code, arg));
     seen[256 * code + arg] = 1;
   end
-  agent.write(REG_LOG_INDEX, 10, slverr);
+  agent.write(REG_LOG_INDEX, entries, slverr);
   agent.read(REG_LOG_DATA_LO, lo, slverr);
   agent.read(REG_LOG_DATA_HI, hi, slverr);
-  check(lo == 0 && hi == 0, $sformatf("log index 10 past COUNT reads %08h_%08h", hi, lo));
-  model.write(REG_LOG_INDEX, 10);
+  check(lo == 0 && hi == 0, $sformatf("log index %0d past COUNT reads %08h_%08h", entries, hi, lo));
+  void'(model.write(REG_LOG_INDEX, entries));
 endtask

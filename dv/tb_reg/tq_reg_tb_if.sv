@@ -53,11 +53,20 @@ interface tq_reg_tb_if
     irq_prev = irq === 1'b1;
   end
 
-  // Reserved one-cycle commands (CA[4:0] = H H H L L) seen on the PHY lanes
-  int phy_unknown = 0;
+  // Reserved one-cycle commands (CA[4:0] = H H H L L) and all-bank refreshes seen on the PHY lanes
+  int     phy_unknown = 0;
+  int     phy_refab = 0;
+  longint phy_refab_cycle = -1;
   always @(negedge clk)
     for (int s = 0; s < NUM_SUBCH; s++)
       for (int l = 0; l < NUM_PASS; l++)
-        if (phy_valid[s][l] === 1'b1 && phy_ca0[s][l][4:0] == 5'b00111) phy_unknown++;
+        if (phy_valid[s][l] === 1'b1) begin
+          if (phy_ca0[s][l][4:0] == 5'b00111) phy_unknown++;
+          if (phy_ca0[s][l][4:0] == 5'b10011 && phy_ca0[s][l][CA_REF_NOT_RFM] &&
+              !phy_ca0[s][l][CA_SAME_BANK]) begin
+            phy_refab++;
+            phy_refab_cycle = cycle;
+          end
+        end
 
 endinterface

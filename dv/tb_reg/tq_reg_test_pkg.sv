@@ -139,6 +139,7 @@ package tq_reg_test_pkg;
     task check_active();
       foreach (model.order[i])
         if (model.order[i] >= 12'h500 && model.order[i] <= 12'h5FC) rd_check(model.order[i]);
+      rd_check(REG_EST_RECIP);
       rd_check(REG_CLAMP_FLAGS0);
       rd_check(REG_CLAMP_FLAGS1);
       rd_check(REG_CLAMP_COUNT);
@@ -208,6 +209,7 @@ package tq_reg_test_pkg;
         "reg_commit": test_reg_commit();
         "reg_reset_mid": test_reg_reset_mid();
         "reg_stats": test_reg_stats();
+        "reg_credit": test_reg_credit();
         default: fail($sformatf("unknown test %s", test));
       endcase
       idle(4);

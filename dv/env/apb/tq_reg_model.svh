@@ -12,7 +12,7 @@ typedef enum int {
 
 typedef enum int {ERR_NONE, ERR_UNMAPPED, ERR_MISALIGNED, ERR_READ_ONLY, ERR_UNPRIV} err_e;
 
-localparam int NUM_REGS = 182;  // mapped registers, active copies and statistics included
+localparam int NUM_REGS = 185;  // mapped registers, active copies and statistics included
 
 typedef enum int {
   RULE_BUCKET_LOW, RULE_BUCKET_HIGH,
@@ -32,10 +32,11 @@ typedef enum int {
   RULE_THERM_UP_ORDER, RULE_SAFE_STEP_HIGH,
   RULE_THERM_ACT_ZERO, RULE_THERM_ACT_CEIL, RULE_THERM_RATE_ZERO, RULE_THERM_RATE_HIGH,
   RULE_PWR_LIMIT_ZERO, RULE_SETPOINT_ZERO,
-  RULE_FRAC_MAX_ZERO, RULE_FRAC_MIN_HIGH, RULE_SAFE_FRAC_LOW, RULE_SAFE_FRAC_HIGH,
+  RULE_BUDGET_MAX_ZERO, RULE_BUDGET_MIN_HIGH, RULE_SAFE_BUDGET_LOW, RULE_SAFE_BUDGET_HIGH,
   RULE_PT_MIN_HIGH, RULE_PT_SLEW_ZERO, RULE_PT_TIMING_ZERO, RULE_PT_RUNS_ZERO,
   RULE_TT_MIN_HIGH, RULE_TT_SLEW_ZERO, RULE_TT_TIMING_ZERO, RULE_TT_RUNS_ZERO,
   RULE_PD_IDLE_ZERO,
+  RULE_CREDIT_DEPTH_LOW, RULE_BUDGET_STEP_ZERO,
   RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP,
   NUM_RULES
 } rule_e;
@@ -70,10 +71,10 @@ class tq_reg_model;
 
   // RANK SLOTS
   // The map gives rank r of subchannel s the index 4s + r at every size (RANK_ACT_LIMIT, their
-  // clamp flags, WITHHELD and the log argument). A build with fewer ranks leaves the upper slots of
-  // each subchannel without a rank, and the specification says nothing of their registers, so they
-  // are kept in the map but no rule is applied to them and their reads are not compared.
+  // clamp flags, WITHHELD and the log argument). A build with fewer ranks has no rank behind the
+  // upper slots of each subchannel. Their registers and flags read zero and ignore writes.
   localparam int RANK_SLOTS = 4;  // per subchannel
+  localparam int STATUS_IN_FORCE = 16;  // STATUS.CREDIT_IN_FORCE
 
   static function int rank_slot(int s, int r);
     return RANK_SLOTS * s + r;
@@ -183,12 +184,14 @@ class tq_reg_model;
     field(12'h008, "STATUS", "STEP0", 10, 8, ACC_RO, 0, all);
     field(12'h008, "STATUS", "STEP1", 14, 12, ACC_RO, 0, all);
     field(12'h008, "STATUS", "LOOP_SAFE", 15, 15, ACC_RO, 0, all);
+    field(12'h008, "STATUS", "CREDIT_IN_FORCE", STATUS_IN_FORCE, STATUS_IN_FORCE, ACC_RO, 0, all);
     field(12'h00C, "CLAMP_FLAGS0", "FLAGS", 31, 0, ACC_W1C, 0);
-    field(12'h010, "CLAMP_FLAGS1", "FLAGS", 15, 0, ACC_W1C, 0);
+    field(12'h010, "CLAMP_FLAGS1", "FLAGS", tq_pkg::NUM_CLAMP_FLAGS - 33, 0, ACC_W1C, 0);
     field(12'h014, "CLAMP_COUNT", "COUNT", 31, 0, ACC_WC, 0);
     // Causes other than CLAMP and COMMIT_DONE come from units these tests keep idle
     field(12'h018, "INT_STATUS", "CAUSE", 9, 0, ACC_W1C, 0, 32'h3FC);
     field(12'h01C, "INT_ENABLE", "ENABLE", 9, 0, ACC_RW, 0);
+    field(12'h020, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
 
     // Shadow set
     shadow(12'h100, "MODE", "MODE", 3, 0, 0);
@@ -242,12 +245,12 @@ class tq_reg_model;
       end
     end
     shadow(12'h1AC, "PWR_LIMIT", "LIMIT", 15, 0, 20000);
-    shadow(12'h1B0, "PI_GAIN", "KP", 15, 0, 16'h0400);
-    shadow(12'h1B0, "PI_GAIN", "KI", 31, 16, 16'h0100);
+    shadow(12'h1B0, "PI_GAIN", "KP", 15, 0, 16'h0100);
+    shadow(12'h1B0, "PI_GAIN", "KI", 31, 16, 16'h0800);
     shadow(12'h1B4, "PI_CFG", "SETPOINT_STEP", 15, 0, 500);
-    shadow(12'h1B4, "PI_CFG", "SAFE_FRAC", 31, 16, 16'h4000);
-    shadow(12'h1B8, "PI_LIMITS", "FRAC_MIN", 15, 0, 16'h0800);
-    shadow(12'h1B8, "PI_LIMITS", "FRAC_MAX", 31, 16, 16'hFFFF);
+    shadow(12'h1B4, "PI_CFG", "SAFE_BUDGET", 31, 16, 4096);
+    shadow(12'h1B8, "PI_LIMITS", "BUDGET_MIN", 15, 0, 256);
+    shadow(12'h1B8, "PI_LIMITS", "BUDGET_MAX", 31, 16, 16'hFFFF);
     shadow(12'h1BC, "PT_STATUS_MASK", "MASK", 15, 0, 16'hFFFF);
     shadow(12'h1C0, "PT_RANGE", "MIN", 15, 0, 0);
     shadow(12'h1C0, "PT_RANGE", "MAX", 31, 16, 60000);
@@ -273,6 +276,8 @@ class tq_reg_model;
     shadow(12'h1F0, "EW_BG0", "PD", 31, 16, 250);
     shadow(12'h1F4, "EW_BG1", "SR", 15, 0, 60);
     shadow(12'h1F8, "PD_IDLE", "CYCLES", 15, 0, 512);
+    shadow(12'h1FC, "CREDIT_CFG", "DEPTH", 19, 0, 16384);
+    shadow(12'h1FC, "CREDIT_CFG", "BUDGET_STEP", 31, 20, 16);
 
     // Active copies, read-only
     foreach (order[i]) begin
@@ -287,7 +292,6 @@ class tq_reg_model;
       desc[shadow_addrs[i] + 12'h400] = d;
       order.push_back(shadow_addrs[i] + 12'h400);
     end
-    field(12'h5FC, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
 
     // Statistics block
     field(12'h800, "THROTTLED_CYCLES", "COUNT", 31, 0, ACC_RW, 0, all);
@@ -303,9 +307,10 @@ class tq_reg_model;
       field(12'h8A0 + 4 * i, $sformatf("TT_REJECT%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
     field(12'h8C0, "EST_POWER", "MW", 15, 0, ACC_RO, 0, all);
     field(12'h8C4, "TELEM_POWER", "MW", 15, 0, ACC_RO, 0, all);
-    field(12'h8C8, "LOOP_FRAC", "FRAC", 15, 0, ACC_RO, 16'hFFFF, all);
+    field(12'h8C8, "LOOP_BUDGET", "BUDGET", 15, 0, ACC_RO, 16'hFFFF, all);
     field(12'h8CC, "TEMP_FILT", "DIMM0", 15, 0, ACC_RO, 0, all);
     field(12'h8CC, "TEMP_FILT", "DIMM1", 31, 16, ACC_RO, 0, all);
+    field(12'h8D0, "CREDIT_LEVEL", "LEVEL", 31, 0, ACC_RO, 0, all);
     field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_WC, 0, all);
     field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_WC, 0, all);
     field(12'hC04, "LOG_INDEX", "INDEX", 5, 0, ACC_RW, 0);
@@ -328,7 +333,7 @@ class tq_reg_model;
   endfunction
 
   function bit [31:0] reset_value(bit [11:0] addr);
-    return mapped(addr) ? desc[addr].reset : 0;
+    return mapped(addr) && !absent(addr) ? desc[addr].reset : 0;
   endfunction
 
   function string name(bit [11:0] addr);
@@ -355,7 +360,7 @@ class tq_reg_model;
   // RESET
   function void reset();
     value.delete();
-    foreach (desc[addr]) value[addr] = desc[addr].reset;
+    foreach (desc[addr]) value[addr] = reset_value(addr);
     foreach (desc[addr]) stat_known[addr] = is_stats(addr);
     dynamic_known = 1;
     pending = 0;
@@ -418,6 +423,7 @@ class tq_reg_model;
       cg_slverr.sample(cause, 1);
       return 1;
     end
+    if (absent(addr)) return 0;
 
     case (desc[addr].acc)
       ACC_RW: value[addr] = ((value[addr] & ~bytes) | (data & bytes)) & desc[addr].mask;
@@ -458,23 +464,29 @@ class tq_reg_model;
     end else if (!dynamic_known) begin
       check = ~desc[addr].dynamic;
     end
-    if (!rank_reg_present(addr)) check = 0;
-    if (addr == 12'h00C) check &= ~slotless_flags();
+    if (absent(addr)) check = '1;
     return 0;
   endfunction
 
-  // Every register but a RANK_ACT_LIMIT (shadow or active) of a slot with no rank in this build
-  static function bit rank_reg_present(bit [11:0] addr);
-    bit [11:0] shadow_addr = addr >= 12'h500 ? addr - 12'h400 : addr;
-    if (shadow_addr < 12'h110 || shadow_addr >= 12'h130) return 1;
-    return slot_has_rank((shadow_addr - 12'h110) >> 2);
+  // A RANK_ACT_LIMIT (shadow or active) or WITHHELD register of a slot with no rank in this build
+  static function bit absent(bit [11:0] addr);
+    bit [11:0] shadow_addr = addr >= 12'h500 && addr < 12'h600 ? addr - 12'h400 : addr;
+    if (shadow_addr >= 12'h110 && shadow_addr < 12'h130)
+      return !slot_has_rank((shadow_addr - 12'h110) >> 2);
+    if (addr >= 12'h820 && addr < 12'h880) return !slot_has_rank(((addr - 12'h820) >> 2) % 8);
+    return 0;
   endfunction
 
-  static function bit [31:0] slotless_flags();
-    bit [31:0] m = 0;
+  // Clamp flags of the slots with no rank
+  static function bit [63:0] absent_flags();
+    bit [63:0] m = 0;
     for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
       if (!slot_has_rank(i)) m[tq_pkg::CLF_RANK_LIMIT0 + i] = 1'b1;
     return m;
+  endfunction
+
+  static function int num_absent();
+    return tq_pkg::NUM_SUBCH * (RANK_SLOTS - tq_pkg::NUM_RANKS);
   endfunction
 
   // COMMIT
@@ -501,7 +513,7 @@ class tq_reg_model;
   function void complete();
     if (!pending) return;
     foreach (shadow_addrs[i]) value[shadow_addrs[i] + 12'h400] = next_set.value[ix(shadow_addrs[i])];
-    value[12'h5FC] = next_set.recip;
+    value[12'h020] = next_set.recip;
     value[12'h00C] |= next_set.flags[31:0];
     value[12'h010] |= next_set.flags[63:32] & desc[12'h010].mask;
     value[12'h014] += next_set.count;
@@ -595,7 +607,7 @@ class tq_reg_model;
   function void sanitize(input bit [31:0] shadow[64], output sanitized_t s);
     int bucket_len, w, trrd_s, trrd_l, tfaw, c, period, raw, r;
     int chan, subch[2], rank, smallest;
-    int raaimt, raammt, frac_min, frac_max, rate_min, starve_floor;
+    int raaimt, raammt, budget_min, budget_max, rate_min, starve_floor, heaviest;
     bit [15:0] prev_up, up, fixed, tmin, tmax;
 
     work.value = shadow;
@@ -736,18 +748,27 @@ class tq_reg_model;
       rate_field(12'h19C + 4 * i, 16, 35, RULE_THERM_RATE_ZERO, RULE_THERM_RATE_HIGH);
     end
 
-    // Power loop; SAFE_FRAC is clamped into the sanitized limits
+    // Power loop; SAFE_BUDGET is clamped into the sanitized limits
     one_field(12'h1AC, 0, 16, 37, RULE_PWR_LIMIT_ZERO);
     one_field(12'h1B4, 0, 16, 38, RULE_SETPOINT_ZERO);
     raw = get(12'h1B8, 16, 16);
-    frac_max = floor_one(raw, RULE_FRAC_MAX_ZERO);
-    store(12'h1B8, 16, 16, 39, raw, frac_max);
+    budget_max = floor_one(raw, RULE_BUDGET_MAX_ZERO);
+    store(12'h1B8, 16, 16, tq_pkg::CLF_BUDGET, raw, budget_max);
     raw = get(12'h1B8, 0, 16);
-    frac_min = cap(raw, frac_max, RULE_FRAC_MIN_HIGH);
-    store(12'h1B8, 0, 16, 39, raw, frac_min);
+    budget_min = cap(raw, budget_max, RULE_BUDGET_MIN_HIGH);
+    store(12'h1B8, 0, 16, tq_pkg::CLF_BUDGET, raw, budget_min);
     raw = get(12'h1B4, 16, 16);
-    r = cap(at_least(raw, frac_min, RULE_SAFE_FRAC_LOW), frac_max, RULE_SAFE_FRAC_HIGH);
-    store(12'h1B4, 16, 16, 39, raw, r);
+    r = cap(at_least(raw, budget_min, RULE_SAFE_BUDGET_LOW), budget_max, RULE_SAFE_BUDGET_HIGH);
+    store(12'h1B4, 16, 16, tq_pkg::CLF_BUDGET, raw, r);
+
+    // Energy credit; the depth holds one cycle of the heaviest throttled passes
+    heaviest = get(12'h1E4, 0, 16);
+    if (get(12'h1E4, 16, 16) > heaviest) heaviest = get(12'h1E4, 16, 16);
+    if (get(12'h1E8, 0, 16) > heaviest) heaviest = get(12'h1E8, 0, 16);
+    raw = get(12'h1FC, 0, 20);
+    store(12'h1FC, 0, 20, tq_pkg::CLF_CREDIT_DEPTH, raw,
+          at_least(raw, 4 * heaviest, RULE_CREDIT_DEPTH_LOW));
+    one_field(12'h1FC, 20, 12, tq_pkg::CLF_BUDGET_STEP, RULE_BUDGET_STEP_ZERO);
 
     // Power telemetry
     raw = get(12'h1C0, 0, 16);

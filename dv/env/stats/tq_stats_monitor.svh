@@ -126,9 +126,14 @@ class tq_stats_monitor;
     return base[i];
   endfunction
 
+  // A WITHHELD counter of a rank slot with no rank in this build, which reads zero and ignores writes
+  static function bit absent(int i);
+    return tq_reg_model::absent(address(i));
+  endfunction
+
   // A write in access cycle a loads at the end of a + 1 with that cycle's events
   function void load(int i, longint a, bit [31:0] data, bit [3:0] strb);
-    bit [31:0] mask = tq_reg_model::strobe_mask(strb);
+    bit [31:0] mask = absent(i) ? 32'h0 : tq_reg_model::strobe_mask(strb);
     bit [31:0] now = value_at(i, a);
     base[i] = (now & ~mask) | (data & mask);
     base_cycle[i] = a;
