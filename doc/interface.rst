@@ -1209,23 +1209,31 @@ registered emergency level ahead of the compare. The issue bus only selects one 
 neither the wider credit nor the emergency floor adds to the decision loop.
 
 Power loop and limit combiner (tq_cap_loop)
--------------------------------------------
+--------------------------------------------
 
-tq_cap_loop turns the enabled limit sources into the activate limits and column rates that
-tq_act_budget and tq_cas_limit enforce. It contains three parts:
+tq_cap_loop holds the power cap and the limits of the other sources. The power cap is a budget of
+command power in milliwatts, which the unit converts into a refill of the channel energy credit
+(the channel energy credit in tq_decide). Every activate, read and write is charged to that credit, so
+command power follows the budget at about one milliwatt per milliwatt whatever the traffic mix.
+The unit contains these parts:
 
 - the PI controller (tq_cap_pi), which steps once per estimation period on the mean power of the
-  period and produces a requested loop fraction;
+  period and produces the requested budget;
 - the period mean (tq_cap_mean), which adds up the accepted telemetry power over each estimation
   period and converts the total into milliwatts;
-- the limit combiner (tq_cap_combine), which ramps the requested fraction into the applied fraction,
-  scales the ceilings by it, takes the minimum over the enabled sources and ramps every limit;
-- one shared tq_mult, used by both.
+- the applied budget (tq_cap_budget), which ramps the request into the applied budget, converts
+  it into the credit refill and decides whether the credit is in force;
+- the limit combiner (tq_cap_combine), which takes the minimum over the static, bandwidth and
+  thermal sources, ramps every limit and applies the emergency clamp;
+- one shared tq_mult, used by the controller, the period mean and the refill conversion.
 
 Cycles are numbered as in the rest of the specification. A value "in cycle ``t``" is the value a
 flop holds during cycle ``t``, and ``X(t+1) = f(...(t))`` means the flop is loaded at the end of
-cycle ``t``. Fractions are unsigned 16-bit numbers where 65536 would be 1.0, so 0xFFFF is full
-scale.
+cycle ``t``. The budget is kept with 12 extra fraction bits, in units of 2^-12 mW, so 0xFFFF000 is
+65535 mW. ``MODE2`` below is MODE bit 2 of the active set. ``clip(x, lo, hi)`` is ``lo`` when
+``x < lo``, otherwise ``hi`` when ``x > hi``, otherwise ``x``.
+
+Every output of the unit comes straight from a flop.
 
 Interfaces
 ~~~~~~~~~~
@@ -1248,16 +1256,32 @@ Interfaces
    * - ``energy_if.est_valid``, ``energy_if.est_mw``
      - in
      - Period estimate pulse and the estimated power of the last completed period.
+   * - ``energy_if.est_cmd_mw``
+     - in
+     - Command part of the estimate, used at entry only.
    * - ``therm_if.emergency``, ``therm_if.step``
      - in
      - Qualified emergency level and the thermal step of each DIMM.
+   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+     - in
+     - Throttle leave-outs of one cycle with the credit closed, and those that another throttle
+       refused, as counted by the credit (0 to 8 each).
    * - ``limit_if.*``
      - out
      - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
-       and 2 write rates. Each comes straight from a flop.
-   * - ``loop_if.frac``
+       and 2 write rates.
+   * - ``ecredit_if.refill``
      - out
-     - Applied fraction, ``A >> 12`` (see below). LOOP_FRAC.
+     - Credit refill per cycle in 1/16 pJ, 22 bits (see `Refill conversion`_).
+   * - ``ecredit_if.in_force``
+     - out
+     - The credit applies (see `Credit in force`_).
+   * - ``loop_if.budget``
+     - out
+     - Applied budget in mW, ``A >> 12``. LOOP_BUDGET.
+   * - ``loop_if.in_force``
+     - out
+     - The same flop as ``ecredit_if.in_force``. STATUS.CREDIT_IN_FORCE.
    * - ``loop_if.safe``
      - out
      - 1 while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE``. STATUS.LOOP_SAFE.
@@ -1267,8 +1291,9 @@ Interfaces
 
 Register fields read by the unit are MODE, BUCKET_LEN, the rank, subchannel and channel activate
 limits, RD_CAP and WR_CAP rates, RAMP, EMER_ACT_LIMIT, EMER_COL_RATE, THERM_ACT_LIMIT,
-THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG, PI_LIMITS and EST_RECIP. All of them are taken from the active
-set in the cycle they are used.
+THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG, PI_LIMITS, CREDIT_CFG.BUDGET_STEP, EW_CMD0.ACT,
+EW_CMD0.RD, EW_CMD1.WR and EST_RECIP. All of them are taken from the active set in the cycle they
+are used.
 
 Ceilings
 ~~~~~~~~
@@ -1282,7 +1307,8 @@ Limit sources
 ~~~~~~~~~~~~~
 
 Every limit is the minimum of its ceiling and the values of the enabled sources. A source that is
-not enabled contributes nothing, so with MODE at 0 every target equals its ceiling.
+not enabled contributes nothing, so with MODE at 0 every target equals its ceiling. The power cap
+(MODE bit 2) sets no limit. It acts only through the energy credit.
 
 .. list-table::
    :header-rows: 1
@@ -1300,10 +1326,6 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
      - none
      - none
      - ``rd_rate[s]``, ``wr_rate[s]``
-   * - 2 power cap
-     - ``S_rank``
-     - ``S_subch``, ``S_chan``
-     - ``S_rate``, for both kinds
    * - 3 thermal
      - ``TA(d)`` with ``d = r / 2``
      - none
@@ -1312,10 +1334,7 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
 ``TA(d)`` is THERM_ACT_LIMIT[k-1] when the step ``k`` of DIMM ``d`` is 1 or more, and no limit when
 it is 0. A step above 4 is taken as 4. ``TR(d)`` is the read (or write) rate of THERM_COL_RATE[k-1]
 under the same rule. The rate of a subchannel takes both DIMMs because a subchannel holds ranks of
-both.
-
-Power-cap values come from the scale buffer described under `Scaling`_. The target of cycle ``t``
-is registered:
+both. The target of cycle ``t`` is registered:
 
 .. math::
 
@@ -1354,7 +1373,7 @@ after a commit) is in ``T`` in cycle ``t+1`` and on ``limit_if`` in cycle ``t+2`
 cycle ``c`` makes the new active values visible in ``c+1``, so its tightening reaches ``limit_if``
 in cycle ``c+3``. The emergency clamp acts one cycle after the level, so a release ramps up from the
 emergency values. The gate's own emergency permits act on the level directly and are not delayed by
-this.
+this. The budget has no emergency value.
 
 Note that a commit that raises BUCKET_LEN raises the ceilings, and limits sitting at the old ceiling
 then ramp to the new one like any other loosening limit.
@@ -1362,64 +1381,71 @@ then ramp to the new one like any other loosening limit.
 After reset every limit is at its ceiling for the reset BUCKET_LEN (1024, 2048 and 4096 activates,
 and 512 for the rates).
 
-Applied fraction
-~~~~~~~~~~~~~~~~
+Applied budget
+~~~~~~~~~~~~~~
 
-The applied fraction ``A`` is kept with 12 extra fraction bits (a 28-bit value, ``A = 0xFFFF000`` at
-full scale), and ``loop_if.frac = A >> 12``. It follows the request ``R`` of the controller:
+The applied budget ``A`` is a 28-bit flop in units of 2^-12 mW, and ``loop_if.budget = A >> 12``.
+It follows the request ``R`` of cycle ``t``:
 
-- ``R = 0xFFFF << 12`` while MODE bit 2 is clear;
-- ``R = SAFE_FRAC << 12`` while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE`` (both in the
-  current cycle);
+- ``R = 0xFFFF000`` (full scale) while ``MODE2`` is 0;
+- ``R = SAFE_BUDGET << 12`` while ``MODE2`` is 1 and ``pwr_src`` is ``SRC_NONE``;
 - otherwise ``R`` is the controller output ``U`` (see `PI controller`_).
 
 In cycle ``t``:
 
-- if ``R(t) <= A(t)``, then ``A(t+1) = R(t)``;
-- otherwise, in a ``bucket_end`` cycle in which ``H(t)`` is 1,
-  ``A(t+1) = min(R(t), A(t) + (RATE_STEP << 19))``;
+- in an entry cycle (see `Entry, safe level and reset`_), ``A(t+1) = min(A(t), B_E(t) << 12)``;
+- otherwise, if ``R(t) <= A(t)``, then ``A(t+1) = R(t)``;
+- otherwise, in a ``bucket_end`` cycle, ``A(t+1) = min(R(t), A(t) + (BUDGET_STEP << 12))``, with
+  CREDIT_CFG.BUDGET_STEP of cycle ``t``;
 - otherwise ``A`` holds.
 
-The step ``RATE_STEP << 19`` is RAMP.RATE_STEP in fraction units, so the scaled rates rise by
-exactly RATE_STEP per fraction step. ``H(t)`` is 1 while MODE bit 2 is clear. While it is set,
-``H(t)`` is 1 when the power cap holds at least one limit, that is when MODE bit 2 was also set in
-cycle ``t-1`` and for some limit ``i``
+So the budget falls at once and rises by at most BUDGET_STEP mW per bucket. ``A`` never exceeds
+0xFFFF000. It resets to 0xFFFF000.
 
-- ``T_i(t)`` equals the power-cap value that went into it (ties with another source count), and
-- ``therm_if.emergency`` is 0 in cycle ``t``, or that power-cap value is at most the limit's
-  emergency value.
+Refill conversion
+~~~~~~~~~~~~~~~~~
 
-So while every limit is held below the power cap by another source or by the emergency clamp, the
-applied fraction does not rise, and the controller, which works on ``A``, cannot wind up. With MODE
-bit 2 the only bit set and no emergency, ``H`` is 1 in every cycle after the first with the bit set.
-
-``A`` resets to 0xFFFF000.
-
-Scaling
-~~~~~~~
-
-The power-cap values come from one multiply of the window length by the 16-bit applied fraction
-``f = A >> 12``, on the shared multiplier:
+The credit is refilled in every cycle by the budget's energy per cycle. One milliwatt is 3.125 pJ
+per controller cycle, and the refill is counted in 1/16 pJ, so
 
 .. math::
 
-   Q = W \cdot f,\quad S_{rank} = \max(1, \lceil Q / 2^{16} \rceil),\quad
-   S_{subch} = \max(1, \lceil Q / 2^{15} \rceil),\quad S_{chan} = \max(1, \lceil Q / 2^{14} \rceil)
+   \mathit{refill} = \min(2^{22} - 1,\ \lfloor A \cdot 25 / 2^{11} \rfloor)
 
-and ``S_rate = max(1, ceil(f / 128))`` from the same ``f``. At ``f = 0xFFFF`` every value equals its
-ceiling exactly.
+which is at most 3,276,750 for ``A = 0xFFFF000``, so the saturation never acts. The product is
+formed on the shared multiplier. The unit remembers ``AC``, the ``A`` of its last conversion. A
+conversion is issued in cycle ``t`` when ``A(t)`` differs from ``AC(t)`` and the controller issues
+no gain pass and no mean pass in cycle ``t`` (the controller has priority). Then ``AC(t+1) = A(t)``
+and the refill register takes the conversion of ``A(t)`` at the end of cycle ``t+2``, so
+``ecredit_if.refill`` shows it from ``t+3``. The refill register changes in no other cycle.
 
-The combiner remembers the ``f`` and BUCKET_LEN of its last multiply. A scale multiply is issued in
-cycle ``t`` when either differs from ``f(t)`` or BUCKET_LEN in cycle ``t`` and the controller does
-not issue in that cycle (the controller has priority, for its gain passes and its mean passes
-alike). Its product is back in ``t+2`` and the buffer holds the four new values (with ``f`` for
-``S_rate``) from ``t+3``. A fraction change visible in cycle ``a`` therefore reaches ``T`` in
-``a+4`` and, when it tightens, ``limit_if`` in ``a+5``, or up to four cycles later when the
-controller holds the multiplier (two mean passes followed by the two gain passes of a step that a
-source switch started). Multiplies run only when the fraction
-or the window changes, at most once per loop update plus once per bucket while ``A`` ramps. After
-reset the buffer holds the full-scale values of the reset BUCKET_LEN and the remembered values match
-them, so no multiply is issued until ``A`` or BUCKET_LEN changes.
+A budget change visible in cycle ``a`` therefore reaches ``ecredit_if.refill`` in ``a+3``, or up to
+four cycles later when the controller holds the multiplier (two mean passes followed by the two
+gain passes of a step that a source switch started). Conversions run only when ``A`` changes, at
+most once per loop update plus once per bucket while ``A`` ramps. After reset ``AC`` is 0xFFFF000
+and the refill is 3,276,750, so no conversion is issued until ``A`` changes.
+
+Credit in force
+~~~~~~~~~~~~~~~
+
+The credit applies while the power cap is on, and after the cap is left until the ramped refill
+reaches the physical peak of command energy. With
+
+.. math::
+
+   \mathit{PEAK}(t) = 64 \cdot \max(\mathrm{EW\_CMD0.ACT}, \mathrm{EW\_CMD0.RD}, \mathrm{EW\_CMD1.WR})
+
+in 1/16 pJ (four passes of the heaviest throttled class per cycle), the flop is
+
+.. math::
+
+   \mathit{in\_force}(t+1) = \mathit{MODE2}(t) \lor (\mathit{in\_force}(t) \land
+   \mathit{refill}(t) < \mathit{PEAK}(t))
+
+and it resets to 0. It drives ``ecredit_if.in_force`` and ``loop_if.in_force``. After an exit the
+backlog of withheld commands is therefore released at the budget ramp, never at once. Note that
+with a weight of 51,200 pJ or more PEAK lies above the full-scale refill, and the credit then stays
+in force after an exit, with the full-scale refill, until the next reset.
 
 Period mean
 ~~~~~~~~~~~
@@ -1476,36 +1502,50 @@ A flag ``V`` says that ``MP`` may be used:
 ``V`` resets to 0. With the estimator's ``est_valid`` in ``m+11``, the step of a whole period with
 no switch after it finds ``MP`` and ``V = 1`` five cycles before it starts.
 
+Withhold counts
+~~~~~~~~~~~~~~~
+
+Over every estimation period the unit adds up the two counts of ``ecredit_if``, in the same
+periods as the mean. With ``CH`` and ``OH`` 24-bit sums that saturate at 2^24 - 1, in cycle ``t``:
+
+- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))``, ``WO(t+1)`` the
+  same with ``OH`` and ``other_held``, and ``CH(t+1) = OH(t+1) = 0``;
+- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and the same for ``OH``, and ``WC``
+  and ``WO`` hold.
+
+All four reset to 0. ``WC`` and ``WO`` are the counts of the last completed period. They run in
+every mode and are not cleared by a source switch or a commit.
+
 PI controller
 ~~~~~~~~~~~~~
 
 The controller keeps a setpoint ``SP`` (16 bits, milliwatts), an output ``U`` (28 bits, the same
 units as ``A``) and the last proportional term ``P'``. All arithmetic is exact integer arithmetic in
-units of 2^-12 fraction LSB, so no rounding takes place before ``loop_if.frac`` takes ``A >> 12``.
+units of 2^-12 mW, so no rounding takes place before ``loop_if.budget`` takes ``A >> 12``.
 
 Trigger
 ^^^^^^^
 
-A step starts in cycle ``s`` when MODE bit 2 is set and one of these holds:
+A step starts in cycle ``s`` when ``MODE2`` is 1 and one of these holds:
 
 - ``telem_if.src_switch`` is 1. Any step in progress is dropped, its products are ignored and it
   gives no update pulse.
 - ``energy_if.est_valid`` is 1, or an earlier ``est_valid`` is pending, and no step is in progress.
   An ``est_valid`` that arrives during a step is kept pending until a step starts, and a pulse in
   the cycle a step starts is taken by that step. Several pending pulses give one step, and pulses
-  while MODE bit 2 is clear are dropped.
+  while ``MODE2`` is 0 are dropped.
 
 A step is in progress in cycles ``s+1`` to ``s+6``, so the next step can start in ``s+7``. A step
-in progress is also dropped, with no update pulse, in a cycle in which MODE bit 2 is clear.
+in progress is also dropped, with no update pulse, in a cycle in which ``MODE2`` is 0.
 
 Step
 ^^^^
 
-The source ``pwr_src`` and the measurement ``M`` are sampled in cycle ``s``. ``M`` is the period
-mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is 0, all in cycle
-``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last completed period.
-Then, with ``L``
-PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
+The source ``pwr_src``, the measurement ``M`` and the freeze flag ``F`` are sampled in cycle ``s``.
+``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
+0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
+completed period. ``F`` is 1 when ``WC(s) = 0`` or ``WO(s) > WC(s)``. Then, with ``L`` PWR_LIMIT
+and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
    :header-rows: 1
@@ -1516,54 +1556,84 @@ PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
    * - ``s``
      - ``SP1 = min(L, SP + D)`` when ``SP < L``, ``max(L, SP - D)`` when ``SP > L``, else ``SP``.
    * - ``s+1``
-     - ``E = SP1 - M``, a signed number from -65534 to 65535.
+     - ``E = SP1 - M``, a signed number from -65535 to 65535.
    * - ``s+2``, ``s+3``
      - Multiplies ``KP * |E|`` and ``KI * |E|`` issued, with PI_GAIN of the issue cycle. No issue
        takes place in a cycle in which the step is dropped.
    * - ``s+4``
      - ``P = sign(E) * KP * |E|``.
    * - ``s+5``
-     - ``I = A(s+5) - P' + sign(E) * KI * |E|``.
+     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``F`` is 1 and ``K > 0``.
+       ``I = A(s+5) - P' + K``.
    * - ``s+6``
-     - ``U = min(FRAC_MAX << 12, max(FRAC_MIN << 12, I + P))``, ``P' = P`` and ``SP = SP1``.
+     - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``.
    * - ``s+8``
-     - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a tightening step shows in
-       ``loop_if.frac`` in this cycle.
+     - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a step that lowers the budget shows in
+       ``loop_if.budget`` in this cycle.
 
 For a step whose source is ``SRC_NONE`` nothing is multiplied and only ``SP = SP1`` is written
-in ``s+6``. Every intermediate fits without saturation: ``|P|`` and the integral term are below
-2^32, and ``I + P`` below 2^34. FRAC_MIN and FRAC_MAX are the values in cycle ``s+6``.
+in ``s+6``. Every intermediate fits without saturation: ``|P|`` and ``|K|`` are below 2^32, and
+``I + P`` below 2^34. BUDGET_MIN and BUDGET_MAX are the values in cycle ``s+6``.
 
-In real numbers the step is a positional PI whose integrator is rebased on the applied fraction
-(back-calculation with unit tracking gain). With ``a`` the applied fraction and ``e`` the error,
+In real numbers, with ``a`` the applied budget and ``e`` the error in mW, the step is a positional
+PI whose integrator is rebased on the applied budget (back-calculation with unit tracking gain):
 
 .. math::
 
-   I_n = a_n - p_{n-1} + \frac{K_I}{4096} e_n,\qquad
-   p_n = \frac{K_P}{4096} e_n,\qquad
-   u_n = \mathrm{clip}(I_n + p_n,\ \mathrm{FRAC\_MIN},\ \mathrm{FRAC\_MAX})
+   I_n = a_n - p_{n-1} + k_I e_n,\qquad
+   p_n = k_P e_n,\qquad
+   u_n = \mathrm{clip}(I_n + p_n,\ \mathrm{BUDGET\_MIN},\ \mathrm{BUDGET\_MAX}),\qquad
+   k_I = \frac{K_I}{4096},\ k_P = \frac{K_P}{4096}
 
-When the previous output was applied in full (``a_n = u_{n-1}``, not limited by the clip, the ramp
-or ``H``), this is ``I_n = I_{n-1} + K_I e_n / 4096``, the plain integrator. Otherwise the
-integrator is corrected by ``a_n - u_{n-1}`` and neither the ramp, the saturation nor a tighter
-source winds it up.
+When the previous output was applied in full (``a_n = u_{n-1}``, not limited by the clip or the
+ramp), this is ``I_n = I_{n-1} + k_I e_n``, the plain integrator. Otherwise the integrator is
+corrected by ``a_n - u_{n-1}``, so neither the ramp nor the saturation winds it up.
+
+Freeze
+^^^^^^
+
+The integrator must not rise while the credit is not what holds the power down. ``F`` says so for
+the period that the step's counts come from: the credit withheld nothing in it (``WC = 0``, so the
+traffic stayed below the budget), or other throttles withheld more than the credit (``WO > WC``, a
+tighter limit, the emergency permits or the thermal steps hold the traffic). A frozen step keeps a
+falling integral term and drops a rising one. A lull that fills the credit does not freeze the step
+as long as the credit withheld something elsewhere in the period.
+
+A step takes ``WC`` and ``WO`` as they are in its start cycle ``s``, that is the counts of the last
+period that ended before ``s``. A step that a source switch starts therefore uses the counts of the
+last completed period, like the one that ``est_valid`` starts, and the counts are not cleared by
+the switch. A step that starts in a ``period_end`` cycle uses the period before it.
 
 Entry, safe level and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-While MODE bit 2 is clear, or while ``pwr_src`` is ``SRC_NONE``, the controller tracks: ``U`` takes
-the value that ``A`` takes in the next cycle and ``P'`` is 0. While MODE bit 2 is clear ``SP`` also
-takes PWR_LIMIT in every cycle and no step runs (a step in progress is dropped). So at entry, and on
-leaving the safe level, the output equals the applied fraction and the integrator starts from it
-(``I = A``, ``P' = 0``). Entry therefore gives no bump, and from the safe level the loop starts at
-SAFE_FRAC.
+Cycle ``t`` is an entry cycle when ``MODE2`` is 1 in ``t`` and 0 in ``t-1``. The unit keeps
+``MODE2`` of the previous cycle in a flop that resets to 0, so a ``MODE2`` of 1 in cycle 1 is an
+entry too. In an entry cycle, with
 
-``loop_if.safe`` in cycle ``t+1`` is MODE bit 2 and ``pwr_src == SRC_NONE`` of cycle ``t``. The safe
-level itself enters ``R`` in cycle ``t``, so with a lower SAFE_FRAC ``loop_if.frac`` shows it in
+.. math::
+
+   B_E(t) = \mathrm{clip}(\mathit{est\_cmd\_mw}(t),\ \mathrm{BUDGET\_MIN},\ \mathrm{BUDGET\_MAX})
+
+the budget takes ``A(t+1) = min(A(t), B_E(t) << 12)`` (see `Applied budget`_), so the loop starts
+from the command power of the last completed period, or from where the ramp of an earlier exit has
+got to if that is lower. ``SP`` keeps its tracking of PWR_LIMIT. The credit starts at zero, because
+it is held at zero while it is not in force. If it is still in force from an earlier exit it keeps
+its level.
+
+While ``MODE2`` is 0, or ``pwr_src`` is ``SRC_NONE``, and in an entry cycle, the controller tracks:
+``U(t+1) = A(t+1)`` and ``P'(t+1) = 0``. While ``MODE2`` is 0 ``SP`` also takes PWR_LIMIT in every
+cycle and no step runs (a step in progress is dropped). So at entry, and on leaving the safe level,
+the output equals the applied budget and the integrator starts from it (``I = A``, ``P' = 0``).
+Entry therefore gives no bump, and from the safe level the loop starts at SAFE_BUDGET.
+
+``loop_if.safe`` in cycle ``t+1`` is ``MODE2`` and ``pwr_src == SRC_NONE`` of cycle ``t``. The safe
+level itself enters ``R`` in cycle ``t``, so with a lower SAFE_BUDGET ``loop_if.budget`` shows it in
 cycle ``t+1`` too.
 
-After reset ``A`` and ``U`` are 0xFFFF000, ``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), and
-no step is pending or in progress.
+After reset ``A``, ``U`` and ``AC`` are 0xFFFF000, the refill is 3,276,750, ``in_force`` is 0,
+``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), the withhold counts are 0 and no step is
+pending or in progress.
 
 Source switch
 ^^^^^^^^^^^^^
@@ -1571,10 +1641,11 @@ Source switch
 A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
 to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The mean
 restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
-also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that. When that step tightens the fraction, the scale multiply is issued in ``s+8`` (the
-controller does not issue then) and the limits change on ``limit_if`` in ``s+13``. With the
-telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the estimator is in control of
-the limits within STALE + 15 cycles.
+also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that.
+When the switch step lowers the budget, ``loop_if.budget`` changes in ``s+8``, the conversion is
+issued in ``s+8`` (the controller does not issue then) and ``ecredit_if.refill`` changes in
+``s+11``. With the telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the
+estimator is in control of the refill within STALE + 13 cycles.
 
 The mean passes and the gain passes never meet on the multiplier. A gain pass in ``m+1`` or ``m+2``
 needs a step start in ``m-2`` to ``m``. With period ends at least 64 cycles apart only a source
@@ -1585,20 +1656,21 @@ asserts it.
 Gain rule
 ^^^^^^^^^
 
-Near its operating point we treat the DRAM power as linear in the applied fraction, with slope
-``G`` in milliwatts per unit fraction (the change of the period mean when ``f`` would go from 0 to
-65536). ``U`` is counted in units of 2^-28 of full scale, so an error of ``e`` mW moves the
-integral by ``KI * e`` of those units and the power by ``KI * G * e / 2^28``. The loop gains per
-period are therefore
+While the credit binds, command power over a period equals the budget, and the rest of the DRAM
+power (background, refresh within the budget, power-down) does not depend on it. The plant gain is
+therefore 1 mW of measured power per mW of budget, whatever the traffic mix. ``U`` is counted in
+units of 2^-12 mW, so an error of ``e`` mW moves the integral by ``KI * e`` of those units, and the
+loop gains per period are
 
 .. math::
 
-   k_I = \frac{K_I \, G}{2^{28}},\qquad k_P = \frac{K_P \, G}{2^{28}}
+   k_I = \frac{K_I}{4096},\qquad k_P = \frac{K_P}{4096}
 
-A step measures the period that ended 11 cycles earlier, and its fraction reaches ``limit_if``
-24 cycles after that period end. The activate sums then need about half a window to follow. With
-``N`` the estimation period and ``W`` the window, a share ``a = 1 - (24 + W/2) / N`` of the next
-period runs at the new fraction, and the error of the period means follows
+A step measures the period that ended 11 cycles earlier, and its budget reaches
+``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to DEPTH of
+stored energy beyond the new budget, which is small against the energy of a period. With ``N``
+the estimation period, a share ``a = 1 - 22 / N`` of the next period runs at the new budget, and the
+error of the period means follows
 
 .. math::
 
@@ -1606,39 +1678,38 @@ period runs at the new fraction, and the error of the period means follows
              - (1 - a)\,(k_I e_{n-1} + k_P (e_{n-1} - e_{n-2}))
 
 With ``a`` near 1 and ``k_P = 0`` the error falls by ``1 - k_I`` per period, without overshoot up to
-``k_I = 1``. The proportional term only adds a root near ``-k_P`` in this plant, so it rings and
-does not speed anything up. Noise in the period mean reaches the power scaled by about
-``sqrt(k_I / (2 - k_I))``. We therefore set the gains as follows:
+``k_I = 1``. The proportional term only adds a root near ``-k_P``, so it rings and does not speed
+anything up. Noise in the period mean reaches the power scaled by about ``sqrt(k_I / (2 - k_I))``.
+We set the gains as follows, for every traffic mix:
 
-- ``N`` is at least ``5 * (24 + W/2)``, so ``a`` is at least 0.8;
-- ``KI = 2^27 / G_max``, which gives ``k_I = 0.5`` at the steepest slope expected and keeps
-  ``k_I`` at or below 1 while the real slope is within twice the estimate;
-- ``KP = KI / 8``, so the ring stays below 2 % of the error;
+- ``N`` is at least five times the loop delay (about 110 cycles) and a whole number of windows;
+- ``KI = 0x0800``, so ``k_I = 0.5``;
+- ``KP = KI / 8 = 0x0100``, so ``k_P = 0.0625`` and the ring stays below 2 % of the error;
 - after the setpoint ramp (``ceil(|ΔL| / SETPOINT_STEP)`` steps) an error ``e_0`` falls below 3 %
   of the limit ``L`` within ``log(0.03 L / e_0) / log(1 - k_I)`` periods.
 
-``G`` comes from the energy weights and the traffic. When the read rate binds, as with read
-traffic at a high row-hit rate, the fraction ``x`` lets ``4x`` reads and about ``4x * ACT/RD`` activates
-per cycle through the channel, so ``G = 0.32 * 4 * (EW_CMD0.RD + (ACT/RD) * EW_CMD0.ACT)`` mW. With
-RD at 3000 pJ, ACT at 4000 pJ and 0.57 activates per read this gives ``G = 6758`` mW, ``KI =
-0x4D95`` and ``KP = 0x09B3``. With the reset weights and reads, writes and activates all at their
-scaled rates, ``G`` is at most ``0.32 * 4 * (1200 + 1400 + 2000) = 5888`` mW, which gives
-``KI = 0x5900`` and ``KP = 0x0B20``. Note that ``G`` falls toward 0 where no scaled limit binds,
-so the loop is slowest just below the uncapped power.
+These are the reset values of PI_GAIN. While the credit does not bind the plant gain is 0, and the
+freeze keeps the integrator from rising meanwhile.
 
 Checking against a model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A floating-point model in double precision that applies the step equations above with the same
-gains, clip limits, setpoint ramp and measured powers, and models ``A`` with the ramp rule (fed the
-same ``bucket_end`` cycles and the same ``H``), computes every value on the same 2^-12 grid without
-rounding. At every ``loop_if.update`` it then matches exactly:
-``model_A - 1 < loop_if.frac <= model_A``. We state the tolerance as 1 LSB of ``loop_if.frac``.
+Every value of the unit is an integer, and a model written from the rules above in integer
+arithmetic matches ``A``, ``U``, ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``safe``
+and ``update`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
+sources, estimates, withhold counts and register values, and it places the refill conversions in
+the cycles in which the controller leaves the multiplier free.
+
+A model in double precision that works in milliwatts (``A / 4096``) also computes every value
+without rounding, since every product is below 2^32 units of 2^-12 mW. We state the model check
+tolerance as 1 LSB of ``loop_if.budget`` at every ``loop_if.update``:
+``model_A - 1 < loop_if.budget <= model_A``, which a model without rounding meets with
+``loop_if.budget = floor(model_A)``. The refill is checked exactly against
+``floor(A_c * 25 / 2^11)``, with ``A_c`` the budget of the last conversion.
 
 The period mean model is integer and cycle exact from the rules for ``S``, ``T``, ``Q``, ``MP``,
 ``W`` and ``V``, and it gives the ``M`` that the controller model takes. The combiner model is
-integer and cycle exact from the equations for ``T``, ``L``, ``A`` and the scale buffer, with the
-multiplier taken by the controller in the cycles of its mean and gain passes.
+integer and cycle exact from the equations for ``T`` and ``L``.
 
 Bound checker
 ~~~~~~~~~~~~~
@@ -1649,12 +1720,16 @@ tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
 - a limit that rises from ``t-1`` to ``t`` does so in a ``bucket_end`` cycle ``t-1``, by at most
   its step of cycle ``t-1``;
 - while the emergency level was 1 in ``t-1`` no limit is above its emergency value of ``t-1``;
-- at an update with no commit or source switch in the 8 cycles before it, while MODE bit 2 is set
-  and ``pwr_src`` is usable, the output ``U`` is within FRAC_MIN to FRAC_MAX. From then until the
-  next commit, source switch, safe level or clear MODE bit 2, ``loop_if.frac`` is not above
-  FRAC_MAX and does not fall while it is below FRAC_MIN;
+- at an update with no commit or source switch in the 8 cycles before it, while ``MODE2`` is 1 and
+  ``pwr_src`` is usable, the output ``U`` is within BUDGET_MIN to BUDGET_MAX;
+- ``A`` never exceeds 0xFFFF000, and ``A(t) > A(t-1)`` only after a ``bucket_end`` cycle ``t-1``
+  that was not an entry cycle, by at most BUDGET_STEP of ``t-1`` and to at most ``R(t-1)``;
+- the refill equals ``floor(A_c * 25 / 2^11)`` for the ``A_c`` of the last conversion issued at
+  least three cycles earlier, and a conversion is issued in every cycle in which ``A`` differs from
+  the remembered ``AC`` and the controller leaves the multiplier free;
+- ``in_force`` follows its equation, with ``PEAK`` of cycle ``t-1``;
 - the multiplier answers every issue two cycles later with the same tag and the exact product, and
-  no two of the gain passes, the mean passes and the combiner issue in the same cycle;
+  no two of the gain passes, the mean passes and the refill conversion issue in the same cycle;
 - a new ``MP`` of a period that ran exactly EST_PERIOD cycles with no commit in it lies between the
   smallest ``pwr_raw`` of the period less 16 and the largest.
 
