@@ -1,24 +1,12 @@
-// Limit combiner: applied fraction, scale buffer, minimum over the sources and limit ramps.
+// Limit combiner: minimum over the static, bandwidth and thermal sources, limit ramps and clamp.
 module tq_cap_combine
   import tq_pkg::*;
-  import tq_cap_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-           tq_cfg_if.unit                  cfg_if,
-           tq_therm_if.unit                therm_if,
-           tq_limit_if.loop                limit_if,
-    input  logic            [  FINE_W-1:0] request,       // fraction asked for by the controller
-    output logic            [  FINE_W-1:0] applied,
-    output logic            [  FINE_W-1:0] applied_next,
-    input  logic                           ctrl_issue,    // the controller holds the multiplier
-    output logic                           scale_valid,
-    output logic            [MULT_A_W-1:0] scale_a,
-    output logic            [MULT_B_W-1:0] scale_b,
-    output mult_tag_t                      scale_tag,
-    input  logic                           mult_valid,
-    input  logic            [  PROD_W-1:0] mult_product,
-    input  mult_tag_t                      mult_tag
+    input logic            clk,
+    input logic            rst_n,
+          tq_cfg_if.unit   cfg_if,
+          tq_therm_if.unit therm_if,
+          tq_limit_if.loop limit_if
 );
 
   // Every limit sits in one flat list, rates zero-extended, so the ramp logic is shared.
@@ -31,9 +19,6 @@ module tq_cap_combine
   localparam int unsigned NUM_LIMITS = WR_BASE + NUM_SUBCH;
 
   localparam int unsigned WINDOW_SHIFT = $clog2(NUM_BUCKETS);
-  localparam int unsigned RATE_SHIFT = FRAC_W - $clog2(int'(RATE_FULL));  // fraction to rate
-  localparam int unsigned STEP_SHIFT = RATE_SHIFT + GUARD_W;
-  localparam int unsigned RAMP_SUM_W = FINE_W + 2;
   localparam int unsigned THERM_INDEX_W = $clog2(THERM_STEPS);
 
   localparam logic [LIMIT_W-1:0] RESET_WINDOW =
@@ -41,16 +26,6 @@ module tq_cap_combine
 
   function automatic logic [LIMIT_W-1:0] lower(logic [LIMIT_W-1:0] a, logic [LIMIT_W-1:0] b);
     return (a < b) ? a : b;
-  endfunction
-
-  // Ceiling of q / 2^shift, at least 1
-  function automatic logic [LIMIT_W-1:0] scaled(logic [SHORT_PROD_W-1:0] q, int unsigned shift);
-    logic [SHORT_PROD_W-1:0] whole;
-    logic [SHORT_PROD_W-1:0] rest;
-    whole = q >> shift;
-    rest  = q & ((SHORT_PROD_W'(1'b1) << shift) - 1'b1);
-    whole = whole + SHORT_PROD_W'(rest != '0);
-    return (whole == '0) ? LIMIT_W'(1) : LIMIT_W'(whole);
   endfunction
 
   // CEILINGS, STEPS AND EMERGENCY VALUES
@@ -87,80 +62,6 @@ module tq_cap_combine
     end
   end
 
-  // APPLIED FRACTION
-  logic [FINE_W-1:0] applied_q;
-  logic [RAMP_SUM_W-1:0] applied_raised;
-  logic [NUM_LIMITS-1:0] held;
-  logic power_holds;
-
-  // The fraction rises only while the power cap holds some limit, so the integrator cannot wind up
-  // behind a tighter source or the emergency clamp.
-  assign applied_raised = RAMP_SUM_W'(applied_q) +
-                          (RAMP_SUM_W'(cfg_if.cfg.ramp_rate) << STEP_SHIFT);
-
-  always_comb begin
-    if (request <= applied_q) applied_next = request;
-    else if (cfg_if.bucket_end && power_holds)
-      applied_next = (applied_raised < RAMP_SUM_W'(request)) ? FINE_W'(applied_raised) : request;
-    else applied_next = applied_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) applied_q <= FINE_FULL;
-    else applied_q <= applied_next;
-  end
-
-  assign applied = applied_q;
-
-  // SCALE MULTIPLY
-  logic [FRAC_W-1:0] frac;
-  logic [FRAC_W-1:0] issued_frac_q;
-  logic [BUCKET_LEN_W-1:0] issued_len_q;
-
-  assign frac = applied_q[FINE_W-1:GUARD_W];
-  assign scale_valid = (frac != issued_frac_q || cfg_if.cfg.bucket_len != issued_len_q) &&
-                       !ctrl_issue;
-  assign scale_a = frac;
-  assign scale_b = MULT_B_W'(window);
-  assign scale_tag = '{kind: TAG_SCALE, frac: frac};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issued_frac_q <= '1;
-      issued_len_q  <= tq_csr_pkg::CFG_RESET.bucket_len;
-    end else if (scale_valid) begin
-      issued_frac_q <= frac;
-      issued_len_q  <= cfg_if.cfg.bucket_len;
-    end
-  end
-
-  // SCALE BUFFER
-  // The scale product fits the short width, and wide products belong to the period mean.
-  logic [SHORT_PROD_W-1:0] scale_product;
-  logic                    unused_product;
-
-  assign scale_product  = mult_product[SHORT_PROD_W-1:0];
-  assign unused_product = ^mult_product[PROD_W-1:SHORT_PROD_W];
-
-  logic [LIMIT_W-1:0] power_rank_q;
-  logic [LIMIT_W-1:0] power_subch_q;
-  logic [LIMIT_W-1:0] power_chan_q;
-  logic [LIMIT_W-1:0] power_rate_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      power_rank_q  <= RESET_WINDOW;
-      power_subch_q <= RESET_WINDOW << 1;
-      power_chan_q  <= RESET_WINDOW << 2;
-      power_rate_q  <= LIMIT_W'(RATE_FULL);
-    end else if (mult_valid && mult_tag.kind == TAG_SCALE) begin
-      power_rank_q  <= scaled(scale_product, FRAC_W);
-      power_subch_q <= scaled(scale_product, FRAC_W - 1);
-      power_chan_q  <= scaled(scale_product, FRAC_W - 2);
-      power_rate_q  <= scaled(SHORT_PROD_W'(mult_tag.frac), RATE_SHIFT);
-    end
-  end
-
   // THERMAL LIMITS PER DIMM
   logic [NUM_DIMMS-1:0][LIMIT_W-1:0] therm_act;
   logic [NUM_DIMMS-1:0][LIMIT_W-1:0] therm_rd;
@@ -181,18 +82,11 @@ module tq_cap_combine
   end
 
   // TARGETS
-  // Each source gives a value for every limit, its ceiling when disabled, and a balanced minimum
-  // of the four keeps the stage to two compare levels.
-  logic power_on;
+  // Each source gives a value for every limit, its ceiling when disabled.
   logic [NUM_LIMITS-1:0][LIMIT_W-1:0] static_value;
   logic [NUM_LIMITS-1:0][LIMIT_W-1:0] therm_value;
-  logic [NUM_LIMITS-1:0][LIMIT_W-1:0] power_value;
   logic [NUM_LIMITS-1:0][LIMIT_W-1:0] target;
   logic [NUM_LIMITS-1:0][LIMIT_W-1:0] target_q;
-  logic [NUM_LIMITS-1:0][LIMIT_W-1:0] power_value_q;
-  logic power_used_q;
-
-  assign power_on = cfg_if.cfg.mode[MODE_PWRCAP];
 
   always_comb begin
     logic budget_on;
@@ -204,54 +98,31 @@ module tq_cap_combine
       for (int r = 0; r < NUM_RANKS; r++) begin
         static_value[s*NUM_RANKS+r] = budget_on ? cfg_if.cfg.rank_act_limit[s][r] : window;
         therm_value[s*NUM_RANKS+r]  = therm_act[r/RANKS_PER_DIMM];
-        power_value[s*NUM_RANKS+r]  = power_rank_q;
       end
       static_value[SUBCH_BASE+s] = budget_on ? cfg_if.cfg.subch_act_limit[s] : window << 1;
       therm_value[SUBCH_BASE+s] = window << 1;
-      power_value[SUBCH_BASE+s] = power_subch_q;
       static_value[RD_BASE+s] = bandwidth_on ? LIMIT_W'(cfg_if.cfg.rd_rate[s]) :
                                 LIMIT_W'(RATE_FULL);
       therm_value[RD_BASE+s] = lower(therm_rd[0], therm_rd[1]);
-      power_value[RD_BASE+s] = power_rate_q;
       static_value[WR_BASE+s] = bandwidth_on ? LIMIT_W'(cfg_if.cfg.wr_rate[s]) :
                                 LIMIT_W'(RATE_FULL);
       therm_value[WR_BASE+s] = lower(therm_wr[0], therm_wr[1]);
-      power_value[WR_BASE+s] = power_rate_q;
     end
     static_value[CHAN_INDEX] = budget_on ? cfg_if.cfg.chan_act_limit : window << 2;
     therm_value[CHAN_INDEX]  = window << 2;
-    power_value[CHAN_INDEX]  = power_chan_q;
 
     for (int i = 0; i < NUM_LIMITS; i++) begin
-      logic [LIMIT_W-1:0] fixed_min;
-      logic [LIMIT_W-1:0] moving_min;
-      fixed_min  = lower(ceiling[i], static_value[i]);
-      moving_min = lower(therm_value[i], power_on ? power_value[i] : ceiling[i]);
-      target[i]  = lower(fixed_min, moving_min);
+      target[i] = lower(lower(ceiling[i], static_value[i]), therm_value[i]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_LIMITS; i++) target_q[i] <= ceiling_at_reset(i);
-      power_used_q <= 1'b0;
     end else begin
-      target_q     <= target;
-      power_used_q <= power_on;
+      target_q <= target;
     end
   end
-
-  always_ff @(posedge clk) power_value_q <= power_value;
-
-  // POWER CAP IN EFFECT
-  always_comb begin
-    for (int i = 0; i < NUM_LIMITS; i++) begin
-      held[i] = power_used_q && target_q[i] == power_value_q[i] &&
-                (!therm_if.emergency || EMER_W'(power_value_q[i]) <= emer_value[i]);
-    end
-  end
-
-  assign power_holds = !power_on || held != '0;
 
   // RAMPED LIMITS
   logic [NUM_LIMITS-1:0][LIMIT_W-1:0] limit_q;

@@ -1,4 +1,4 @@
-// Power loop unit: period mean, PI controller and limit combiner on one shared multiplier.
+// Power loop unit: period mean, PI budget controller, credit refill and limit combiner.
 module tq_cap_loop
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -10,6 +10,7 @@ module tq_cap_loop
     tq_energy_if.unit energy_if,
     tq_therm_if.unit therm_if,
     tq_limit_if.loop limit_if,
+    tq_ecredit_if.loop ecredit_if,
     tq_loop_if.loop loop_if
 );
 
@@ -17,11 +18,11 @@ module tq_cap_loop
   logic                     mean_valid;
   logic      [MULT_A_W-1:0] mean_a;
   logic      [MULT_B_W-1:0] mean_b;
-  mult_tag_t                mean_tag;
+  mult_tag_e                mean_tag;
   logic                     mean_usable;
   logic      [    MW_W-1:0] mean_mw;
   logic      [  PROD_W-1:0] product;
-  mult_tag_t                product_tag;
+  mult_tag_e                product_tag;
   logic                     product_valid;
 
   tq_cap_mean u_mean (
@@ -43,13 +44,14 @@ module tq_cap_loop
   );
 
   // CONTROLLER
-  logic      [  FINE_W-1:0] request;
-  logic      [  FINE_W-1:0] applied;
-  logic      [  FINE_W-1:0] applied_next;
+  logic      [BUDGET_W-1:0] request;
+  logic      [BUDGET_W-1:0] applied;
+  logic      [BUDGET_W-1:0] applied_next;
+  logic                     entry;
   logic                     pi_valid;
   logic      [MULT_A_W-1:0] pi_a;
   logic      [MULT_B_W-1:0] pi_b;
-  mult_tag_t                pi_tag;
+  mult_tag_e                pi_tag;
 
   tq_cap_pi u_pi (
       .clk         (clk),
@@ -59,6 +61,9 @@ module tq_cap_loop
       .energy_if   (energy_if),
       .mean_usable (mean_usable),
       .mean_mw     (mean_mw),
+      .credit_held (ecredit_if.credit_held),
+      .other_held  (ecredit_if.other_held),
+      .entry       (entry),
       .applied     (applied),
       .applied_next(applied_next),
       .request     (request),
@@ -71,40 +76,55 @@ module tq_cap_loop
       .mult_product(product)
   );
 
-  // COMBINER
-  logic                     scale_valid;
-  logic      [MULT_A_W-1:0] scale_a;
-  logic      [MULT_B_W-1:0] scale_b;
-  mult_tag_t                scale_tag;
+  // APPLIED BUDGET AND REFILL
+  logic                      conv_valid;
+  logic      [ MULT_A_W-1:0] conv_a;
+  logic      [ MULT_B_W-1:0] conv_b;
+  mult_tag_e                 conv_tag;
+  logic      [EREFILL_W-1:0] refill;
+  logic                      in_force;
 
-  tq_cap_combine u_combine (
+  tq_cap_budget u_budget (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_if      (cfg_if),
-      .therm_if    (therm_if),
-      .limit_if    (limit_if),
+      .est_cmd_mw  (energy_if.est_cmd_mw),
       .request     (request),
       .applied     (applied),
       .applied_next(applied_next),
+      .entry       (entry),
       .ctrl_issue  (pi_valid || mean_valid),
-      .scale_valid (scale_valid),
-      .scale_a     (scale_a),
-      .scale_b     (scale_b),
-      .scale_tag   (scale_tag),
+      .conv_valid  (conv_valid),
+      .conv_a      (conv_a),
+      .conv_b      (conv_b),
+      .conv_tag    (conv_tag),
       .mult_valid  (product_valid),
       .mult_product(product),
-      .mult_tag    (product_tag)
+      .mult_tag    (product_tag),
+      .refill      (refill),
+      .in_force    (in_force)
+  );
+
+  // COMBINER
+  tq_cap_combine u_combine (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if),
+      .therm_if(therm_if),
+      .limit_if(limit_if)
   );
 
   // SHARED MULTIPLIER
-  // The controller's gain and mean passes never meet, and the combiner waits for a free cycle.
+  // The controller's gain and mean passes never meet, and the refill conversion waits for a free
+  // cycle.
   logic                     mult_valid;
   logic      [MULT_A_W-1:0] mult_a;
   logic      [MULT_B_W-1:0] mult_b;
-  mult_tag_t                mult_tag;
+  mult_tag_e                mult_tag;
+  logic      [   TAG_W-1:0] product_kind;
 
   always_comb begin
-    mult_valid = pi_valid || mean_valid || scale_valid;
+    mult_valid = pi_valid || mean_valid || conv_valid;
     if (pi_valid) begin
       mult_a   = pi_a;
       mult_b   = pi_b;
@@ -114,9 +134,9 @@ module tq_cap_loop
       mult_b   = mean_b;
       mult_tag = mean_tag;
     end else begin
-      mult_a   = scale_a;
-      mult_b   = scale_b;
-      mult_tag = scale_tag;
+      mult_a   = conv_a;
+      mult_b   = conv_b;
+      mult_tag = conv_tag;
     end
   end
 
@@ -133,9 +153,15 @@ module tq_cap_loop
       .in_tag   (mult_tag),
       .out_valid(product_valid),
       .product  (product),
-      .out_tag  (product_tag)
+      .out_tag  (product_kind)
   );
 
-  assign loop_if.frac = applied[FINE_W-1:GUARD_W];
+  assign product_tag         = mult_tag_e'(product_kind);
+
+  // OUTPUTS
+  assign loop_if.budget      = applied[BUDGET_W-1:GUARD_W];
+  assign loop_if.in_force    = in_force;
+  assign ecredit_if.in_force = in_force;
+  assign ecredit_if.refill   = refill;
 
 endmodule

@@ -12,10 +12,10 @@ module tq_cap_mean
     output logic                     mult_valid,
     output logic      [MULT_A_W-1:0] mult_a,
     output logic      [MULT_B_W-1:0] mult_b,
-    output mult_tag_t                mult_tag,
+    output mult_tag_e                mult_tag,
     input  logic                     product_valid,
     input  logic      [  PROD_W-1:0] product,
-    input  mult_tag_t                product_tag,
+    input  mult_tag_e                product_tag,
     output logic                     mean_usable,
     output logic      [    MW_W-1:0] mean_mw
 );
@@ -74,7 +74,7 @@ module tq_cap_mean
   assign mult_valid = low_due_q || high_due_q;
   assign mult_a = high_due_q ? recip_q[RECIP_W-1:RECIP_HALF_W] : recip_q[RECIP_HALF_W-1:0];
   assign mult_b = total_q;
-  assign mult_tag = '{kind: high_due_q ? TAG_MEAN_HIGH : TAG_MEAN_LOW, frac: '0};
+  assign mult_tag = high_due_q ? TAG_MEAN_HIGH : TAG_MEAN_LOW;
 
   // QUOTIENT
   // The low product adds only its carry above bit 15, so (high + (low >> 16)) >> 16 equals
@@ -86,8 +86,8 @@ module tq_cap_mean
   logic [       MEAN_SUM_W-1:0] quotient_q;
   logic                         quotient_ready_q;
 
-  assign low_ready    = product_valid && product_tag.kind == TAG_MEAN_LOW;
-  assign high_ready   = product_valid && product_tag.kind == TAG_MEAN_HIGH;
+  assign low_ready    = product_valid && product_tag == TAG_MEAN_LOW;
+  assign high_ready   = product_valid && product_tag == TAG_MEAN_HIGH;
   assign quotient_sum = (PROD_W + 1)'(product) + (PROD_W + 1)'(low_q);
 
   always_ff @(posedge clk) begin
@@ -127,8 +127,7 @@ module tq_cap_mean
 
   // Bits below the milliwatt are dropped, and the quotient never reaches the top bits
   logic unused_bits;
-  assign unused_bits = ^{product[MEAN_SHIFT-1:0], quotient_sum[PROD_W],
-                         quotient_sum[MEAN_SHIFT-1:0], product_tag.frac};
+  assign unused_bits = ^{product[MEAN_SHIFT-1:0], quotient_sum[PROD_W], quotient_sum[MEAN_SHIFT-1:0]};
 
   assign mean_usable = usable_q;
   assign mean_mw = mean_q;

@@ -1,4 +1,4 @@
-// PI power controller, stepped once per estimation period on the mean power of the period.
+// PI controller of the command-power budget, stepped once per estimation period on the mean power.
 module tq_cap_pi
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -10,15 +10,18 @@ module tq_cap_pi
            tq_energy_if.unit                energy_if,
     input  logic                            mean_usable,
     input  logic             [    MW_W-1:0] mean_mw,
-    input  logic             [  FINE_W-1:0] applied,
-    input  logic             [  FINE_W-1:0] applied_next,
-    output logic             [  FINE_W-1:0] request,
+    input  logic             [ EHELD_W-1:0] credit_held,
+    input  logic             [ EHELD_W-1:0] other_held,
+    input  logic                            entry,         // first cycle with the power cap on
+    input  logic             [BUDGET_W-1:0] applied,
+    input  logic             [BUDGET_W-1:0] applied_next,
+    output logic             [BUDGET_W-1:0] request,
     output logic                            safe,
     output logic                            update,
     output logic                            mult_valid,
     output logic             [MULT_A_W-1:0] mult_a,
     output logic             [MULT_B_W-1:0] mult_b,
-    output mult_tag_t                       mult_tag,
+    output mult_tag_e                       mult_tag,
     input  logic             [  PROD_W-1:0] mult_product
 );
 
@@ -84,12 +87,50 @@ module tq_cap_pi
     else setpoint_moved = limit_mw;
   end
 
+  // WITHHOLD COUNTS PER PERIOD
+  // Counted in every mode, and kept across a source switch, so a step always finds the counts
+  // of the last completed period.
+  logic [HELD_SUM_W-1:0] credit_sum_q;
+  logic [HELD_SUM_W-1:0] other_sum_q;
+  logic [HELD_SUM_W-1:0] credit_sum;
+  logic [HELD_SUM_W-1:0] other_sum;
+  logic [HELD_SUM_W-1:0] credit_total_q;
+  logic [HELD_SUM_W-1:0] other_total_q;
+
+  assign credit_sum = held_add(credit_sum_q, credit_held);
+  assign other_sum  = held_add(other_sum_q, other_held);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_sum_q   <= '0;
+      other_sum_q    <= '0;
+      credit_total_q <= '0;
+      other_total_q  <= '0;
+    end else if (cfg_if.period_end) begin
+      credit_sum_q   <= '0;
+      other_sum_q    <= '0;
+      credit_total_q <= credit_sum;
+      other_total_q  <= other_sum;
+    end else begin
+      credit_sum_q <= credit_sum;
+      other_sum_q  <= other_sum;
+    end
+  end
+
+  function automatic logic [HELD_SUM_W-1:0] held_add(logic [HELD_SUM_W-1:0] total,
+                                                     logic [EHELD_W-1:0] count);
+    logic [HELD_SUM_W:0] raw;
+    raw = (HELD_SUM_W + 1)'(total) + (HELD_SUM_W + 1)'(count);
+    return raw[HELD_SUM_W] ? '1 : raw[HELD_SUM_W-1:0];
+  endfunction
+
   // SAMPLE AT START
   // A switch step and a period without a usable mean take the estimator's last completed period.
   pwr_src_e            step_source_q;
   logic                mean_taken;
   logic     [MW_W-1:0] measured_q;
   logic     [MW_W-1:0] setpoint_next_q;
+  logic                freeze_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) step_source_q <= SRC_NONE;
@@ -102,6 +143,7 @@ module tq_cap_pi
     if (start) begin
       measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
       setpoint_next_q <= setpoint_moved;
+      freeze_q        <= credit_total_q == '0 || other_total_q > credit_total_q;
     end
   end
 
@@ -124,53 +166,57 @@ module tq_cap_pi
                       step_source_q != SRC_NONE && power_on && !telem_if.src_switch;
   assign mult_a = (phase_q == PH_ISSUE_KP) ? cfg_if.cfg.kp : cfg_if.cfg.ki;
   assign mult_b = MULT_B_W'(error_mag_q);
-  assign mult_tag = '{kind: (phase_q == PH_ISSUE_KP) ? TAG_KP : TAG_KI, frac: '0};
+  assign mult_tag = (phase_q == PH_ISSUE_KP) ? TAG_KP : TAG_KI;
 
   // PROPORTIONAL AND INTEGRAL TERMS
   logic        [SHORT_PROD_W-1:0] gain_product;
   logic signed [      TERM_W-1:0] term;
+  logic signed [      TERM_W-1:0] integ_step;
   logic signed [      TERM_W-1:0] prop_q;
   logic signed [      TERM_W-1:0] prop_last_q;
   logic signed [       SUM_W-1:0] integ_q;
   logic signed [       SUM_W-1:0] sum;
-  logic signed [       SUM_W-1:0] floor_fine;
-  logic signed [       SUM_W-1:0] ceil_fine;
-  logic        [      FINE_W-1:0] output_fine;
-  logic        [      FINE_W-1:0] output_q;
+  logic signed [       SUM_W-1:0] floor_budget;
+  logic signed [       SUM_W-1:0] ceil_budget;
+  logic        [    BUDGET_W-1:0] output_budget;
+  logic        [    BUDGET_W-1:0] output_q;
 
   assign gain_product = mult_product[SHORT_PROD_W-1:0];
   assign term = error_neg_q ? -$signed({1'b0, gain_product}) : $signed({1'b0, gain_product});
 
+  // A frozen step drops a rising integral term and keeps a falling one.
+  assign integ_step = (freeze_q && !error_neg_q) ? '0 : term;
+
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE_KP) prop_q <= term;
     if (phase_q == PH_TAKE_KI)
-      integ_q <= $signed(SUM_W'(applied)) - SUM_W'(prop_last_q) + SUM_W'(term);
+      integ_q <= $signed(SUM_W'(applied)) - SUM_W'(prop_last_q) + SUM_W'(integ_step);
   end
 
   // OUTPUT SATURATION
-  assign sum        = integ_q + SUM_W'(prop_q);
-  assign floor_fine = $signed(SUM_W'({cfg_if.cfg.frac_min, GUARD_W'(0)}));
-  assign ceil_fine  = $signed(SUM_W'({cfg_if.cfg.frac_max, GUARD_W'(0)}));
+  assign sum          = integ_q + SUM_W'(prop_q);
+  assign floor_budget = $signed(SUM_W'({cfg_if.cfg.budget_min, GUARD_W'(0)}));
+  assign ceil_budget  = $signed(SUM_W'({cfg_if.cfg.budget_max, GUARD_W'(0)}));
 
   always_comb begin
-    if (sum < floor_fine) output_fine = FINE_W'(floor_fine);
-    else if (sum > ceil_fine) output_fine = FINE_W'(ceil_fine);
-    else output_fine = FINE_W'(sum);
+    if (sum < floor_budget) output_budget = BUDGET_W'(floor_budget);
+    else if (sum > ceil_budget) output_budget = BUDGET_W'(ceil_budget);
+    else output_budget = BUDGET_W'(sum);
   end
 
   // CONTROLLER STATE
-  // Outside a running loop the output follows the applied fraction, so entry is bumpless.
+  // Outside a running loop the output follows the applied budget, so entry is bumpless.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      output_q    <= FINE_FULL;
+      output_q    <= BUDGET_FULL;
       prop_last_q <= '0;
       setpoint_q  <= tq_csr_pkg::CFG_RESET.pwr_limit;
     end else begin
-      if (!power_on || no_source) begin
+      if (!power_on || no_source || entry) begin
         output_q    <= applied_next;
         prop_last_q <= '0;
       end else if (finish && step_source_q != SRC_NONE) begin
-        output_q    <= output_fine;
+        output_q    <= output_budget;
         prop_last_q <= prop_q;
       end
       if (!power_on) setpoint_q <= cfg_if.cfg.pwr_limit;
@@ -184,8 +230,8 @@ module tq_cap_pi
   logic update_q;
 
   always_comb begin
-    if (!power_on) request = FINE_FULL;
-    else if (no_source) request = {cfg_if.cfg.safe_frac, GUARD_W'(0)};
+    if (!power_on) request = BUDGET_FULL;
+    else if (no_source) request = {cfg_if.cfg.safe_budget, GUARD_W'(0)};
     else request = output_q;
   end
 
