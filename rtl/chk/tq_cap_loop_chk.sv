@@ -1,4 +1,4 @@
-// Bound checks of the power loop: limits, ramps, emergency clamp, fraction, mean and multiplier.
+// Bound checks of the power loop: limits, ramps, emergency clamp, budget, refill, mean and multiplier.
 module tq_cap_loop_chk
   import tq_pkg::*;
   import tq_cap_pkg::*;
@@ -21,22 +21,26 @@ module tq_cap_loop_chk
     input logic      [ACT_LIMIT_W-1:0]                                   chan_act_limit,
     input logic      [  NUM_SUBCH-1:0][     RATE_W-1:0]                  rd_rate,
     input logic      [  NUM_SUBCH-1:0][     RATE_W-1:0]                  wr_rate,
-    input logic      [     FRAC_W-1:0]                                   frac,
-    input logic                                                          safe,
+    input logic      [       MW_W-1:0]                                   est_cmd_mw,
+    input logic      [       MW_W-1:0]                                   budget,
+    input logic                                                          in_force,
+    input logic      [  EREFILL_W-1:0]                                   refill,
     input logic                                                          update,
-    input logic      [     FINE_W-1:0]                                   request,
+    input logic      [   BUDGET_W-1:0]                                   request,
+    input logic      [   BUDGET_W-1:0]                                   applied,
+    input logic                                                          entry,
     input logic                                                          mean_usable,
     input logic      [       MW_W-1:0]                                   mean_mw,
     input logic                                                          pi_valid,
     input logic                                                          mean_valid,
-    input logic                                                          scale_valid,
+    input logic                                                          conv_valid,
     input logic                                                          mult_valid,
     input logic      [   MULT_A_W-1:0]                                   mult_a,
     input logic      [   MULT_B_W-1:0]                                   mult_b,
-    input mult_tag_t                                                     mult_tag,
+    input mult_tag_e                                                     mult_tag,
     input logic                                                          product_valid,
     input logic      [     PROD_W-1:0]                                   product,
-    input mult_tag_t                                                     product_tag
+    input mult_tag_e                                                     product_tag
 );
 
   localparam int unsigned NUM_LIMITS = NUM_RANKS_TOTAL + 3 * NUM_SUBCH + 1;
@@ -135,14 +139,13 @@ module tq_cap_loop_chk
     end
   end
 
-  // FRACTION RANGE
+  // CONTROLLER OUTPUT RANGE
   // A step is judged only when no commit or source switch fell inside it.
-  logic [QUIET_W-1:0] quiet;
-  logic               power_on;
-  logic               checked_update;
-  logic               in_range_q;
-  logic [ FINE_W-1:0] floor_fine;
-  logic [ FINE_W-1:0] ceil_fine;
+  logic [ QUIET_W-1:0] quiet;
+  logic                power_on;
+  logic                checked_update;
+  logic [BUDGET_W-1:0] floor_budget;
+  logic [BUDGET_W-1:0] ceil_budget;
 
   always_ff @(posedge clk) begin
     if (!rst_n || commit || src_switch) quiet <= '0;
@@ -152,39 +155,172 @@ module tq_cap_loop_chk
   assign power_on = cfg.mode[MODE_PWRCAP];
   assign checked_update = update && power_on && pwr_src != SRC_NONE &&
                           quiet > QUIET_W'(STEP_CYCLES);
-  assign floor_fine = {cfg.frac_min, GUARD_W'(0)};
-  assign ceil_fine = {cfg.frac_max, GUARD_W'(0)};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || commit || src_switch || !power_on || safe) in_range_q <= 1'b0;
-    else if (checked_update) in_range_q <= 1'b1;
-  end
+  assign floor_budget = {cfg.budget_min, GUARD_W'(0)};
+  assign ceil_budget = {cfg.budget_max, GUARD_W'(0)};
 
   a_request_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    checked_update |-> (request >= floor_fine && request <= ceil_fine))
+    checked_update |-> (request >= floor_budget && request <= ceil_budget))
   else begin
     failures++;
-    $error("controller output %0h outside FRAC_MIN to FRAC_MAX", request);
+    $error("controller output %0h outside BUDGET_MIN to BUDGET_MAX", request);
   end
 
-  a_frac_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (checked_update || (in_range_q && power_on && !safe)) |-> frac <= cfg.frac_max)
+  // APPLIED BUDGET
+  logic [BUDGET_W-1:0] entry_budget;
+  logic [BUDGET_W-1:0] step_budget;
+
+  always_comb begin
+    logic [MW_W-1:0] entry_mw;
+    if (est_cmd_mw < cfg.budget_min) entry_mw = cfg.budget_min;
+    else if (est_cmd_mw > cfg.budget_max) entry_mw = cfg.budget_max;
+    else entry_mw = est_cmd_mw;
+    entry_budget = {entry_mw, GUARD_W'(0)};
+    step_budget  = BUDGET_W'({cfg.budget_step, GUARD_W'(0)});
+  end
+
+  a_budget_full :
+  assert property (@(posedge clk) disable iff (!rst_n) applied <= BUDGET_FULL)
   else begin
     failures++;
-    $error("applied fraction %0h above FRAC_MAX", frac);
+    $error("applied budget %0h above full scale", applied);
   end
 
-  a_frac_min :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (in_range_q && power_on && !safe && !commit) |->
-      (frac >= cfg.frac_min || frac >= $past(
-      frac
+  a_budget_output :
+  assert property (@(posedge clk) disable iff (!rst_n) budget == applied[BUDGET_W-1:GUARD_W])
+  else begin
+    failures++;
+    $error("budget output %0h is not the applied budget %0h", budget, applied);
+  end
+
+  a_budget_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (high_count != '0 && $past(
+      entry
+  )) |-> applied == (($past(
+      entry_budget
+  ) < $past(
+      applied
+  )) ? $past(
+      entry_budget
+  ) : $past(
+      applied
   )))
   else begin
     failures++;
-    $error("applied fraction fell to %0h below FRAC_MIN", frac);
+    $error("applied budget %0h after entry is not the lower of %0h and the command estimate",
+           applied, $past(applied));
+  end
+
+  a_budget_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) (high_count != '0 && applied > $past(
+      applied
+  )) |-> ($past(
+      bucket_end
+  ) && !$past(
+      entry
+  ) && applied - $past(
+      applied
+  ) <= $past(
+      step_budget
+  ) && applied <= $past(
+      request
+  )))
+  else begin
+    failures++;
+    $error(
+        "applied budget rose from %0h to %0h outside a bucket end, past BUDGET_STEP or the request",
+        $past(applied), applied);
+  end
+
+  a_budget_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) (high_count != '0 && applied < $past(
+      applied
+  )) |-> ($past(
+      entry
+  ) || applied == $past(
+      request
+  )))
+  else begin
+    failures++;
+    $error("applied budget fell from %0h to %0h, not to the request", $past(applied), applied);
+  end
+
+  // REFILL CONVERSION
+  // The checker remembers the budget of the last conversion on its own.
+  logic [BUDGET_W-1:0] converted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) converted_q <= BUDGET_FULL;
+    else if (conv_valid) converted_q <= applied;
+  end
+
+  a_conv_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    conv_valid == (applied != converted_q && !pi_valid && !mean_valid))
+  else begin
+    failures++;
+    $error("refill conversion issue %0b with budget %0h, last converted %0h", conv_valid, applied,
+           converted_q);
+  end
+
+  a_refill_value :
+  assert property (@(posedge clk) disable iff (!rst_n) high_count == '1 |-> refill == ($past(
+      conv_valid, 3
+  ) ? refill_of(
+      $past(applied, 3)
+  ) : $past(
+      refill
+  )))
+  else begin
+    failures++;
+    $error("refill %0d is not the conversion of the last converted budget", refill);
+  end
+
+  a_refill_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) high_count == '0 |-> refill == REFILL_FULL)
+  else begin
+    failures++;
+    $error("refill %0d after reset is not the full-scale conversion", refill);
+  end
+
+  function automatic logic [EREFILL_W-1:0] refill_of(logic [BUDGET_W-1:0] value);
+    logic [63:0] converted;
+    converted = (64'(value) * 64'(REFILL_FACTOR)) >> REFILL_SHIFT;
+    return (converted > 64'((1 << EREFILL_W) - 1)) ? '1 : EREFILL_W'(converted);
+  endfunction
+
+  // IN FORCE
+  logic [EREFILL_W-1:0] peak;
+
+  always_comb begin
+    logic [WEIGHT_W-1:0] heaviest;
+    heaviest = cfg.ew_act;
+    if (cfg.ew_rd > heaviest) heaviest = cfg.ew_rd;
+    if (cfg.ew_wr > heaviest) heaviest = cfg.ew_wr;
+    peak = EREFILL_W'(64 * int'(heaviest));
+  end
+
+  a_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n) high_count != '0 |-> in_force == ($past(
+      power_on
+  ) || ($past(
+      in_force
+  ) && $past(
+      refill
+  ) < $past(
+      peak
+  ))))
+  else begin
+    failures++;
+    $error("credit in force %0b against MODE, the refill %0d and the peak", in_force, $past(
+                                                                                          refill));
+  end
+
+  a_in_force_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) high_count == '0 |-> !in_force)
+  else begin
+    failures++;
+    $error("credit in force in the first cycle after reset");
   end
 
   // PERIOD MEAN
@@ -245,11 +381,11 @@ module tq_cap_loop_chk
   // SHARED MULTIPLIER
   a_one_issuer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(pi_valid) + 32'(mean_valid) + 32'(scale_valid) <= 1) &&
-      mult_valid == (pi_valid || mean_valid || scale_valid))
+    (32'(pi_valid) + 32'(mean_valid) + 32'(conv_valid) <= 1) &&
+      mult_valid == (pi_valid || mean_valid || conv_valid))
   else begin
     failures++;
-    $error("two of the gain passes, the mean passes and the combiner issue together");
+    $error("two of the gain passes, the mean passes and the refill conversion issue together");
   end
 
   a_mult_latency :
@@ -274,6 +410,15 @@ module tq_cap_loop_chk
   else begin
     failures++;
     $error("multiplier product or tag differs from the issue two cycles earlier");
+  end
+
+  a_refill_product :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (product_valid && product_tag == TAG_REFILL) |->
+      product[PROD_W-1:REFILL_SHIFT+EREFILL_W] == '0)
+  else begin
+    failures++;
+    $error("refill product %0h does not fit the refill", product);
   end
 
 endmodule
