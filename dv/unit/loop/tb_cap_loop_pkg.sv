@@ -8,8 +8,8 @@ package tb_cap_loop_pkg;
   localparam int WR_BASE = 13;
   localparam longint FULL = 64'hFFFF000;
   localparam longint SUM_MAX = (64'd1 << 36) - 1;
-
-  typedef longint limits_t[NUM_LIMITS];
+  localparam longint HELD_MAX = (64'd1 << 24) - 1;
+  localparam longint REFILL_MAX = (64'd1 << 22) - 1;
 
   function automatic longint min2(longint a, longint b);
     return a < b ? a : b;
@@ -19,67 +19,98 @@ package tb_cap_loop_pkg;
     return a > b ? a : b;
   endfunction
 
-  function automatic longint ceil_div(longint q, longint d);
-    return (q + d - 1) / d;
+  function automatic longint clip(longint x, longint lo, longint hi);
+    if (x < lo) return lo;
+    if (x > hi) return hi;
+    return x;
+  endfunction
+
+  function automatic real clip_real(real x, real lo, real hi);
+    if (x < lo) return lo;
+    if (x > hi) return hi;
+    return x;
+  endfunction
+
+  // Refill per cycle in 1/16 pJ of a budget in 2^-12 mW
+  function automatic longint refill_of(longint budget);
+    return min2(REFILL_MAX, (budget * 25) >> 11);
+  endfunction
+
+  function automatic longint peak_of(cfg_t cfg);
+    return 64 * max2(longint'(cfg.ew_act), max2(longint'(cfg.ew_rd), longint'(cfg.ew_wr)));
   endfunction
 
   // Reference model of tq_cap_loop, written from its specification section
   class loop_ref;
     // COMBINER STATE
     longint target[NUM_LIMITS];
-    longint power_value[NUM_LIMITS];
-    bit     power_used;
     longint limit[NUM_LIMITS];
-    longint applied;
-    real    applied_real;
-    longint issued_frac;
-    longint issued_len;
-    longint buf_rank, buf_subch, buf_chan, buf_rate;
+
+    // APPLIED BUDGET, REFILL AND IN FORCE
+    longint applied;  // A, 2^-12 mW
+    real applied_real;  // A in mW, kept in floating point
+    bit power_on_last;
+    longint converted;  // AC
+    longint refill;
+    bit in_force;
 
     // MULTIPLIER PIPELINE, INDEX 1 ANSWERS THIS CYCLE
-    bit     pipe_valid[2];
+    bit pipe_valid[2];
     longint pipe_a[2];
     longint pipe_b[2];
-    int     pipe_kind[2];  // 0 KP, 1 KI, 2 scale, 3 mean low, 4 mean high
-    longint pipe_frac[2];
+    int pipe_kind[2];  // 0 KP, 1 KI, 2 refill, 3 mean low, 4 mean high
 
     // PERIOD MEAN STATE
     longint mean_sum;
-    bit     mean_whole;  // W
+    bit mean_whole;  // W
     longint mean_total;
     longint mean_recip;
     int     mean_age;  // cycles since the last whole period ended in the next clock, -1 before the first
-    bit     mean_live;
+    bit mean_live;
     longint mean_low;
     longint mean_quotient;
     longint mean_mw;  // MP
-    bit     mean_usable;  // V
+    bit mean_usable;  // V
+
+    // WITHHOLD COUNTS
+    longint credit_sum, other_sum;  // CH, OH
+    longint credit_total, other_total;  // WC, WO
 
     // CONTROLLER STATE
-    int       phase;
-    bit       pending;
+    int phase;
+    bit pending;
     pwr_src_e step_source;
-    longint   measured;
-    longint   setpoint;
-    longint   setpoint_next;
-    bit       error_neg;
-    longint   error_mag;
-    longint   prop;
-    longint   integ;
-    longint   out;
-    longint   prop_last;
-    real      prop_real, integ_real, out_real, prop_last_real;
-    bit       safe, finished, update;
+    longint measured;
+    longint setpoint;
+    longint setpoint_next;
+    bit freeze;
+    bit error_neg;
+    longint error_mag;
+    longint prop;
+    longint integ;
+    longint out;
+    longint prop_last;
+    real prop_real, integ_real, out_real, prop_last_real;
+    bit safe, finished, update;
 
     // EVENTS SEEN, FOR THE SUMMARY
-    int unsigned scale_waits;  // scale multiply held back by the controller
-    int unsigned ramp_holds;  // fraction ramp stopped because the power cap held no limit
+    int unsigned conv_waits;  // refill conversion held back by the controller
+    int unsigned ramp_rises;  // applied budget rose by a ramp step short of the request
+    int unsigned entries;  // MODE bit 2 set
+    int unsigned clipped_entries;  // entry budget clipped to BUDGET_MIN or BUDGET_MAX
+    int unsigned forced_entries;  // entry while the credit was still in force
+    int unsigned held_exits;  // cycles in force with MODE bit 2 clear
+    int unsigned frozen_rises;  // rising integral term dropped by the freeze
+    int unsigned frozen_falls;  // falling integral term kept under the freeze
+    int unsigned free_rises;  // rising integral term kept
+    int unsigned other_freezes;  // freeze because other throttles withheld more
     int unsigned dropped_steps;  // step in progress dropped by a source switch
     int unsigned deferred_steps;  // step started from a pending estimator pulse
     int unsigned mean_steps;  // telemetry step on the period mean
     int unsigned fallback_steps;  // telemetry step on the estimate, the mean being unusable
     int unsigned voided_means;  // whole period voided by a switch during its conversion
     int unsigned clamped_means;  // quotient above 0xFFFF
+    int unsigned output_clips;  // controller output clipped
 
     function new();
       longint w;
@@ -87,17 +118,13 @@ package tb_cap_loop_pkg;
       for (int i = 0; i < NUM_LIMITS; i++) begin
         limit[i]  = reset_ceiling(i, w);
         target[i] = limit[i];
-        power_value[i] = 0;
       end
-      power_used = 0;
       applied = FULL;
       applied_real = real'(FULL) / 4096.0;
-      issued_frac = 'hFFFF;
-      issued_len = 64;
-      buf_rank = w;
-      buf_subch = 2 * w;
-      buf_chan = 4 * w;
-      buf_rate = 512;
+      power_on_last = 0;
+      converted = FULL;
+      refill = refill_of(FULL);
+      in_force = 0;
       for (int k = 0; k < 2; k++) pipe_valid[k] = 0;
       mean_sum = 0;
       mean_whole = 0;
@@ -105,6 +132,10 @@ package tb_cap_loop_pkg;
       mean_live = 0;
       mean_mw = 0;
       mean_usable = 0;
+      credit_sum = 0;
+      other_sum = 0;
+      credit_total = 0;
+      other_total = 0;
       phase = 0;
       pending = 0;
       step_source = SRC_NONE;
@@ -146,26 +177,31 @@ package tb_cap_loop_pkg;
     // One clock edge: the inputs are the values of the cycle that ends
     function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
                         bit period_end, pwr_src_e src, longint pwr_raw, bit src_switch,
-                        bit est_valid, longint est_mw);
-      bit power_on, no_source, start, finish, pi_issue, mean_issue, scale_issue, hold;
-      longint request, applied_next, frac, product;
+                        bit est_valid, longint est_mw, longint est_cmd_mw, longint credit_held,
+                        longint other_held);
+      bit power_on, no_source, entry, start, finish, pi_issue, mean_issue, conv_issue;
+      bit in_force_next;
+      longint request, applied_next, product, budget_min, budget_max, entry_budget, raised;
       real request_real, applied_next_real, product_real;
-      longint t_next[NUM_LIMITS], v_next[NUM_LIMITS], l_next[NUM_LIMITS];
+      longint t_next[NUM_LIMITS], l_next[NUM_LIMITS];
       longint therm_act[2], therm_rd, therm_wr;
-      bit therm_on[2];
+      bit therm_on  [2];
       int phase_now;
 
       phase_now = phase;
-      power_on  = cfg.mode[MODE_PWRCAP];
+      power_on = cfg.mode[MODE_PWRCAP];
       no_source = src == SRC_NONE;
+      entry = power_on && !power_on_last;
       start = power_on && (src_switch || ((est_valid || pending) && phase == 0));
       finish = power_on && phase == 6 && !start;
+      budget_min = longint'(cfg.budget_min) * 4096;
+      budget_max = longint'(cfg.budget_max) * 4096;
       if (!power_on) begin
         request = FULL;
         request_real = real'(FULL) / 4096.0;
       end else if (no_source) begin
-        request = longint'(cfg.safe_frac) * 4096;
-        request_real = real'(cfg.safe_frac);
+        request = longint'(cfg.safe_budget) * 4096;
+        request_real = real'(cfg.safe_budget);
       end else begin
         request = out;
         request_real = out_real;
@@ -173,32 +209,36 @@ package tb_cap_loop_pkg;
       pi_issue = (phase == 2 || phase == 3) && step_source != SRC_NONE && power_on && !src_switch;
       mean_issue = mean_age == 1 || mean_age == 2;
 
-      // APPLIED FRACTION
-      hold = !power_on;
-      for (int i = 0; i < NUM_LIMITS; i++) begin
-        if (power_used && target[i] == power_value[i] &&
-            (!emergency || power_value[i] <= emer_of(i, cfg)))
-          hold = 1;
-      end
-      if (request <= applied) applied_next = request;
-      else if (bucket_end && hold)
-        applied_next = min2(request, applied + (longint'(cfg.ramp_rate) << 19));
+      // APPLIED BUDGET
+      entry_budget = clip(est_cmd_mw, longint'(cfg.budget_min), longint'(cfg.budget_max)) * 4096;
+      raised = applied + longint'(cfg.budget_step) * 4096;
+      if (entry) applied_next = min2(applied, entry_budget);
+      else if (request <= applied) applied_next = request;
+      else if (bucket_end) applied_next = min2(request, raised);
       else applied_next = applied;
-      if (request_real <= applied_real) applied_next_real = request_real;
-      else if (bucket_end && hold)
-        applied_next_real = (applied_real + real'(cfg.ramp_rate) * 128.0 < request_real) ?
-            applied_real + real'(cfg.ramp_rate) * 128.0 : request_real;
+      if (entry)
+        applied_next_real = (real'(entry_budget) / 4096.0 < applied_real) ?
+          real'(entry_budget) / 4096.0 : applied_real;
+      else if (request_real <= applied_real) applied_next_real = request_real;
+      else if (bucket_end)
+        applied_next_real = (applied_real + real'(cfg.budget_step) < request_real) ?
+            applied_real + real'(cfg.budget_step) : request_real;
       else applied_next_real = applied_real;
 
-      // SCALE ISSUE
-      frac = applied >> 12;
-      scale_issue = (frac != issued_frac || longint'(cfg.bucket_len) != issued_len) && !pi_issue &&
-          !mean_issue;
+      if (entry) begin
+        entries++;
+        if (est_cmd_mw < longint'(cfg.budget_min) || est_cmd_mw > longint'(cfg.budget_max))
+          clipped_entries++;
+        if (in_force) forced_entries++;
+      end
+      if (!entry && request > applied && bucket_end && raised < request) ramp_rises++;
+      if (!power_on && in_force) held_exits++;
 
-      if ((frac != issued_frac || longint'(cfg.bucket_len) != issued_len) &&
-          (pi_issue || mean_issue))
-        scale_waits++;
-      if (request > applied && bucket_end && !hold) ramp_holds++;
+      // REFILL ISSUE AND IN FORCE
+      conv_issue = applied != converted && !pi_issue && !mean_issue;
+      if (applied != converted && (pi_issue || mean_issue)) conv_waits++;
+      in_force_next = power_on || (in_force && refill < peak_of(cfg));
+
       if (start && phase != 0) dropped_steps++;
       if (start && pending && !src_switch && !est_valid) deferred_steps++;
 
@@ -224,13 +264,10 @@ package tb_cap_loop_pkg;
         for (int r = 0; r < 4; r++) begin
           int i;
           i = s * 4 + r;
-          v_next[i] = buf_rank;
-          if (cfg.mode[MODE_BUDGET]) t_next[i] = min2(t_next[i], longint'(cfg.rank_act_limit[s][r]));
+          if (cfg.mode[MODE_BUDGET])
+            t_next[i] = min2(t_next[i], longint'(cfg.rank_act_limit[s][r]));
           t_next[i] = min2(t_next[i], therm_act[r/2]);
         end
-        v_next[SUBCH_BASE+s] = buf_subch;
-        v_next[RD_BASE+s] = buf_rate;
-        v_next[WR_BASE+s] = buf_rate;
         if (cfg.mode[MODE_BUDGET])
           t_next[SUBCH_BASE+s] = min2(t_next[SUBCH_BASE+s], longint'(cfg.subch_act_limit[s]));
         if (cfg.mode[MODE_BWCAP]) begin
@@ -240,10 +277,8 @@ package tb_cap_loop_pkg;
         t_next[RD_BASE+s] = min2(t_next[RD_BASE+s], therm_rd);
         t_next[WR_BASE+s] = min2(t_next[WR_BASE+s], therm_wr);
       end
-      v_next[CHAN_INDEX] = buf_chan;
       if (cfg.mode[MODE_BUDGET])
         t_next[CHAN_INDEX] = min2(t_next[CHAN_INDEX], longint'(cfg.chan_act_limit));
-      if (power_on) for (int i = 0; i < NUM_LIMITS; i++) t_next[i] = min2(t_next[i], v_next[i]);
 
       // RAMPED LIMITS
       for (int i = 0; i < NUM_LIMITS; i++) begin
@@ -259,12 +294,7 @@ package tb_cap_loop_pkg;
       // MULTIPLIER ANSWER
       product = pipe_a[1] * pipe_b[1];
       product_real = real'(product);
-      if (pipe_valid[1] && pipe_kind[1] == 2) begin
-        buf_rank  = max2(1, ceil_div(product, 1 << 16));
-        buf_subch = max2(1, ceil_div(product, 1 << 15));
-        buf_chan  = max2(1, ceil_div(product, 1 << 14));
-        buf_rate  = max2(1, ceil_div(pipe_frac[1], 128));
-      end
+      if (pipe_valid[1] && pipe_kind[1] == 2) refill = min2(REFILL_MAX, product >> 11);
 
       // PERIOD MEAN
       // The quotient of cycle m+4 and the mean of m+5 use the products of the two passes.
@@ -291,21 +321,31 @@ package tb_cap_loop_pkg;
         prop_real = (error_neg ? -product_real : product_real) / 4096.0;
       end
       if (phase == 5) begin
-        integ = applied - prop_last + (error_neg ? -product : product);
-        integ_real = applied_real - prop_last_real +
-            (error_neg ? -product_real : product_real) / 4096.0;
+        longint k;
+        real k_real;
+        k = error_neg ? -product : product;
+        k_real = (error_neg ? -product_real : product_real) / 4096.0;
+        if (freeze && k > 0) begin
+          k = 0;
+          k_real = 0.0;
+          frozen_rises++;
+        end else if (freeze && k < 0) begin
+          frozen_falls++;
+        end else if (k > 0) begin
+          free_rises++;
+        end
+        integ = applied - prop_last + k;
+        integ_real = applied_real - prop_last_real + k_real;
       end
-      if (!power_on || no_source) begin
+      if (!power_on || no_source || entry) begin
         out = applied_next;
         out_real = applied_next_real;
         prop_last = 0;
         prop_last_real = 0.0;
       end else if (finish && step_source != SRC_NONE) begin
-        out = max2(longint'(cfg.frac_min) * 4096, min2(longint'(cfg.frac_max) * 4096,
-                                                      integ + prop));
-        out_real = integ_real + prop_real;
-        if (out_real < real'(cfg.frac_min)) out_real = real'(cfg.frac_min);
-        if (out_real > real'(cfg.frac_max)) out_real = real'(cfg.frac_max);
+        out = clip(integ + prop, budget_min, budget_max);
+        out_real = clip_real(integ_real + prop_real, real'(cfg.budget_min), real'(cfg.budget_max));
+        if (out != integ + prop) output_clips++;
         prop_last = prop;
         prop_last_real = prop_real;
       end
@@ -315,6 +355,8 @@ package tb_cap_loop_pkg;
         step = longint'(cfg.setpoint_step);
         step_source = src;
         measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
+        freeze = credit_total == 0 || other_total > credit_total;
+        if (credit_total != 0 && other_total > credit_total) other_freezes++;
         sp = setpoint;
         if (sp < goal) sp = min2(goal, sp + step);
         else if (sp > goal) sp = max2(goal, sp - step);
@@ -337,26 +379,21 @@ package tb_cap_loop_pkg;
       pipe_a[1] = pipe_a[0];
       pipe_b[1] = pipe_b[0];
       pipe_kind[1] = pipe_kind[0];
-      pipe_frac[1] = pipe_frac[0];
-      pipe_valid[0] = pi_issue || mean_issue || scale_issue;
+      pipe_valid[0] = pi_issue || mean_issue || conv_issue;
       if (pi_issue && mean_issue) $error("gain and mean passes in one cycle");
       if (pi_issue) begin
         pipe_kind[0] = (phase_now == 2) ? 0 : 1;
         pipe_a[0] = (phase_now == 2) ? longint'(cfg.kp) : longint'(cfg.ki);
         pipe_b[0] = error_mag;
-        pipe_frac[0] = 0;
       end else if (mean_issue) begin
         pipe_kind[0] = (mean_age == 1) ? 3 : 4;
         pipe_a[0] = (mean_age == 1) ? (mean_recip & 'hFFFF) : (mean_recip >> 16);
         pipe_b[0] = mean_total;
-        pipe_frac[0] = 0;
-      end else if (scale_issue) begin
+      end else if (conv_issue) begin
         pipe_kind[0] = 2;
-        pipe_a[0] = frac;
-        pipe_b[0] = longint'(cfg.bucket_len) * 16;
-        pipe_frac[0] = frac;
-        issued_frac = frac;
-        issued_len = longint'(cfg.bucket_len);
+        pipe_a[0] = 25;
+        pipe_b[0] = applied;
+        converted = applied;
       end
 
       // MEAN REGISTERS
@@ -379,14 +416,25 @@ package tb_cap_loop_pkg;
         if (src_switch) mean_whole = 0;
       end
 
+      // WITHHOLD COUNTS
+      if (period_end) begin
+        credit_total = min2(HELD_MAX, credit_sum + credit_held);
+        other_total = min2(HELD_MAX, other_sum + other_held);
+        credit_sum = 0;
+        other_sum = 0;
+      end else begin
+        credit_sum = min2(HELD_MAX, credit_sum + credit_held);
+        other_sum  = min2(HELD_MAX, other_sum + other_held);
+      end
+
       // REGISTER UPDATES
       applied = applied_next;
       applied_real = applied_next_real;
-      power_used = power_on;
+      power_on_last = power_on;
+      in_force = in_force_next;
       for (int i = 0; i < NUM_LIMITS; i++) begin
         target[i] = t_next[i];
-        power_value[i] = v_next[i];
-        limit[i] = l_next[i];
+        limit[i]  = l_next[i];
       end
     endfunction
   endclass
