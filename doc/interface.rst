@@ -1212,9 +1212,9 @@ Power loop and limit combiner (tq_cap_loop)
 --------------------------------------------
 
 tq_cap_loop holds the power cap and the limits of the other sources. The power cap is a budget of
-command power in milliwatts, which the unit converts into a refill of the channel energy credit
-(the channel energy credit in tq_decide). Every activate, read and write is charged to that credit, so
-command power follows the budget at about one milliwatt per milliwatt whatever the traffic mix.
+command power in milliwatts, which the unit converts into the refill of the channel energy credit
+in tq_decide. Every activate, read and write is charged to that credit, so command power follows
+the budget at about one milliwatt per milliwatt whatever the traffic mix.
 The unit contains these parts:
 
 - the PI controller (tq_cap_pi), which steps once per estimation period on the mean power of the
@@ -1421,8 +1421,8 @@ and the refill register takes the conversion of ``A(t)`` at the end of cycle ``t
 
 A budget change visible in cycle ``a`` therefore reaches ``ecredit_if.refill`` in ``a+3``, or up to
 four cycles later when the controller holds the multiplier (two mean passes followed by the two
-gain passes of a step that a source switch started). Conversions run only when ``A`` changes, at
-most once per loop update plus once per bucket while ``A`` ramps. After reset ``AC`` is 0xFFFF000
+gain passes of a step that a source switch started). Conversions run only when ``A`` changes, that
+is at a loop update, at entry, at the safe level and once per bucket while ``A`` ramps. After reset ``AC`` is 0xFFFF000
 and the refill is 3,276,750, so no conversion is issued until ``A`` changes.
 
 Credit in force
@@ -1445,7 +1445,7 @@ in 1/16 pJ (four passes of the heaviest throttled class per cycle), the flop is
 and it resets to 0. It drives ``ecredit_if.in_force`` and ``loop_if.in_force``. After an exit the
 backlog of withheld commands is therefore released at the budget ramp, never at once. Note that
 with a weight of 51,200 pJ or more PEAK lies above the full-scale refill, and the credit then stays
-in force after an exit, with the full-scale refill, until the next reset.
+in force after an exit, at the full-scale refill, until the weights are lowered.
 
 Period mean
 ~~~~~~~~~~~
@@ -1695,8 +1695,8 @@ Checking against a model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every value of the unit is an integer, and a model written from the rules above in integer
-arithmetic matches ``A``, ``U``, ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``safe``
-and ``update`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
+arithmetic matches ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``loop_if.safe``,
+``loop_if.update`` and ``limit_if`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
 sources, estimates, withhold counts and register values, and it places the refill conversions in
 the cycles in which the controller leaves the multiplier free.
 
@@ -1714,7 +1714,7 @@ integer and cycle exact from the equations for ``T`` and ``L``.
 Bound checker
 ~~~~~~~~~~~~~
 
-tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
+tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset unless said otherwise:
 
 - every limit is at least 1 and at most its ceiling of cycle ``t-1``;
 - a limit that rises from ``t-1`` to ``t`` does so in a ``bucket_end`` cycle ``t-1``, by at most
@@ -1722,12 +1722,18 @@ tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
 - while the emergency level was 1 in ``t-1`` no limit is above its emergency value of ``t-1``;
 - at an update with no commit or source switch in the 8 cycles before it, while ``MODE2`` is 1 and
   ``pwr_src`` is usable, the output ``U`` is within BUDGET_MIN to BUDGET_MAX;
-- ``A`` never exceeds 0xFFFF000, and ``A(t) > A(t-1)`` only after a ``bucket_end`` cycle ``t-1``
-  that was not an entry cycle, by at most BUDGET_STEP of ``t-1`` and to at most ``R(t-1)``;
-- the refill equals ``floor(A_c * 25 / 2^11)`` for the ``A_c`` of the last conversion issued at
-  least three cycles earlier, and a conversion is issued in every cycle in which ``A`` differs from
-  the remembered ``AC`` and the controller leaves the multiplier free;
-- ``in_force`` follows its equation, with ``PEAK`` of cycle ``t-1``;
+- in every cycle ``A`` is at most 0xFFFF000 and ``loop_if.budget`` is ``A >> 12``;
+- after an entry cycle ``t-1``, ``A(t) = min(A(t-1), B_E(t-1) << 12)``;
+- ``A`` rises from ``t-1`` to ``t`` only after a ``bucket_end`` cycle ``t-1`` that is not an entry
+  cycle, by at most BUDGET_STEP of ``t-1`` and to at most ``R(t-1)``, and it falls only after an
+  entry cycle or to ``R(t-1)``;
+- a refill conversion is issued in exactly the cycles in which ``A`` differs from ``AC`` and the
+  controller issues nothing, with ``AC`` kept by the checker on its own;
+- the refill is 3,276,750 in the first cycle after reset, and from the fourth cycle on it is the
+  conversion of ``A(t-3)`` when a conversion was issued in ``t-3``, and ``refill(t-1)`` otherwise.
+  Every refill product fits the refill after the shift (its bits 33 and up are 0);
+- ``in_force`` is 0 in the first cycle after reset and then follows its equation, with ``PEAK`` of
+  cycle ``t-1``;
 - the multiplier answers every issue two cycles later with the same tag and the exact product, and
   no two of the gain passes, the mean passes and the refill conversion issue in the same cycle;
 - a new ``MP`` of a period that ran exactly EST_PERIOD cycles with no commit in it lies between the
