@@ -1,4 +1,4 @@
-// Widths and multiplier tags shared by the power loop and the limit combiner.
+// Widths and multiplier tags shared by the parts of the power loop.
 package tq_cap_pkg;
   import tq_pkg::*;
 
