@@ -1433,9 +1433,11 @@ reaches the physical peak of command energy. With
 
 .. math::
 
-   \mathit{PEAK}(t) = 64 \cdot \max(\mathrm{EW\_CMD0.ACT}, \mathrm{EW\_CMD0.RD}, \mathrm{EW\_CMD1.WR})
+   \mathit{PEAK}(t) = \min(3276750,\ 64 \cdot \max(\mathrm{EW\_CMD0.ACT}, \mathrm{EW\_CMD0.RD},
+   \mathrm{EW\_CMD1.WR}))
 
-in 1/16 pJ (four passes of the heaviest throttled class per cycle), the flop is
+in 1/16 pJ (four passes of the heaviest throttled class per cycle, at most the full-scale refill),
+the flop is
 
 .. math::
 
@@ -1443,9 +1445,9 @@ in 1/16 pJ (four passes of the heaviest throttled class per cycle), the flop is
    \mathit{refill}(t) < \mathit{PEAK}(t))
 
 and it resets to 0. It drives ``ecredit_if.in_force`` and ``loop_if.in_force``. After an exit the
-backlog of withheld commands is therefore released at the budget ramp, never at once. Note that
-with a weight of 51,200 pJ or more PEAK lies above the full-scale refill, and the credit then stays
-in force after an exit, at the full-scale refill, until the weights are lowered.
+backlog of withheld commands is therefore released at the budget ramp, never at once. With a
+weight of 51,200 pJ or more the credit leaves force only when the applied budget reaches full
+scale.
 
 Period mean
 ~~~~~~~~~~~

@@ -298,6 +298,7 @@ module tq_cap_loop_chk
     if (cfg.ew_rd > heaviest) heaviest = cfg.ew_rd;
     if (cfg.ew_wr > heaviest) heaviest = cfg.ew_wr;
     peak = EREFILL_W'(64 * int'(heaviest));
+    if (peak > REFILL_FULL) peak = REFILL_FULL;
   end
 
   a_in_force :

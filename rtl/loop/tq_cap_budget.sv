@@ -102,8 +102,10 @@ module tq_cap_budget
 
   // IN FORCE
   // After the cap is left the credit stays in force until the ramped refill covers the heaviest
-  // passes, so the backlog leaves at the ramp.
+  // passes, so the backlog leaves at the ramp. Weights of 51,200 pJ or more put that peak above
+  // the full-scale refill, so the peak is limited to it and the credit still leaves force.
   logic [ WEIGHT_W-1:0] heaviest;
+  logic [EREFILL_W-1:0] heaviest_peak;
   logic [EREFILL_W-1:0] peak;
   logic                 in_force_q;
 
@@ -113,7 +115,8 @@ module tq_cap_budget
     if (cfg_if.cfg.ew_wr > heaviest) heaviest = cfg_if.cfg.ew_wr;
   end
 
-  assign peak = EREFILL_W'(heaviest) << PEAK_SHIFT;
+  assign heaviest_peak = EREFILL_W'(heaviest) << PEAK_SHIFT;
+  assign peak          = (heaviest_peak < REFILL_FULL) ? heaviest_peak : REFILL_FULL;
 
   always_ff @(posedge clk) begin
     if (!rst_n) in_force_q <= 1'b0;

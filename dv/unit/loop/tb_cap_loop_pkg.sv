@@ -37,7 +37,8 @@ package tb_cap_loop_pkg;
   endfunction
 
   function automatic longint peak_of(cfg_t cfg);
-    return 64 * max2(longint'(cfg.ew_act), max2(longint'(cfg.ew_rd), longint'(cfg.ew_wr)));
+    return min2(refill_of(longint'(tq_cap_pkg::BUDGET_FULL)),
+                64 * max2(longint'(cfg.ew_act), max2(longint'(cfg.ew_rd), longint'(cfg.ew_wr))));
   endfunction
 
   // Reference model of tq_cap_loop, written from its specification section
