@@ -2443,6 +2443,16 @@ THERM_UP after the one below it. MIN_SHARE is compared with the smallest of the 
 Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
 plus 1" of THERM_UP wraps in 16 bits, so software must keep the thresholds below 0x7FFF.
 
+Rank ``r`` of subchannel ``s`` has the index ``4s + r`` in every build: RANK_ACT_LIMIT\ *4s+r*, clamp
+flag ``5 + 4s + r``, WITHHELD\ *8k+4s+r* and the rank argument of the event log. A build with fewer
+ranks per subchannel (the define ``TQ_RANKS_PER_SUBCH`` below 4, as in the layout's reduced build)
+keeps the map and ``sw/tq_regs.h`` unchanged. The registers of an absent rank
+(``r >= TQ_RANKS_PER_SUBCH``), shadow, active and WITHHELD alike, read 0 and ignore writes without
+PSLVERR, and its clamp flag is never set. The rules that count ranks take only the ranks present:
+MIN_SHARE is compared with the smallest present rank limit, and with ``R`` ranks per subchannel the
+consistency rules below use ``floor(S / R)``, ``floor(CHAN_ACT_LIMIT / 2R)`` and
+``ceil(256 R / Rmin)``, which the table gives for ``R = 4``.
+
 Consistency rules
 ~~~~~~~~~~~~~~~~~
 

@@ -8,6 +8,10 @@ package tq_csr_pkg;
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
   localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 75
 
+  // Rank r of subchannel s has the index 4s + r in the register map and the event log whatever the
+  // build's rank count, so a build with fewer ranks leaves the upper slots empty.
+  localparam int unsigned RANK_SLOTS = 4;
+
   typedef logic [NUM_WORDS-1:0][WORD_W-1:0] words_t;
 
   // WORD INDICES
@@ -140,7 +144,7 @@ package tq_csr_pkg;
     c.trrd_l     = w[W_TIMING][23:16];
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        c.rank_act_limit[s][r] = w[W_RANK_ACT_LIMIT0+s*NUM_RANKS+r][15:0];
+        c.rank_act_limit[s][r] = w[W_RANK_ACT_LIMIT0+s*RANK_SLOTS+r][15:0];
       end
       c.subch_act_limit[s] = w[W_SUBCH_ACT_LIMIT0+s][15:0];
       c.rd_rate[s]         = w[W_RD_CAP0+s][9:0];
@@ -224,7 +228,7 @@ package tq_csr_pkg;
     w[W_TIMING][23:16]    = c.trrd_l;
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        w[W_RANK_ACT_LIMIT0+s*NUM_RANKS+r][15:0] = c.rank_act_limit[s][r];
+        w[W_RANK_ACT_LIMIT0+s*RANK_SLOTS+r][15:0] = c.rank_act_limit[s][r];
       end
       w[W_SUBCH_ACT_LIMIT0+s][15:0] = c.subch_act_limit[s];
       w[W_RD_CAP0+s][9:0]           = c.rd_rate[s];

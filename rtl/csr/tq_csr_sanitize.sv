@@ -21,7 +21,7 @@ module tq_csr_sanitize
   localparam int unsigned F_TRRD_S = 2;
   localparam int unsigned F_TRRD_L = 3;
   localparam int unsigned F_TFAW = 4;
-  localparam int unsigned F_RANK_LIMIT0 = 5;  // 8 fields
+  localparam int unsigned F_RANK_LIMIT0 = 5;  // 8 fields, index 4s + r
   localparam int unsigned F_SUBCH_LIMIT0 = 13;  // 2 fields
   localparam int unsigned F_CHAN_LIMIT = 15;
   localparam int unsigned F_MIN_SHARE = 16;
@@ -82,6 +82,8 @@ module tq_csr_sanitize
   localparam logic [SERVE_W-1:0] SERVE_TOKENS = SERVE_W'(NUM_RANKS * 256);
   localparam int unsigned SHARE_SUBCH_SHIFT = $clog2(NUM_RANKS);
   localparam int unsigned SHARE_CHAN_SHIFT = $clog2(NUM_SUBCH * NUM_RANKS);
+  localparam int unsigned PAIRS_PER_SUBCH = NUM_RANKS / 2;
+  localparam int unsigned NUM_PAIRS = NUM_SUBCH * PAIRS_PER_SUBCH;
 
   localparam int unsigned WINDOW_W = WINDOW_LEN_W;
   localparam int unsigned CEIL_W = 13;  // ceil(8 * W / TFAW) is at most 4096
@@ -173,7 +175,7 @@ module tq_csr_sanitize
     d[F_TFAW]       = (a.tfaw != b.tfaw);
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        d[F_RANK_LIMIT0+s*NUM_RANKS+r] = (a.rank_act_limit[s][r] != b.rank_act_limit[s][r]);
+        d[F_RANK_LIMIT0+s*RANK_SLOTS+r] = (a.rank_act_limit[s][r] != b.rank_act_limit[s][r]);
       end
       d[F_SUBCH_LIMIT0+s] = (a.subch_act_limit[s] != b.subch_act_limit[s]);
       d[F_RD_RATE0+s]     = (a.rd_rate[s] != b.rd_rate[s]);
@@ -241,7 +243,7 @@ module tq_csr_sanitize
   logic [WINDOWS_W-1:0] windows_q;
   logic [PERIOD_W-1:0] multiple_q;  // EST_PERIOD rounded down to W
   logic [WINDOW_W-1:0] ceiling_q;  // C
-  logic [NUM_SUBCH*NUM_RANKS/2-1:0][ACT_LIMIT_W-1:0] pair_min_q;
+  logic [NUM_PAIRS-1:0][ACT_LIMIT_W-1:0] pair_min_q;
   logic [NUM_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum_q;
   logic [CLAMP_SUM_W-1:0] count_q;
 
@@ -395,7 +397,7 @@ module tq_csr_sanitize
 
   always_comb begin
     share_limit = pair_min_q[0];
-    for (int unsigned p = 1; p < NUM_SUBCH * NUM_RANKS / 2; p++) begin
+    for (int unsigned p = 1; p < NUM_PAIRS; p++) begin
       share_limit = at_most(share_limit, pair_min_q[p]);
     end
   end
@@ -614,9 +616,10 @@ module tq_csr_sanitize
       ceiling_q <= WINDOW_W'(at_most(16'(window_q), faw_acts));
     end
     if (limit_q == B_PAIR) begin
-      for (int unsigned p = 0; p < NUM_SUBCH * NUM_RANKS / 2; p++) begin
-        pair_min_q[p] <=
-            at_most(work_q.rank_act_limit[p/2][2*(p%2)], work_q.rank_act_limit[p/2][2*(p%2)+1]);
+      for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+        pair_min_q[p] <= at_most(
+            work_q.rank_act_limit[p/PAIRS_PER_SUBCH][2*(p%PAIRS_PER_SUBCH)],
+            work_q.rank_act_limit[p/PAIRS_PER_SUBCH][2*(p%PAIRS_PER_SUBCH)+1]);
       end
     end
   end
@@ -667,7 +670,7 @@ module tq_csr_sanitize
     flags[CLF_TRRD_S]     = changed_q[F_TRRD_S];
     flags[CLF_TRRD_L]     = changed_q[F_TRRD_L];
     flags[CLF_TFAW]       = changed_q[F_TFAW];
-    for (int unsigned i = 0; i < NUM_SUBCH * NUM_RANKS; i++) begin
+    for (int unsigned i = 0; i < NUM_SUBCH * RANK_SLOTS; i++) begin
       flags[CLF_RANK_LIMIT0+i] = changed_q[F_RANK_LIMIT0+i];
     end
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin

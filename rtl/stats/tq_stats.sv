@@ -1,6 +1,7 @@
 // Statistics counters, readouts and interrupt causes behind the register bus.
 module tq_stats
   import tq_pkg::*;
+  import tq_csr_pkg::RANK_SLOTS;
 (
     input logic               clk,
     input logic               rst_n,
@@ -17,6 +18,7 @@ module tq_stats
 
   // COUNTER MAP
   localparam int unsigned NUM_WITHHELD = NUM_KINDS * NUM_RANKS_TOTAL;
+  localparam int unsigned KIND_SLOTS = NUM_SUBCH * RANK_SLOTS;  // WITHHELD registers per kind
   localparam int unsigned C_THROTTLED = 0;
   localparam int unsigned C_FORCED = 1;
   localparam int unsigned C_UNRECOGNIZED = 2;
@@ -111,6 +113,7 @@ module tq_stats
   logic [      WORD_W-1:0] word;
   logic                    counter_hit;
   logic [NUM_COUNTERS-1:0] counter_select;
+  logic                    withheld_hit;
   logic                    readout_hit;
   logic                    log_status_hit;
   logic                    log_index_hit;
@@ -123,13 +126,21 @@ module tq_stats
   assign in_log = addr_q[APB_ADDR_W-1:4] == REG_LOG_STATUS[APB_ADDR_W-1:4];
   assign word = addr_q[WORD_W+1:2];
 
+  // WITHHELD has a register for every rank slot, and those of absent ranks read 0
   always_comb begin
     counter_select = '0;
+    withheld_hit   = 1'b0;
     if (in_counters && addr_q[1:0] == 2'b00) begin
       for (int j = 0; j < C_WITHHELD0; j++) counter_select[j] = word == WORD_W'(j);
-      for (int j = 0; j < NUM_WITHHELD; j++) begin
-        counter_select[C_WITHHELD0+j] = word == W_WITHHELD0 + WORD_W'(j);
+      for (int k = 0; k < NUM_KINDS; k++) begin
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            counter_select[C_WITHHELD0+k*NUM_RANKS_TOTAL+s*NUM_RANKS+r] =
+                word == W_WITHHELD0 + WORD_W'(k * KIND_SLOTS + s * RANK_SLOTS + r);
+          end
+        end
       end
+      withheld_hit = word >= W_WITHHELD0 && word < W_WITHHELD0 + WORD_W'(NUM_KINDS * KIND_SLOTS);
       for (int j = 0; j < NUM_REJECT; j++) begin
         counter_select[C_PT_REJECT0+j] = word == W_PT_REJECT0 + WORD_W'(j);
         counter_select[C_TT_REJECT0+j] = word == W_TT_REJECT0 + WORD_W'(j);
@@ -137,7 +148,7 @@ module tq_stats
     end
   end
 
-  assign counter_hit = |counter_select;
+  assign counter_hit = |counter_select || withheld_hit;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
                        (word >= W_EST_POWER && word <= W_TEMP_FILT);
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];

@@ -1,6 +1,7 @@
 // Event log: captures events with their time and writes one per cycle into a 64-entry RAM.
 module tq_stats_log
   import tq_pkg::*;
+  import tq_csr_pkg::RANK_SLOTS;
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -11,7 +12,7 @@ module tq_stats_log
     input  logic                                   emergency,
     input  logic     [NUM_DIMMS-1:0][  STEP_W-1:0] step,
     input  logic     [NUM_DIMMS-1:0]               step_change,
-    input  logic     [NUM_RANKS_TOTAL-1:0]          urgent_rise,  // index 4s + r
+    input  logic     [NUM_RANKS_TOTAL-1:0]          urgent_rise,  // index s * NUM_RANKS + r
     input  issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0] lane,
     input  logic                                   clear,       // empty the log, clear overflow
     input  logic                                   read,        // read entry index this cycle
@@ -81,7 +82,7 @@ module tq_stats_log
     now_q <= now;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * NUM_RANKS) + ARG_W'(lane[s][l].rank);
+        forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * RANK_SLOTS) + ARG_W'(lane[s][l].rank);
         forced_value_q[s*NUM_PASS+l] <= VALUE_W'(lane[s][l].cls);
       end
     end
@@ -103,7 +104,7 @@ module tq_stats_log
       code[E_STEP0+d] = CODE_STEP;
     end
     for (int r = 0; r < NUM_RANKS_TOTAL; r++) begin
-      info[E_URGENT0+r] = {VALUE_W'(1), ARG_W'(r)};
+      info[E_URGENT0+r] = {VALUE_W'(1), ARG_W'(r / NUM_RANKS * RANK_SLOTS + r % NUM_RANKS)};
       code[E_URGENT0+r] = CODE_URGENT;
     end
     for (int f = 0; f < NUM_SUBCH * NUM_PASS; f++) begin

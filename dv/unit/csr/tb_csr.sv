@@ -755,35 +755,35 @@ module tb_csr;
             "header has %0d active offsets, the map %0d", actives_seen, shadows_expected));
     end
 
-    // Every register that tq_csr serves, read through APB against the header
+    // Every register that tq_csr serves, read through APB against the header. A rank slot without
+    // a rank in this build reads 0.
     foreach (word[offset]) begin
+      bit [31:0] expected;
       if (offset >= STATS_FIRST) continue;
+      expected = absent_rank_reg(offset) ? 32'h0 : word[offset];
       apb_read(12'(offset), data, err);
-      check(!err && data == word[offset], $sformatf(
-            "reset of 0x%03h reads 0x%08h err %0b, header says 0x%08h",
-            offset,
-            data,
-            err,
-            word[offset]
-            ));
+      check(!err && data == expected, $sformatf(
+            "reset of 0x%03h reads 0x%08h err %0b, expected 0x%08h", offset, data, err, expected));
       if (active_of.exists(offset)) begin
         apb_read(12'(active_of[offset]), data, err);
-        check(!err && data == word[offset], $sformatf(
-              "reset of active 0x%03h reads 0x%08h, header says 0x%08h",
+        check(!err && data == expected, $sformatf(
+              "reset of active 0x%03h reads 0x%08h, expected 0x%08h",
               active_of[offset],
               data,
-              word[offset]
+              expected
               ));
       end
     end
 
     // Defined bits of the writable registers, from the header masks
     foreach (word[offset]) begin
+      bit [31:0] expected;
       if (!ref_model.is_shadow(offset) && offset != REG_INT_ENABLE) continue;
+      expected = absent_rank_reg(offset) ? 32'h0 : mask[offset];
       apb_write(12'(offset), 32'hFFFF_FFFF);
       apb_read(12'(offset), data, err);
-      check(data == mask[offset], $sformatf(
-            "0x%03h reads 0x%08h after all ones, header mask 0x%08h", offset, data, mask[offset]));
+      check(!err && data == expected, $sformatf(
+            "0x%03h reads 0x%08h after all ones, expected 0x%08h", offset, data, expected));
       apb_write(12'(offset), word[offset]);
     end
     apb_write(REG_INT_ENABLE, 32'h0);
@@ -973,6 +973,26 @@ module tb_csr;
     d_expect.push_back('{r, f, v});
   endfunction
 
+  // A case that writes or expects the register or flag of a rank slot without a rank is written
+  // for four ranks per subchannel, and a build with fewer leaves it out and says so.
+  int directed_left_out = 0;
+
+  function automatic bit names_absent_rank(string reg_name);
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      if (reg_name == $sformatf("RANK_ACT_LIMIT%0d", i)) return !slot_present(i);
+    end
+    return 0;
+  endfunction
+
+  function automatic bit case_fits_build(int flag);
+    if (flag >= CLF_RANK_LIMIT0 && flag < CLF_RANK_LIMIT0 + 2 * RANK_SLOTS &&
+        !slot_present(flag - CLF_RANK_LIMIT0))
+      return 0;
+    foreach (d_sets[i]) if (names_absent_rank(d_sets[i].reg_name)) return 0;
+    foreach (d_expect[i]) if (names_absent_rank(d_expect[i].reg_name)) return 0;
+    return 1;
+  endfunction
+
   // Starts from the reset values, writes the listed fields, commits and checks the listed results,
   // which are worked out by hand from the rules, and that flag bit flag was set.
   task automatic directed(string label, int flag);
@@ -980,6 +1000,13 @@ module tb_csr;
     logic [47:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
+    if (!case_fits_build(flag)) begin
+      $display("tb_csr: directed case '%s' left out, it needs four ranks per subchannel", label);
+      directed_left_out++;
+      d_sets.delete();
+      d_expect.delete();
+      return;
+    end
     write_shadow_resets();
     foreach (d_sets[i]) write_field(d_sets[i].reg_name, d_sets[i].field_name, d_sets[i].value);
     apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
@@ -1085,7 +1112,7 @@ module tb_csr;
     dset("CHAN_ACT_LIMIT", "LIMIT", 0);
     dexp("CHAN_ACT_LIMIT", "LIMIT", 1);
     dexp("SUBCH_ACT_LIMIT0", "LIMIT", 1);
-    dexp("RANK_ACT_LIMIT3", "LIMIT", 1);
+    dexp("RANK_ACT_LIMIT1", "LIMIT", 1);
     dexp("MIN_SHARE", "SHARE", 1);
     directed("CHAN_ACT_LIMIT zero", 15);
     dset("CHAN_ACT_LIMIT", "LIMIT", 5000);
@@ -1162,40 +1189,72 @@ module tb_csr;
     directed("STARVE_BOUND", 25);
 
     // Consistency rules, worked from the reset values (channel 4096, subchannels 2048, rates 512)
-    dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 50);
-    dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
-    dexp("MIN_SHARE", "SHARE", 25);
-    directed("MIN_SHARE above a quarter of a subchannel", 45);
+    if (RANKS == 4) begin
+      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 50);
+      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE above a quarter of a subchannel", 45);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 20);
+      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 12);
+      directed("MIN_SHARE above an eighth of the channel", 46);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 12);
+      dexp("MIN_SHARE", "SHARE", 12);
+      directed("MIN_SHARE at an eighth of the channel", 13);
+      dset("RD_CAP1", "RATE", 3);
+      dset("STARVE_BOUND", "BOUND", 100);
+      dexp("STARVE_BOUND", "BOUND", 342);
+      directed("STARVE_BOUND below the read cap", 47);
+      dset("WR_CAP0", "RATE", 50);
+      dset("STARVE_BOUND", "BOUND", 5);
+      dexp("STARVE_BOUND", "BOUND", 21);
+      directed("STARVE_BOUND below 16 and the write cap", 47);
+      dset("RD_CAP0", "RATE", 0);
+      dset("STARVE_BOUND", "BOUND", 1000);
+      dexp("STARVE_BOUND", "BOUND", 1024);
+      directed("STARVE_BOUND with a read rate of zero", 47);
+    end else if (RANKS == 2) begin
+      // Two ranks per subchannel: halves of a subchannel, quarters of the channel, 512 tokens
+      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 80);
+      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 50);
+      directed("MIN_SHARE above half of a subchannel", 45);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 40);
+      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE above a quarter of the channel", 46);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 25);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE at a quarter of the channel", 13);
+      dset("RD_CAP1", "RATE", 3);
+      dset("STARVE_BOUND", "BOUND", 100);
+      dexp("STARVE_BOUND", "BOUND", 171);
+      directed("STARVE_BOUND below the read cap", 47);
+      dset("WR_CAP0", "RATE", 30);
+      dset("STARVE_BOUND", "BOUND", 5);
+      dexp("STARVE_BOUND", "BOUND", 18);
+      directed("STARVE_BOUND below 16 and the write cap", 47);
+      dset("RD_CAP0", "RATE", 0);
+      dset("STARVE_BOUND", "BOUND", 1000);
+      dexp("STARVE_BOUND", "BOUND", 1000);
+      directed("STARVE_BOUND with a read rate of zero", 17);
+    end else begin
+      fail($sformatf("no consistency cases written for %0d ranks per subchannel", RANKS));
+    end
     dset("SUBCH_ACT_LIMIT0", "LIMIT", 3);
     dexp("RANK_ACT_LIMIT0", "LIMIT", 3);
     dexp("MIN_SHARE", "SHARE", 1);
     directed("MIN_SHARE with a subchannel limit below 4", 45);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 20);
-    dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
-    dexp("MIN_SHARE", "SHARE", 12);
-    directed("MIN_SHARE above an eighth of the channel", 46);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 12);
-    dexp("MIN_SHARE", "SHARE", 12);
-    directed("MIN_SHARE at an eighth of the channel", 13);
-    dset("RD_CAP1", "RATE", 3);
-    dset("STARVE_BOUND", "BOUND", 100);
-    dexp("STARVE_BOUND", "BOUND", 342);
-    directed("STARVE_BOUND below the read cap", 47);
-    dset("WR_CAP0", "RATE", 50);
-    dset("STARVE_BOUND", "BOUND", 5);
-    dexp("STARVE_BOUND", "BOUND", 21);
-    directed("STARVE_BOUND below 16 and the write cap", 47);
     dset("WR_CAP0", "RATE", 64);
     dset("STARVE_BOUND", "BOUND", 5);
     dexp("STARVE_BOUND", "BOUND", 16);
     directed("STARVE_BOUND at the write cap", 25);
-    dset("RD_CAP0", "RATE", 0);
-    dset("STARVE_BOUND", "BOUND", 1000);
-    dexp("STARVE_BOUND", "BOUND", 1024);
-    directed("STARVE_BOUND with a read rate of zero", 47);
     dset("REF_CFG0", "TREFI", 10);
     dexp("REF_CFG0", "TREFI", 64);
     directed("TREFI", 26);
@@ -1322,6 +1381,36 @@ module tb_csr;
     directed("PD_IDLE", 44);
   endtask
 
+  // Rank slots without a rank: writes are taken without PSLVERR and change nothing, and a commit
+  // clamps none of them. Four ranks per subchannel leave no slot empty.
+  task automatic test_absent_slots();
+    logic [31:0] data;
+    bit err;
+    int absent = 0;
+    test_name = "absent rank slots";
+    write_shadow_resets();
+    apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      logic [11:0] offset = REG_RANK_ACT_LIMIT0 + 12'(4 * i);
+      if (slot_present(i)) continue;
+      absent++;
+      apb_write(offset, (i % 2 == 0) ? 32'h0 : 32'hFFFF);
+      apb_read(offset, data, err);
+      check(!err && data == 0, $sformatf("absent slot %0d reads 0x%08h err %0b", i, data, err));
+    end
+    check(absent == 2 * (RANK_SLOTS - RANKS), $sformatf("%0d absent slots", absent));
+    if (absent == 0) return;
+    commit_now();
+    apb_read(REG_CLAMP_FLAGS0, data, err);
+    check(data == 0 && ref_model.new_count == 0, $sformatf(
+          "commit with only absent slots written gave CLAMP_FLAGS0 0x%08h", data));
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      if (slot_present(i)) continue;
+      apb_read(REG_RANK_ACT_LIMIT0 + 12'(4 * i) + 12'h400, data, err);
+      check(!err && data == 0, $sformatf("active copy of absent slot %0d reads 0x%08h", i, data));
+    end
+  endtask
+
   task automatic test_random_commits(int count);
     logic [31:0] data;
     bit err;
@@ -1380,7 +1469,7 @@ module tb_csr;
     write_shadow_resets();
     write_field("WINDOW", "BUCKET_LEN", length);
     commit_now();
-    write_field("RANK_ACT_LIMIT2", "LIMIT", 0);
+    write_field("RANK_ACT_LIMIT1", "LIMIT", 0);
     write_field("MIN_SHARE", "SHARE", 0);
     request_commit();
     while (ref_model.pending) begin
@@ -1424,7 +1513,7 @@ module tb_csr;
     end
     if (addr == REG_CLAMP_FLAGS0) begin
       apb_read(REG_CLAMP_FLAGS0, rdata, err);
-      check(rdata == ref_model.new_flags[31:0] && rdata[7] && rdata[16], $sformatf(
+      check(rdata == ref_model.new_flags[31:0] && rdata[6] && rdata[16], $sformatf(
             "CLAMP_FLAGS0 reads 0x%08h after a clear in the commit cycle", rdata));
     end
   endtask
@@ -1680,6 +1769,7 @@ module tb_csr;
     test_slverr();
     test_stats_bus();
     test_directed_rules();
+    test_absent_slots();
     test_random_commits(random_commits);
     test_commit_while_pending();
     test_races();
@@ -1695,6 +1785,8 @@ module tb_csr;
         "tb_csr seed %0d: %0d checks, %0d commits (latency %0d to %0d cycles), %0d bucket ends, %0d window ends, %0d period ends, %0d errors",
         seed, checks, commits, commit_latency_min, commit_latency_max, bucket_ends, window_ends,
         period_ends, errors);
+    $display("tb_csr seed %0d: %0d ranks per subchannel, %0d directed cases left out", seed, RANKS,
+             directed_left_out);
     if (errors == 0 && checks > 0) begin
       $display("tb_csr seed %0d: PASS", seed);
       $finish;

@@ -17,6 +17,24 @@ package tb_csr_ref_pkg;
   localparam int NUM_CAUSES = 10;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
+  // Ranks per subchannel of the build. The map has four slots per subchannel whatever the build,
+  // and the registers of a slot without a rank read 0 and ignore writes.
+  localparam int RANKS = tq_pkg::NUM_RANKS;
+  localparam int RANK_SLOTS = 4;
+  localparam int RANK_LIMIT_FIRST = 'h110;
+  localparam int RANK_LIMIT_LAST = 'h12C;
+
+  function automatic bit slot_present(int slot);
+    return slot % RANK_SLOTS < RANKS;
+  endfunction
+
+  // Shadow or active RANK_ACT_LIMIT of a slot without a rank
+  function automatic bit absent_rank_reg(int addr);
+    int shadow_addr = (addr >= 'h500) ? addr - ACTIVE_OFFSET : addr;
+    if (shadow_addr < RANK_LIMIT_FIRST || shadow_addr > RANK_LIMIT_LAST) return 0;
+    return !slot_present((shadow_addr - RANK_LIMIT_FIRST) / 4);
+  endfunction
+
   class field_def;
     string name;
     int msb;
@@ -260,8 +278,8 @@ package tb_csr_ref_pkg;
     function void reset();
       foreach (regs[i]) begin
         if (is_shadow(regs[i].offset)) begin
-          shadow[regs[i].offset] = regs[i].reset_word();
-          active[regs[i].offset] = regs[i].reset_word();
+          shadow[regs[i].offset] = absent_rank_reg(regs[i].offset) ? '0 : regs[i].reset_word();
+          active[regs[i].offset] = shadow[regs[i].offset];
         end
       end
       recip       = by_name["EST_RECIP"].reset_word();
@@ -316,7 +334,7 @@ package tb_csr_ref_pkg;
         'h01C:
         int_enable = (int_enable & ~bm[NUM_CAUSES-1:0]) | (data[NUM_CAUSES-1:0] & bm[NUM_CAUSES-1:0]);
         default: begin
-          if (is_shadow(addr)) begin
+          if (is_shadow(addr) && !absent_rank_reg(addr)) begin
             shadow[addr] = ((shadow[addr] & ~bm) | (data & bm)) & by_offset[addr].mask();
           end
         end
@@ -463,17 +481,19 @@ package tb_csr_ref_pkg;
         put(name, "LIMIT", subch[s]);
       end
       rank_min = 'hFFFF;
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
         string name = $sformatf("RANK_ACT_LIMIT%0d", i);
         longint unsigned limit;
-        limit = lmin(lmin(lmax(get(name, "LIMIT"), 1), ceiling), subch[i/4]);
+        if (!slot_present(i)) continue;
+        limit = lmin(lmin(lmax(get(name, "LIMIT"), 1), ceiling), subch[i/RANK_SLOTS]);
         put(name, "LIMIT", limit);
         rank_min = lmin(rank_min, limit);
       end
       share_own = lmin(lmax(get("MIN_SHARE", "SHARE"), 1), rank_min);
-      // Consistency: four shares within the smaller subchannel limit, eight within the channel
-      share_subch = lmin(share_own, lmax(lmin(subch[0], subch[1]) / 4, 1));
-      share_chan = lmin(share_subch, lmax(chan / 8, 1));
+      // Consistency: the shares of a subchannel's ranks within the smaller subchannel limit, and
+      // those of the channel's ranks within the channel limit
+      share_subch = lmin(share_own, lmax(lmin(subch[0], subch[1]) / RANKS, 1));
+      share_chan = lmin(share_subch, lmax(chan / (2 * RANKS), 1));
       put("MIN_SHARE", "SHARE", share_chan);
 
       for (int s = 0; s < 2; s++) begin
@@ -488,13 +508,13 @@ package tb_csr_ref_pkg;
       rule_rate("EMER_COL_RATE", "RD_RATE");
       rule_rate("EMER_COL_RATE", "WR_RATE");
       bound_own = lmax(get("STARVE_BOUND", "BOUND"), 16);
-      // Consistency: the slowest read or write cap serves one command of each of four ranks
+      // Consistency: the slowest read or write cap serves one command of each rank of a subchannel
       rate_min = 512;
       for (int s = 0; s < 2; s++) begin
         rate_min = lmin(rate_min, get($sformatf("RD_CAP%0d", s), "RATE"));
         rate_min = lmin(rate_min, get($sformatf("WR_CAP%0d", s), "RATE"));
       end
-      bound_caps = lmax(bound_own, (1024 + rate_min - 1) / rate_min);
+      bound_caps = lmax(bound_own, (256 * RANKS + rate_min - 1) / rate_min);
       put("STARVE_BOUND", "BOUND", bound_caps);
       put("REF_CFG0", "TREFI", lmax(get("REF_CFG0", "TREFI"), 64));
       put("REF_CFG0", "POSTPONE", lmin(lmax(get("REF_CFG0", "POSTPONE"), 1), 8));
