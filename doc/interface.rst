@@ -2019,7 +2019,9 @@ Energy estimator
 
 tq_energy_est estimates DIMM power from the commands on the issue bus and the power state of every
 rank. It adds up energy over each estimation period and converts the total into milliwatts once per
-period. The power loop uses the estimate when telemetry is lost, and EST_POWER shows it.
+period, together with its command part. The power loop uses the estimate when telemetry is lost, and
+EST_POWER shows it. The loop takes the command part as the starting budget when the power cap is
+entered.
 
 .. list-table::
    :header-rows: 1
@@ -2035,6 +2037,10 @@ period. The power loop uses the estimate when telemetry is lost, and EST_POWER s
      - 16
      - Estimated power of the last completed period in milliwatts, EST_POWER. It changes only in
        the cycle ``est_valid`` is 1.
+   * - ``est_cmd_mw``
+     - 16
+     - Command part of the same estimate in milliwatts. It changes only two cycles after
+       ``est_valid``.
 
 Energy per cycle
 ~~~~~~~~~~~~~~~~
@@ -2085,26 +2091,30 @@ previous ``period_end``, or from cycle 1, up to and including the next ``period_
 with ``rst_n`` low add nothing. For the period ending in cycle ``m``:
 
 - ``E`` is the sum of the energies of its cycles, saturating at 2^40 − 1. The largest period,
-  0xFFFFF cycles, stays below that.
+  0xFFFFF cycles, stays below that. ``E_cmd`` is the sum of the command parts alone, saturating the
+  same way.
 - ``R`` is EST_RECIP in cycle ``m``, which is ``floor(2^32 / EST_PERIOD)``.
 - The mean energy per cycle is ``A = floor(E * R / 2^32)`` picojoules.
 - The power is ``P = floor(A * 20972 / 2^16)`` milliwatts. One cycle is 3.125 ns, so 1 pJ per cycle is
   0.32 mW, and 20972 is 0.32 x 2^16 rounded up. The factor reads 0.0023% high before the
   truncations.
 - ``est_mw`` is ``P``, or 0xFFFF when ``P`` is larger.
+- ``est_cmd_mw`` is computed from ``E_cmd`` with the same ``R`` and the same two steps, so it is
+  never above ``est_mw`` of its period.
 
 When a commit changes EST_PERIOD within a period, that period can be longer or shorter than the
 period ``R`` belongs to, and its estimate is off in proportion for that one period.
 
-The conversion runs three passes through one two-stage tq_mult of 40 by 16 bits. The first two
-multiply ``E`` by the low and the high half of ``R``, and ``A`` is formed from them as
-``(high + (low >> 16)) >> 16``, which equals the formula above exactly. The third pass multiplies
-``A`` by 20972. ``est_valid`` is 1 in cycle ``m + 11`` and only then, and ``est_mw`` takes the new
-value in the same cycle.
+The conversion runs six passes through one two-stage tq_mult of 40 by 16 bits. Two multiply ``E``
+by the low and the high half of ``R``, and ``A`` is formed from them as
+``(high + (low >> 16)) >> 16``, which equals the formula above exactly. A third multiplies ``A`` by
+20972. ``E_cmd`` takes the same three passes. ``est_valid`` is 1 in cycle ``m + 11`` and only then,
+and ``est_mw`` takes the new value in the same cycle. ``est_cmd_mw`` takes its new value in cycle
+``m + 13``.
 
-The timebase ends periods at least 64 cycles apart. The unit needs period ends at least 5 cycles
-apart, because closer ones would overwrite the held EST_RECIP before its second pass or need the
-multiplier twice in one cycle. The bound checker flags them.
+The timebase ends periods at least 64 cycles apart. The unit needs period ends at least 7 cycles
+apart, because closer ones would overwrite the held EST_RECIP before the last pass that reads it or
+need the multiplier twice in one cycle. The bound checker flags them.
 
 Pipeline
 ~~~~~~~~
@@ -2123,21 +2133,23 @@ with a 40-bit add, so we register it in steps:
    * - ``n+1``
      - The command sum and the background sum.
    * - ``n+2``
-     - The energy of cycle ``n``, with the ``period_end`` flag of cycle ``n``.
+     - The energy of cycle ``n`` and its command part, with the ``period_end`` flag of cycle ``n``.
    * - ``n+3``
-     - The accumulator. When the flag is set, the period total is held and the accumulator restarts
-       from 0.
-   * - ``n+4`` to ``n+10``
-     - Only when cycle ``n`` ends a period. The passes on ``E`` with the low and high halves of ``R`` start in cycles ``n+4`` and
-       ``n+5``. ``A`` is registered at the end of cycle ``n+7``, and its pass starts in cycle
-       ``n+8``. The saturated result is registered at the end of cycle ``n+10``.
+     - The two accumulators. When the flag is set, the period totals are held and the accumulators
+       restart from 0.
+   * - ``n+4`` to ``n+12``
+     - Only when cycle ``n`` ends a period. The passes on ``E`` with the low and high halves of
+       ``R`` start in cycles ``n+4`` and ``n+5``, those on ``E_cmd`` in ``n+6`` and ``n+7``. ``A``
+       is registered at the end of cycle ``n+7`` and its pass starts in ``n+8``, and the mean
+       command energy is registered at the end of ``n+9`` and its pass starts in ``n+10``. The
+       saturated results are registered at the end of cycles ``n+10`` and ``n+12``.
 
 Reset
 ~~~~~
 
-While ``rst_n`` is low ``est_valid`` and ``est_mw`` are 0. The flops reset to every rank in active
-standby, an empty pipeline, an accumulator of 0 and ``est_mw`` of 0, so EST_POWER reads 0 until the
-first period completes. A reset drops the period in progress and any estimate still in the pipeline.
+While ``rst_n`` is low ``est_valid``, ``est_mw`` and ``est_cmd_mw`` are 0. The flops reset to every
+rank in active standby, an empty pipeline, accumulators of 0 and both estimates 0, so EST_POWER
+reads 0 until the first period completes. A reset drops the period in progress and any estimate still in the pipeline.
 
 Thermal unit
 ------------

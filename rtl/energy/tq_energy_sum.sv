@@ -17,7 +17,8 @@ module tq_energy_sum
     input  logic                                 period_end,
     input  issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
     output logic   [  CYCLE_W-1:0]               cycle_energy,
-    output logic                                 cycle_last     // energy closes a period
+    output logic   [  CYCLE_W-1:0]               cycle_cmd_energy,  // command part of cycle_energy
+    output logic                                 cycle_last         // energy closes a period
 );
 
   localparam int unsigned NUM_LANES = NUM_SUBCH * NUM_PASS;
@@ -120,7 +121,7 @@ module tq_energy_sum
   logic [ BG_SUM_W-1:0] bg_sum_q;
   logic                 last2_q;
 
-  logic [BG_SUM_W-1:0] bg_sum;
+  logic [ BG_SUM_W-1:0] bg_sum;
 
   always_comb begin
     bg_sum = '0;
@@ -144,19 +145,23 @@ module tq_energy_sum
 
   // STAGE 3: ENERGY OF THE CYCLE
   logic [CYCLE_W-1:0] cycle_q;
+  logic [CYCLE_W-1:0] cycle_cmd_q;
   logic               last3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_q <= '0;
-      last3_q <= 1'b0;
+      cycle_q     <= '0;
+      cycle_cmd_q <= '0;
+      last3_q     <= 1'b0;
     end else begin
-      cycle_q <= CYCLE_W'(cmd_sum_q) + CYCLE_W'(bg_sum_q);
-      last3_q <= last2_q;
+      cycle_q     <= CYCLE_W'(cmd_sum_q) + CYCLE_W'(bg_sum_q);
+      cycle_cmd_q <= CYCLE_W'(cmd_sum_q);
+      last3_q     <= last2_q;
     end
   end
 
-  assign cycle_energy = cycle_q;
-  assign cycle_last   = last3_q;
+  assign cycle_energy     = cycle_q;
+  assign cycle_cmd_energy = cycle_cmd_q;
+  assign cycle_last       = last3_q;
 
 endmodule

@@ -4,7 +4,7 @@ module tb_therm;
   import therm_ref_pkg::*;
 
   localparam int RANDOM_CYCLES = 60_000;
-  localparam int SATURATE_CYCLES = 1_400_000;  // past 2^40 pJ at the largest cycle energy
+  localparam int SATURATE_CYCLES = 4_200_000;  // past 2^40 pJ of four lanes of 65535 pJ
   localparam int REPORT_LIMIT = 20;
   localparam int FAIL_LIMIT = 200;
   localparam longint TWO_TO_32 = longint'(1) << 32;
@@ -60,6 +60,7 @@ module tb_therm;
   int unsigned pd_rises;
   int unsigned pd_drops;
   int unsigned estimates;
+  int unsigned cmd_changes;
   int unsigned saturated;
   int unsigned close_periods;
 
@@ -184,6 +185,9 @@ module tb_therm;
     if (int'(energy_if.est_mw) != e.est_mw || $isunknown(energy_if.est_mw)) begin
       mismatch("est_mw", e.est_mw, int'(energy_if.est_mw));
     end
+    if (int'(energy_if.est_cmd_mw) != e.est_cmd_mw || $isunknown(energy_if.est_cmd_mw)) begin
+      mismatch("est_cmd_mw", e.est_cmd_mw, int'(energy_if.est_cmd_mw));
+    end
   endtask
 
   // EVENT COUNTS
@@ -204,6 +208,7 @@ module tb_therm;
       estimates++;
       if (e.est_mw == 16'hFFFF) saturated++;
     end
+    if (e.est_cmd_mw != last.est_cmd_mw) cmd_changes++;
     last = e;
   endtask
 
@@ -375,7 +380,7 @@ module tb_therm;
   endtask
 
   // ENERGY CASES
-  // 64 cycles of background only: 8 x 600 pJ per cycle is 1536 mW.
+  // 64 cycles of background only: 8 x 600 pJ per cycle is 1536 mW, with no command part.
   task automatic case_background();
     int seen_at;
     default_cfg();
@@ -396,7 +401,42 @@ module tb_therm;
       tick();
     end
     expect_value("cycles from period_end to est_valid", 11, seen_at);
+    expect_value("background command estimate", 0, int'(energy_if.est_cmd_mw));
     period_left = period_length - 14;
+  endtask
+
+  // 64 cycles with two reads of 1200 pJ every cycle: 2400 x 0.32 is 768 mW of commands, and
+  // with the background 7200 pJ per cycle is 2304 mW. The command part follows est_valid by two
+  // cycles.
+  task automatic case_commands();
+    int valid_at;
+    int cmd_at;
+    default_cfg();
+    set_period(64);
+    reset_block(2);
+    for (int n = 1; n <= 64; n++) begin
+      put_lane(0, 0, CLS_RD, 0);
+      put_lane(0, 1, CLS_RD, 1);
+      now.period_end = n == 64;
+      tick();
+    end
+    valid_at = -1;
+    cmd_at   = -1;
+    for (int n = 1; n <= 16; n++) begin
+      #1;
+      if (energy_if.est_valid) begin
+        valid_at = n;
+        expect_value("estimate with reads", 2304, int'(energy_if.est_mw));
+      end
+      if (cmd_at < 0 && energy_if.est_cmd_mw != '0) begin
+        cmd_at = n;
+        expect_value("command estimate with reads", 768, int'(energy_if.est_cmd_mw));
+      end
+      tick();
+    end
+    expect_value("cycles from period_end to est_valid with reads", 11, valid_at);
+    expect_value("cycles from period_end to the command estimate", 13, cmd_at);
+    period_left = period_length - 16;
   endtask
 
   // RANDOM TRAFFIC
@@ -445,7 +485,7 @@ module tb_therm;
     case (below(
         5
     ))
-      0: length = 5 + below(8);
+      0: length = 7 + below(6);
       1: length = 64;
       default: length = 16 + below(400);
     endcase
@@ -531,7 +571,7 @@ module tb_therm;
     end
   endtask
 
-  // The accumulator saturates at 2^40 - 1: with RECIP 1 the mean is 255 pJ, which is 81 mW.
+  // Both accumulators saturate at 2^40 - 1: with RECIP 1 the mean is 255 pJ, which is 81 mW.
   task automatic case_saturate();
     int seen;
     repeat (4) tick();
@@ -560,7 +600,9 @@ module tb_therm;
       if (energy_if.est_valid) seen = int'(energy_if.est_mw);
       tick();
     end
+    #1;
     expect_value("saturated accumulator", 81, seen);
+    expect_value("saturated command accumulator", 81, int'(energy_if.est_cmd_mw));
   endtask
 
   // SUMMARY
@@ -579,6 +621,7 @@ module tb_therm;
     if (multi_fall == 0) holes = {holes, " multi_fall"};
     if (pd_rises == 0 || pd_drops == 0) holes = {holes, " pd_req"};
     if (estimates < 100) holes = {holes, " estimates"};
+    if (cmd_changes < 50) holes = {holes, " cmd_changes"};
     if (saturated == 0) holes = {holes, " saturated"};
     if (close_periods == 0) holes = {holes, " close_periods"};
     pass = mismatches == 0 && hand_errors == 0 && chk_failures == 0 && holes == "";
@@ -587,8 +630,9 @@ module tb_therm;
     $display("events: qualified=%0d/%0d/%0d/%0d rejected=%0d/%0d/%0d/%0d multi_rise=%0d",
              qualified[0], qualified[1], qualified[2], qualified[3], rejected[0], rejected[1],
              rejected[2], rejected[3], multi_rise);
-    $display("events: multi_fall=%0d pd_rises=%0d pd_drops=%0d estimates=%0d saturated=%0d",
-             multi_fall, pd_rises, pd_drops, estimates, saturated);
+    $display("events: multi_fall=%0d pd_rises=%0d pd_drops=%0d estimates=%0d cmd_changes=%0d",
+             multi_fall, pd_rises, pd_drops, estimates, cmd_changes);
+    $display("events: saturated=%0d close_periods=%0d", saturated, close_periods);
     if (pass) begin
       $display("PASS: tb_therm seed %0d", seed);
       $finish;
@@ -626,6 +670,7 @@ module tb_therm;
     case_steps();
     case_power_down();
     case_background();
+    case_commands();
 
     // Random traffic, with a reset in the middle
     random_thresholds();

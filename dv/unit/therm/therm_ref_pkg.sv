@@ -3,6 +3,7 @@ package therm_ref_pkg;
   import tq_pkg::*;
 
   localparam int RESULT_DELAY = 11;  // period end to est_valid
+  localparam int CMD_RESULT_DELAY = 13;  // period end to the change of est_cmd_mw
   localparam longint ACC_MAX = (longint'(1) << 40) - 1;
   localparam longint MW_FACTOR = 20972;
   localparam int COUNT_MAX = 16'hFFFF;
@@ -22,6 +23,7 @@ package therm_ref_pkg;
     bit pd_req[NUM_SUBCH][NUM_RANKS];
     bit est_valid;
     int est_mw;
+    int est_cmd_mw;
   } expect_t;
 
   // Inputs of one cycle, as the testbench drove them
@@ -93,10 +95,14 @@ package therm_ref_pkg;
     bit pd_req[NUM_SUBCH][NUM_RANKS];
     rank_state_e rank_state[NUM_SUBCH][NUM_RANKS];
     longint acc;
+    longint cmd_acc;
     longint due_cycle[$];
     int due_value[$];
+    longint cmd_due_cycle[$];
+    int cmd_due_value[$];
     bit est_valid;
     int est_mw;
+    int est_cmd_mw;
 
     function new();
       reset();
@@ -120,11 +126,15 @@ package therm_ref_pkg;
           rank_state[s][r] = RANK_ACTIVE;
         end
       end
-      acc = 0;
+      acc     = 0;
+      cmd_acc = 0;
       due_cycle.delete();
       due_value.delete();
-      est_valid = 0;
-      est_mw    = 0;
+      cmd_due_cycle.delete();
+      cmd_due_value.delete();
+      est_valid  = 0;
+      est_mw     = 0;
+      est_cmd_mw = 0;
     endfunction
 
     // Outputs of the coming cycle, all 0 while rst_n is low
@@ -139,8 +149,9 @@ package therm_ref_pkg;
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int r = 0; r < NUM_RANKS; r++) e.pd_req[s][r] = !in_reset && pd_req[s][r];
       end
-      e.est_valid = !in_reset && est_valid;
-      e.est_mw    = in_reset ? 0 : est_mw;
+      e.est_valid  = !in_reset && est_valid;
+      e.est_mw     = in_reset ? 0 : est_mw;
+      e.est_cmd_mw = in_reset ? 0 : est_cmd_mw;
       return e;
     endfunction
 
@@ -194,9 +205,13 @@ package therm_ref_pkg;
       // Energy of this cycle, at the rank states it started with
       begin
         longint cycle_energy;
-        cycle_energy = 0;
+        longint cmd_energy;
+        cmd_energy = 0;
         for (int s = 0; s < NUM_SUBCH; s++) begin
-          for (int l = 0; l < NUM_PASS; l++) cycle_energy += lane_energy(in.lane[s][l], in.cfg);
+          for (int l = 0; l < NUM_PASS; l++) cmd_energy += lane_energy(in.lane[s][l], in.cfg);
+        end
+        cycle_energy = cmd_energy;
+        for (int s = 0; s < NUM_SUBCH; s++) begin
           for (int r = 0; r < NUM_RANKS; r++) begin
             case (rank_state[s][r])
               RANK_PD: cycle_energy += longint'(in.cfg.bg_pd);
@@ -207,10 +222,15 @@ package therm_ref_pkg;
         end
         acc += cycle_energy;
         if (acc > ACC_MAX) acc = ACC_MAX;
+        cmd_acc += cmd_energy;
+        if (cmd_acc > ACC_MAX) cmd_acc = ACC_MAX;
         if (in.period_end) begin
           due_cycle.push_back(n + RESULT_DELAY);
           due_value.push_back(convert(acc, longint'(in.cfg.est_recip)));
-          acc = 0;
+          cmd_due_cycle.push_back(n + CMD_RESULT_DELAY);
+          cmd_due_value.push_back(convert(cmd_acc, longint'(in.cfg.est_recip)));
+          acc     = 0;
+          cmd_acc = 0;
         end
       end
 
@@ -256,6 +276,11 @@ package therm_ref_pkg;
         est_mw    = due_value[0];
         void'(due_cycle.pop_front());
         void'(due_value.pop_front());
+      end
+      if (cmd_due_cycle.size() > 0 && cmd_due_cycle[0] == since_reset) begin
+        est_cmd_mw = cmd_due_value[0];
+        void'(cmd_due_cycle.pop_front());
+        void'(cmd_due_value.pop_front());
       end
     endfunction
   endclass
