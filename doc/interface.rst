@@ -2353,11 +2353,13 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,STEP0,10:8,RO,0,Thermal step of DIMM 0
    0x008,STATUS,STEP1,14:12,RO,0,Thermal step of DIMM 1
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
+   0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,15:0,W1C,0,Clamp flags 32 to 47
+   0x010,CLAMP_FLAGS1,FLAGS,17:0,W1C,0,Clamp flags 32 to 49
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
    0x018,INT_STATUS,CAUSE,9:0,W1C,0,Interrupt causes (see the interrupt table)
    0x01C,INT_ENABLE,ENABLE,9:0,RW,0,Interrupt enables
+   0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
    0x100,MODE,MODE,3:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal. None set is monitor only
    0x104,WINDOW,BUCKET_LEN,8:0,RW,64,Bucket length in cycles. Below 4 becomes 4 and above 256 becomes 256
    0x108,EST_PERIOD,PERIOD,19:0,RW,16384,Estimation period in cycles. Rounded up to a multiple of W; zero becomes W; above 0xFFFFF the largest multiple of W that fits
@@ -2394,12 +2396,12 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x19C,THERM_COL_RATE0..3,RD_RATE,9:0,RW,384 256 128 64,Read credit per cycle at step k+1. Zero becomes 1; above 512 becomes 512
    0x19C,THERM_COL_RATE0..3,WR_RATE,25:16,RW,384 256 128 64,Write credit per cycle at step k+1. Same rule
    0x1AC,PWR_LIMIT,LIMIT,15:0,RW,20000,Power limit of the closed loop. Zero becomes 1
-   0x1B0,PI_GAIN,KP,15:0,RW,0x0400,Proportional gain (4 integer and 12 fraction bits)
-   0x1B0,PI_GAIN,KI,31:16,RW,0x0100,Integral gain (4 integer and 12 fraction bits)
+   0x1B0,PI_GAIN,KP,15:0,RW,0x0100,Proportional gain (4 integer and 12 fraction bits)
+   0x1B0,PI_GAIN,KI,31:16,RW,0x0800,Integral gain (4 integer and 12 fraction bits)
    0x1B4,PI_CFG,SETPOINT_STEP,15:0,RW,500,Setpoint change per loop update. Zero becomes 1
-   0x1B4,PI_CFG,SAFE_FRAC,31:16,RW,0x4000,Loop fraction with no usable power source (0xFFFF is full). Outside FRAC_MIN to FRAC_MAX is clamped into it
-   0x1B8,PI_LIMITS,FRAC_MIN,15:0,RW,0x0800,Lowest loop fraction. Above FRAC_MAX becomes FRAC_MAX
-   0x1B8,PI_LIMITS,FRAC_MAX,31:16,RW,0xFFFF,Highest loop fraction. Zero becomes 1
+   0x1B4,PI_CFG,SAFE_BUDGET,31:16,RW,4096,Command-power budget with no usable power source. Outside BUDGET_MIN to BUDGET_MAX is clamped into it
+   0x1B8,PI_LIMITS,BUDGET_MIN,15:0,RW,256,Lowest command-power budget of the loop. Above BUDGET_MAX becomes BUDGET_MAX
+   0x1B8,PI_LIMITS,BUDGET_MAX,31:16,RW,65535,Highest command-power budget of the loop. Zero becomes 1
    0x1BC,PT_STATUS_MASK,MASK,15:0,RW,0xFFFF,Power status bits that mark a sample bad
    0x1C0,PT_RANGE,MIN,15:0,RW,0,Lowest valid power sample. Above MAX becomes MAX
    0x1C0,PT_RANGE,MAX,31:16,RW,60000,Highest valid power sample
@@ -2425,7 +2427,8 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x1F0,EW_BG0,PD,31:16,RW,250,Background energy per cycle of a rank in power-down
    0x1F4,EW_BG1,SR,15:0,RW,60,Background energy per cycle of a rank in self-refresh
    0x1F8,PD_IDLE,CYCLES,15:0,RW,512,Idle cycles before a power-down request under a cap. Zero becomes 1
-   0x5FC,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
+   0x1FC,CREDIT_CFG,DEPTH,19:0,RW,16384,Depth of the energy credit in picojoules. Below 4 x the largest of EW_CMD0.ACT and EW_CMD0.RD and EW_CMD1.WR becomes that value
+   0x1FC,CREDIT_CFG,BUDGET_STEP,31:20,RW,16,Rise of a loosening budget per bucket in milliwatts. Zero becomes 1
    0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
    0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
    0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
@@ -2436,9 +2439,10 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x8A0,TT_REJECT0..4,COUNT,31:0,RW,0,Temperature samples rejected or clamped; same index
    0x8C0,EST_POWER,MW,15:0,RO,0,Estimated power of the last completed period
    0x8C4,TELEM_POWER,MW,15:0,RO,0,Smoothed telemetry power
-   0x8C8,LOOP_FRAC,FRAC,15:0,RO,0xFFFF,Applied loop fraction
+   0x8C8,LOOP_BUDGET,BUDGET,15:0,RO,65535,Applied command-power budget of the loop
    0x8CC,TEMP_FILT,DIMM0,15:0,RO,0,Smoothed temperature of DIMM 0
    0x8CC,TEMP_FILT,DIMM1,31:16,RO,0,Smoothed temperature of DIMM 1
+   0x8D0,CREDIT_LEVEL,LEVEL,31:0,RO,0,Energy credit in whole picojoules; two's complement; rounded toward minus infinity
    0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
    0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
    0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
@@ -2450,8 +2454,9 @@ a reset column with several values gives them in register order. The sanitizer a
 this order: BUCKET_LEN, TIMING (TRRD_S, then TRRD_L, then TFAW), EST_PERIOD, the channel, subchannel
 and rank limits in that order, MIN_SHARE, and then the rest. Every rule that changes a value sets the
 field's clamp flag. Within the rest, a rule that names another field uses that field's sanitized
-value: FRAC_MAX is taken before FRAC_MIN and SAFE_FRAC, RAAIMT before RAAMMT and REF_DEC, and each
-THERM_UP after the one below it. MIN_SHARE is compared with the smallest of the eight rank limits.
+value: BUDGET_MAX is taken before BUDGET_MIN and SAFE_BUDGET, RAAIMT before RAAMMT and REF_DEC, and
+each THERM_UP after the one below it. The energy weights have no rule, so the DEPTH rule of
+CREDIT_CFG takes them as written. MIN_SHARE is compared with the smallest of the eight rank limits.
 Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
 plus 1" of THERM_UP wraps in 16 bits, so software must keep the thresholds below 0x7FFF.
 
@@ -2557,7 +2562,7 @@ Clamp flags
    * - 38
      - SETPOINT_STEP
    * - 39
-     - SAFE_FRAC, FRAC_MIN or FRAC_MAX
+     - SAFE_BUDGET, BUDGET_MIN or BUDGET_MAX
    * - 40
      - PT_RANGE MIN or PT_SLEW
    * - 41
@@ -2572,6 +2577,10 @@ Clamp flags
      - MIN_SHARE against the subchannel and the channel limits
    * - 47
      - STARVE_BOUND against the read and write caps
+   * - 48
+     - CREDIT_CFG DEPTH
+   * - 49
+     - CREDIT_CFG BUDGET_STEP
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
@@ -2661,8 +2670,8 @@ three wait states. Call the first access cycle ``a``.
 
 - A read returns the counts of every decision cycle up to and including ``a``.
 - A write loads the counter at the end of cycle ``a + 1``, together with the events of that cycle.
-- A read of EST_POWER, TELEM_POWER, LOOP_FRAC or TEMP_FILT returns the unit's value in cycle
-  ``a + 1``.
+- A read of EST_POWER, TELEM_POWER, LOOP_BUDGET, TEMP_FILT or CREDIT_LEVEL returns the unit's
+  value in cycle ``a + 1``.
 - A write to a read-only register of the block, or any access to an address of the block that
   the register table does not list, gets PSLVERR and changes nothing. A read of such an address
   returns 0.

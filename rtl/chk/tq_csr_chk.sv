@@ -103,6 +103,23 @@ module tq_csr_chk
   ))
   else $error("STARVE_BOUND of the active set is shorter than the caps can serve");
 
+  a_budget_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg.budget_max != '0 && cfg.budget_min <= cfg.budget_max &&
+                   cfg.safe_budget >= cfg.budget_min && cfg.safe_budget <= cfg.budget_max)
+  else $error("SAFE_BUDGET, BUDGET_MIN and BUDGET_MAX of the active set out of order");
+
+  a_credit_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(cfg.credit_depth) >= 4 * int'(cfg.ew_act) &&
+                   int'(cfg.credit_depth) >= 4 * int'(cfg.ew_rd) &&
+                   int'(cfg.credit_depth) >= 4 * int'(cfg.ew_wr))
+  else $error("credit DEPTH of the active set below one cycle of the heaviest passes");
+
+  a_budget_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.budget_step != '0)
+  else $error("BUDGET_STEP of the active set is 0");
+
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pending |-> (pending_age_q < AGE_W'(SANITIZE_MAX + int'(cfg.bucket_len))))

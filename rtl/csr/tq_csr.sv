@@ -28,7 +28,6 @@ module tq_csr
   localparam logic [PAGE_W-1:0] PAGE_CONTROL = 4'h0;
   localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
   localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h5;
-  localparam logic [INDEX_W-1:0] RECIP_INDEX = INDEX_W'(NUM_WORDS);
   localparam int unsigned FLAGS_HIGH_W = NUM_CLAMP_FLAGS - WORD_W;
 
   // Indices of the control page
@@ -40,6 +39,7 @@ module tq_csr
   localparam logic [INDEX_W-1:0] I_COUNT = INDEX_W'(REG_CLAMP_COUNT >> 2);
   localparam logic [INDEX_W-1:0] I_INT_STATUS = INDEX_W'(REG_INT_STATUS >> 2);
   localparam logic [INDEX_W-1:0] I_INT_ENABLE = INDEX_W'(REG_INT_ENABLE >> 2);
+  localparam logic [INDEX_W-1:0] I_EST_RECIP = INDEX_W'(REG_EST_RECIP >> 2);
 
   // REGISTERS
   cfg_t                       shadow_q;
@@ -68,11 +68,12 @@ module tq_csr
   assign page = paddr[APB_ADDR_W-1:8];
   assign index = paddr[7:2];
   assign aligned = (paddr[1:0] == 2'b00);
-  assign control_hit = (page == PAGE_CONTROL) && (index <= I_INT_ENABLE);
-  assign shadow_hit = (page == PAGE_SHADOW) && (index < RECIP_INDEX);
+  assign control_hit = (page == PAGE_CONTROL) && (index <= I_EST_RECIP);
+  assign shadow_hit = (page == PAGE_SHADOW);
   assign active_hit = (page == PAGE_ACTIVE);
   assign stats_hit = (paddr >= STATS_BASE) && (paddr <= STATS_LAST);
-  assign read_only = active_hit || (control_hit && ((index == I_ID) || (index == I_STATUS)));
+  assign read_only = active_hit ||
+      (control_hit && ((index == I_ID) || (index == I_STATUS) || (index == I_EST_RECIP)));
 
   // Unprivileged writes are refused here, so the statistics unit never sees them
   assign forward = stats_hit && aligned && (!pwrite || pprot[0]);
@@ -97,6 +98,7 @@ module tq_csr
     status_word[10:8]  = therm_if.step[0];
     status_word[14:12] = therm_if.step[1];
     status_word[15]    = loop_if.safe;
+    status_word[16]    = loop_if.in_force;
   end
 
   always_comb begin
@@ -111,12 +113,13 @@ module tq_csr
         I_COUNT:      read_data = clamp_count_q;
         I_INT_STATUS: read_data = APB_DATA_W'(int_status_q);
         I_INT_ENABLE: read_data = APB_DATA_W'(int_enable_q);
+        I_EST_RECIP:  read_data = active_q.est_recip;
         default:      read_data = '0;
       endcase
     end else if (shadow_hit) begin
       read_data = shadow_words[index];
     end else if (active_hit) begin
-      read_data = (index == RECIP_INDEX) ? active_q.est_recip : active_words[index];
+      read_data = active_words[index];
     end
   end
 
@@ -361,6 +364,6 @@ module tq_csr
                            telem_if.temp_valid, telem_if.temp, telem_if.temp_raw,
                            telem_if.pt_reject, telem_if.tt_reject, telem_if.fallback,
                            therm_if.emergency_rise, therm_if.step_change,
-                           therm_if.pd_req, loop_if.frac, loop_if.update, pprot[2:1]};
+                           therm_if.pd_req, loop_if.budget, loop_if.update, pprot[2:1]};
 
 endmodule

@@ -49,9 +49,9 @@ module tq_csr_sanitize
   localparam int unsigned F_SAFE_STEP = 53;
   localparam int unsigned F_PWR_LIMIT = 54;
   localparam int unsigned F_SETPOINT = 55;
-  localparam int unsigned F_SAFE_FRAC = 56;
-  localparam int unsigned F_FRAC_MIN = 57;
-  localparam int unsigned F_FRAC_MAX = 58;
+  localparam int unsigned F_SAFE_BUDGET = 56;
+  localparam int unsigned F_BUDGET_MIN = 57;
+  localparam int unsigned F_BUDGET_MAX = 58;
   localparam int unsigned F_PT_MIN = 59;
   localparam int unsigned F_PT_SLEW = 60;
   localparam int unsigned F_PT_STALE = 61;
@@ -65,13 +65,15 @@ module tq_csr_sanitize
   localparam int unsigned F_TT_BAD = 69;
   localparam int unsigned F_TT_GOOD = 70;
   localparam int unsigned F_PD_IDLE = 71;
-  localparam int unsigned NUM_FIELDS = 72;
+  localparam int unsigned F_CREDIT_DEPTH = 72;
+  localparam int unsigned F_BUDGET_STEP = 73;
+  localparam int unsigned NUM_FIELDS = 74;
 
   // Consistency rules count on their own, apart from the field's own rule
-  localparam int unsigned F_SHARE_SUBCH = 72;
-  localparam int unsigned F_SHARE_CHAN = 73;
-  localparam int unsigned F_STARVE_CAP = 74;
-  localparam int unsigned NUM_CHANGES = 75;
+  localparam int unsigned F_SHARE_SUBCH = 74;
+  localparam int unsigned F_SHARE_CHAN = 75;
+  localparam int unsigned F_STARVE_CAP = 76;
+  localparam int unsigned NUM_CHANGES = 77;
 
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned NUM_GROUPS = (NUM_CHANGES + GROUP_W - 1) / GROUP_W;
@@ -139,6 +141,11 @@ module tq_csr_sanitize
     return (value > high) ? high : value;
   endfunction
 
+  function automatic logic [15:0] clamp_into(input logic [15:0] value, input logic [15:0] low,
+                                             input logic [15:0] high);
+    return at_most(at_least(value, low), high);
+  endfunction
+
   function automatic logic [15:0] not_zero(input logic [15:0] value);
     return (value == '0) ? 16'd1 : value;
   endfunction
@@ -149,6 +156,11 @@ module tq_csr_sanitize
 
   function automatic logic [DEPTH_W-1:0] depth_rule(input logic [DEPTH_W-1:0] value);
     return DEPTH_W'(at_least(16'(value), 16'd2));
+  endfunction
+
+  function automatic logic [EDEPTH_W-1:0] depth_at_least(input logic [EDEPTH_W-1:0] value,
+                                                         input logic [EDEPTH_W-1:0] low);
+    return (value < low) ? low : value;
   endfunction
 
   // Temperatures are two's complement
@@ -209,9 +221,9 @@ module tq_csr_sanitize
     d[F_SAFE_STEP] = (a.therm_safe_step != b.therm_safe_step);
     d[F_PWR_LIMIT] = (a.pwr_limit != b.pwr_limit);
     d[F_SETPOINT]  = (a.setpoint_step != b.setpoint_step);
-    d[F_SAFE_FRAC] = (a.safe_frac != b.safe_frac);
-    d[F_FRAC_MIN]  = (a.frac_min != b.frac_min);
-    d[F_FRAC_MAX]  = (a.frac_max != b.frac_max);
+    d[F_SAFE_BUDGET] = (a.safe_budget != b.safe_budget);
+    d[F_BUDGET_MIN]  = (a.budget_min != b.budget_min);
+    d[F_BUDGET_MAX]  = (a.budget_max != b.budget_max);
     d[F_PT_MIN]    = (a.pt_min != b.pt_min);
     d[F_PT_SLEW]   = (a.pt_slew != b.pt_slew);
     d[F_PT_STALE]  = (a.pt_stale != b.pt_stale);
@@ -225,6 +237,8 @@ module tq_csr_sanitize
     d[F_TT_BAD]    = (a.tt_bad_run != b.tt_bad_run);
     d[F_TT_GOOD]   = (a.tt_good_run != b.tt_good_run);
     d[F_PD_IDLE]   = (a.pd_idle != b.pd_idle);
+    d[F_CREDIT_DEPTH] = (a.credit_depth != b.credit_depth);
+    d[F_BUDGET_STEP]  = (a.budget_step != b.budget_step);
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -402,6 +416,13 @@ module tq_csr_sanitize
     end
   end
 
+  // The energy credit must hold one cycle of the heaviest throttled passes, four of them
+  logic [WEIGHT_W-1:0] heaviest;
+  logic [EDEPTH_W-1:0] credit_floor;
+
+  assign heaviest     = at_least(at_least(work_q.ew_act, work_q.ew_rd), work_q.ew_wr);
+  assign credit_floor = EDEPTH_W'(heaviest) << 2;
+
   always_comb begin
     next = work_q;
 
@@ -434,7 +455,7 @@ module tq_csr_sanitize
         next.therm_safe_step = STEP_W'(at_most(16'(work_q.therm_safe_step), 16'd4));
         next.pwr_limit       = not_zero(work_q.pwr_limit);
         next.setpoint_step   = not_zero(work_q.setpoint_step);
-        next.frac_max        = not_zero(work_q.frac_max);
+        next.budget_max      = not_zero(work_q.budget_max);
         next.pt_min          = at_most(work_q.pt_min, work_q.pt_max);
         next.pt_slew         = not_zero(work_q.pt_slew);
         next.pt_stale        = not_zero(work_q.pt_stale);
@@ -448,18 +469,20 @@ module tq_csr_sanitize
         next.tt_bad_run      = RUN_W'(not_zero(16'(work_q.tt_bad_run)));
         next.tt_good_run     = RUN_W'(not_zero(16'(work_q.tt_good_run)));
         next.pd_idle         = not_zero(work_q.pd_idle);
+        next.credit_depth    = depth_at_least(work_q.credit_depth, credit_floor);
+        next.budget_step     = BSTEP_W'(not_zero(16'(work_q.budget_step)));
       end
       S_TRRD_L: begin
         next.trrd_l      = DIST_W'(at_least(16'(work_q.trrd_l), 16'(work_q.trrd_s)));
         next.raammt      = RAA_W'(at_least(16'(work_q.raammt), 16'(work_q.raaimt)));
         next.therm_up[2] = above_previous(work_q.therm_up[2], work_q.therm_up[1]);
-        next.frac_min    = at_most(work_q.frac_min, work_q.frac_max);
+        next.budget_min  = at_most(work_q.budget_min, work_q.budget_max);
       end
       S_TFAW: begin
         next.tfaw        = DIST_W'(at_least(16'(work_q.tfaw), 16'(work_q.trrd_l)));
         next.raa_ref_dec = RAA_W'(at_most(16'(work_q.raa_ref_dec), 16'(work_q.raammt)));
         next.therm_up[3] = above_previous(work_q.therm_up[3], work_q.therm_up[2]);
-        next.safe_frac   = at_most(at_least(work_q.safe_frac, work_q.frac_min), work_q.frac_max);
+        next.safe_budget = clamp_into(work_q.safe_budget, work_q.budget_min, work_q.budget_max);
       end
       default: ;
     endcase
@@ -619,7 +642,8 @@ module tq_csr_sanitize
       for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
         pair_min_q[p] <= at_most(
             work_q.rank_act_limit[p/PAIRS_PER_SUBCH][2*(p%PAIRS_PER_SUBCH)],
-            work_q.rank_act_limit[p/PAIRS_PER_SUBCH][2*(p%PAIRS_PER_SUBCH)+1]);
+            work_q.rank_act_limit[p/PAIRS_PER_SUBCH][2*(p%PAIRS_PER_SUBCH)+1]
+        );
       end
     end
   end
@@ -698,7 +722,7 @@ module tq_csr_sanitize
     flags[CLF_THERM_SAFE]     = changed_q[F_SAFE_STEP];
     flags[CLF_PWR_LIMIT]      = changed_q[F_PWR_LIMIT];
     flags[CLF_SETPOINT_STEP]  = changed_q[F_SETPOINT];
-    flags[CLF_FRAC]           = |changed_q[F_FRAC_MAX:F_SAFE_FRAC];
+    flags[CLF_BUDGET]         = |changed_q[F_BUDGET_MAX:F_SAFE_BUDGET];
     flags[CLF_PT_RANGE]       = |changed_q[F_PT_SLEW:F_PT_MIN];
     flags[CLF_PT_TIMING]      = |changed_q[F_PT_GOOD:F_PT_STALE];
     flags[CLF_TT_RANGE]       = |changed_q[F_TT_SLEW:F_TT_MIN];
@@ -707,6 +731,8 @@ module tq_csr_sanitize
     flags[CLF_SHARE_SUBCH]    = changed_q[F_SHARE_SUBCH];
     flags[CLF_SHARE_CHAN]     = changed_q[F_SHARE_CHAN];
     flags[CLF_STARVE_CAP]     = changed_q[F_STARVE_CAP];
+    flags[CLF_CREDIT_DEPTH]   = changed_q[F_CREDIT_DEPTH];
+    flags[CLF_BUDGET_STEP]    = changed_q[F_BUDGET_STEP];
   end
 
   assign done    = (state_q == S_READY);

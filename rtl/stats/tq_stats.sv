@@ -13,6 +13,7 @@ module tq_stats
           tq_energy_if.unit   energy_if,
           tq_therm_if.unit    therm_if,
           tq_loop_if.unit     loop_if,
+          tq_ecredit_if.unit  ecredit_if,
           tq_regbus_if.target stats_bus
 );
 
@@ -37,8 +38,9 @@ module tq_stats
   localparam logic [WORD_W-1:0] W_TT_REJECT0 = WORD_W'((REG_TT_REJECT0 - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_EST_POWER = WORD_W'((REG_EST_POWER - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TELEM_POWER = WORD_W'((REG_TELEM_POWER - STATS_BASE) >> 2);
-  localparam logic [WORD_W-1:0] W_LOOP_FRAC = WORD_W'((REG_LOOP_FRAC - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_LOOP_BUDGET = WORD_W'((REG_LOOP_BUDGET - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TEMP_FILT = WORD_W'((REG_TEMP_FILT - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_CREDIT_LEVEL = WORD_W'((REG_CREDIT_LEVEL - STATS_BASE) >> 2);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
@@ -50,7 +52,7 @@ module tq_stats
     unknown_lanes = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        forced_lanes  += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].forced);
+        forced_lanes += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].forced);
         unknown_lanes += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].cls == CLS_UNKNOWN);
       end
     end
@@ -150,7 +152,7 @@ module tq_stats
 
   assign counter_hit = |counter_select || withheld_hit;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
-                       (word >= W_EST_POWER && word <= W_TEMP_FILT);
+                       (word >= W_EST_POWER && word <= W_CREDIT_LEVEL);
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
   assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
   assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
@@ -204,11 +206,11 @@ module tq_stats
   assign urgent_rise = ref_if.urgent & ~urgent_q;
 
   // EVENT LOG
-  logic [         5:0] log_index_q;
-  logic [         6:0] log_count;
-  logic                log_overflow;
-  logic [        63:0] log_entry;
-  logic                log_drop;
+  logic [ 5:0] log_index_q;
+  logic [ 6:0] log_count;
+  logic        log_overflow;
+  logic [63:0] log_entry;
+  logic        log_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) log_index_q <= '0;
@@ -216,30 +218,34 @@ module tq_stats
   end
 
   tq_stats_log u_log (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .now       (cand_if.now),
-      .commit    (cfg_if.commit),
-      .src_switch(telem_if.src_switch),
-      .pwr_src   (telem_if.pwr_src),
-      .emergency (therm_if.emergency),
-      .step      (therm_if.step),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (cand_if.now),
+      .commit     (cfg_if.commit),
+      .src_switch (telem_if.src_switch),
+      .pwr_src    (telem_if.pwr_src),
+      .emergency  (therm_if.emergency),
+      .step       (therm_if.step),
       .step_change(therm_if.step_change),
       .urgent_rise(urgent_rise),
-      .lane      (issue_if.lane),
-      .clear     (load && log_status_hit && strb_q != '0),
-      .read      (stats_bus.req),
-      .index     (log_index_q),
-      .count     (log_count),
-      .overflow  (log_overflow),
-      .entry     (log_entry),
-      .drop      (log_drop)
+      .lane       (issue_if.lane),
+      .clear      (load && log_status_hit && strb_q != '0),
+      .read       (stats_bus.req),
+      .index      (log_index_q),
+      .count      (log_count),
+      .overflow   (log_overflow),
+      .entry      (log_entry),
+      .drop       (log_drop)
   );
 
   // READ DATA
-  logic [APB_DATA_W-1:0] read_word;
-  logic [APB_DATA_W-1:0] rdata_q;
-  logic                  error_q;
+  // The credit reads in whole picojoules, rounded toward minus infinity
+  logic signed [ECREDIT_W-EFRAC_W-1:0] credit_pj;
+  logic        [       APB_DATA_W-1:0] read_word;
+  logic        [       APB_DATA_W-1:0] rdata_q;
+  logic                                error_q;
+
+  assign credit_pj = ecredit_if.level[ECREDIT_W-1:EFRAC_W];
 
   always_comb begin
     read_word = '0;
@@ -250,8 +256,9 @@ module tq_stats
       case (word)
         W_EST_POWER:   read_word = APB_DATA_W'(energy_if.est_mw);
         W_TELEM_POWER: read_word = APB_DATA_W'(telem_if.pwr_mw);
-        W_LOOP_FRAC:   read_word = APB_DATA_W'(loop_if.frac);
-        default:       read_word = {telem_if.temp[1], telem_if.temp[0]};
+        W_LOOP_BUDGET: read_word = APB_DATA_W'(loop_if.budget);
+        W_TEMP_FILT:   read_word = {telem_if.temp[1], telem_if.temp[0]};
+        default:       read_word = APB_DATA_W'(credit_pj);
       endcase
     end
     if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
@@ -302,8 +309,11 @@ module tq_stats
                            cfg_if.period_end, cfg_if.bucket, ref_if.col_exempt, ref_if.act_block,
                            ref_if.pullin, ref_if.rfm_req, telem_if.pwr_valid, telem_if.temp_valid,
                            telem_if.temp_raw, telem_if.temp_lost, energy_if.est_valid,
-                           therm_if.pd_req, loop_if.safe, loop_if.update, issue_if.outcome,
-                           issue_if.stalled, issue_if.offered, issue_if.charged,
+                           energy_if.est_cmd_mw, therm_if.pd_req, loop_if.safe, loop_if.update,
+                           loop_if.in_force, ecredit_if.in_force, ecredit_if.refill,
+                           ecredit_if.level[EFRAC_W-1:0], issue_if.outcome, issue_if.stalled,
+                           issue_if.offered, issue_if.charged, issue_if.credit_out,
+                           issue_if.other_out,
                            addr_q[APB_ADDR_W-1:WORD_W+2]};
 
 endmodule

@@ -3,24 +3,24 @@ module tq_stats_log
   import tq_pkg::*;
   import tq_csr_pkg::RANK_SLOTS;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic     [  STAMP_W-1:0]               now,
-    input  logic                                   commit,
-    input  logic                                   src_switch,
-    input  pwr_src_e                               pwr_src,
-    input  logic                                   emergency,
-    input  logic     [NUM_DIMMS-1:0][  STEP_W-1:0] step,
-    input  logic     [NUM_DIMMS-1:0]               step_change,
-    input  logic     [NUM_RANKS_TOTAL-1:0]          urgent_rise,  // index s * NUM_RANKS + r
-    input  issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0] lane,
-    input  logic                                   clear,       // empty the log, clear overflow
-    input  logic                                   read,        // read entry index this cycle
-    input  logic     [          5:0]               index,       // entry to read, 0 is the oldest
-    output logic     [          6:0]               count,
-    output logic                                   overflow,
-    output logic     [         63:0]               entry,       // the cycle after read
-    output logic                                   drop         // an event was lost this cycle
+    input logic clk,
+    input logic rst_n,
+    input logic [STAMP_W-1:0] now,
+    input logic commit,
+    input logic src_switch,
+    input pwr_src_e pwr_src,
+    input logic emergency,
+    input logic [NUM_DIMMS-1:0][STEP_W-1:0] step,
+    input logic [NUM_DIMMS-1:0] step_change,
+    input logic [NUM_RANKS_TOTAL-1:0] urgent_rise,  // index s * NUM_RANKS + r
+    input issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
+    input logic clear,  // empty the log, clear overflow
+    input logic read,  // read entry index this cycle
+    input logic [5:0] index,  // entry to read, 0 is the oldest
+    output logic [6:0] count,
+    output logic overflow,
+    output logic [63:0] entry,  // the cycle after read
+    output logic drop  // an event was lost this cycle
 );
 
   localparam int unsigned DEPTH = 64;
@@ -53,10 +53,10 @@ module tq_stats_log
   // CAPTURE
   // Events are registered once, so the source and step values after a change are taken in the
   // cycle after its strobe, when they have settled.
-  logic [NUM_SOURCES-1:0]                    seen_q;
-  logic [    STAMP_W-1:0]                    now_q;
-  logic                                      emergency_q;
-  logic [NUM_SUBCH*NUM_PASS-1:0][ARG_W-1:0]  forced_arg_q;
+  logic [       NUM_SOURCES-1:0]              seen_q;
+  logic [           STAMP_W-1:0]              now_q;
+  logic                                       emergency_q;
+  logic [NUM_SUBCH*NUM_PASS-1:0][  ARG_W-1:0] forced_arg_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][VALUE_W-1:0] forced_value_q;
 
   always_ff @(posedge clk) begin
@@ -116,11 +116,11 @@ module tq_stats_log
   // PENDING EVENTS
   // One event of each source can wait. A second one of the same source before the first is
   // written is lost and counted as an overflow.
-  logic [NUM_SOURCES-1:0]               pending_q;
-  logic [NUM_SOURCES-1:0][ STAMP_W-1:0] time_q;
-  logic [NUM_SOURCES-1:0][  INFO_W-1:0] info_q;
-  logic [NUM_SOURCES-1:0]               grant;
-  logic [NUM_SOURCES-1:0]               collide;
+  logic [NUM_SOURCES-1:0]              pending_q;
+  logic [NUM_SOURCES-1:0][STAMP_W-1:0] time_q;
+  logic [NUM_SOURCES-1:0][ INFO_W-1:0] info_q;
+  logic [NUM_SOURCES-1:0]              grant;
+  logic [NUM_SOURCES-1:0]              collide;
 
   assign collide = seen_q & pending_q & ~grant;
 

@@ -94,7 +94,7 @@ module tb_csr;
     therm_if.emergency_rise = 1'b0;
     therm_if.step_change    = '0;
     therm_if.pd_req         = '0;
-    loop_if.frac            = '1;
+    loop_if.budget          = '1;
   end
 
   logic [1:0] status_src;
@@ -103,16 +103,19 @@ module tb_csr;
   logic [2:0] status_step0;
   logic [2:0] status_step1;
   logic       status_safe;
+  logic       status_in_force;
 
   assign telem_if.pwr_src   = pwr_src_e'(status_src);
   assign telem_if.temp_lost = status_lost;
   assign therm_if.emergency = status_emergency;
   assign therm_if.step      = {status_step1, status_step0};
   assign loop_if.safe       = status_safe;
+  assign loop_if.in_force   = status_in_force;
 
   function automatic bit [31:0] status_inputs();
     return {
-      16'h0,
+      15'h0,
+      status_in_force,
       status_safe,
       status_step1,
       1'b0,
@@ -140,8 +143,8 @@ module tb_csr;
   bit   [ 9:0] cause_bits;
 
   function automatic bit stub_error(logic [11:0] addr, bit write);
-    if (addr inside {[12'h814 : 12'h81C], [12'h8D0 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
-    if (write && (addr inside {[12'h8C0 : 12'h8CC], 12'hC00, 12'hC08, 12'hC0C})) return 1;
+    if (addr inside {[12'h814 : 12'h81C], [12'h8D4 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
+    if (write && (addr inside {[12'h8C0 : 12'h8D0], 12'hC00, 12'hC08, 12'hC0C})) return 1;
     return 0;
   endfunction
 
@@ -260,9 +263,9 @@ module tb_csr;
     cmp("kp", c.kp, ref_model.active_field("PI_GAIN", "KP"));
     cmp("ki", c.ki, ref_model.active_field("PI_GAIN", "KI"));
     cmp("setpoint_step", c.setpoint_step, ref_model.active_field("PI_CFG", "SETPOINT_STEP"));
-    cmp("safe_frac", c.safe_frac, ref_model.active_field("PI_CFG", "SAFE_FRAC"));
-    cmp("frac_min", c.frac_min, ref_model.active_field("PI_LIMITS", "FRAC_MIN"));
-    cmp("frac_max", c.frac_max, ref_model.active_field("PI_LIMITS", "FRAC_MAX"));
+    cmp("safe_budget", c.safe_budget, ref_model.active_field("PI_CFG", "SAFE_BUDGET"));
+    cmp("budget_min", c.budget_min, ref_model.active_field("PI_LIMITS", "BUDGET_MIN"));
+    cmp("budget_max", c.budget_max, ref_model.active_field("PI_LIMITS", "BUDGET_MAX"));
     cmp("pt_status_mask", c.pt_status_mask, ref_model.active_field("PT_STATUS_MASK", "MASK"));
     cmp("pt_min", c.pt_min, ref_model.active_field("PT_RANGE", "MIN"));
     cmp("pt_max", c.pt_max, ref_model.active_field("PT_RANGE", "MAX"));
@@ -288,6 +291,8 @@ module tb_csr;
     cmp("bg_pd", c.bg_pd, ref_model.active_field("EW_BG0", "PD"));
     cmp("bg_sr", c.bg_sr, ref_model.active_field("EW_BG1", "SR"));
     cmp("pd_idle", c.pd_idle, ref_model.active_field("PD_IDLE", "CYCLES"));
+    cmp("credit_depth", c.credit_depth, ref_model.active_field("CREDIT_CFG", "DEPTH"));
+    cmp("budget_step", c.budget_step, ref_model.active_field("CREDIT_CFG", "BUDGET_STEP"));
   endfunction
 
   // MONITOR AND SCOREBOARD
@@ -856,7 +861,7 @@ module tb_csr;
           apb_write(12'(ref_model.regs[i].offset), 32'h0);
       end
       commit_now();
-      check(ref_model.flags[44:32] != 0 && ref_model.flags[31:0] != 0, "zero set did not clamp");
+      check(ref_model.flags[49:32] != 0 && ref_model.flags[31:0] != 0, "zero set did not clamp");
       for (int n = 0; n < 12; n++) begin
         apb_write(REG_CLAMP_FLAGS0, $urandom(), 4'($urandom()));
         apb_read(REG_CLAMP_FLAGS0, data, err);
@@ -906,10 +911,9 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     int unmapped[$] = '{
-        'h020,
         'h024,
+        'h028,
         'h0FC,
-        'h1FC,
         'h200,
         'h3FC,
         'h400,
@@ -985,9 +989,8 @@ module tb_csr;
   endfunction
 
   function automatic bit case_fits_build(int flag);
-    if (flag >= CLF_RANK_LIMIT0 && flag < CLF_RANK_LIMIT0 + 2 * RANK_SLOTS &&
-        !slot_present(flag - CLF_RANK_LIMIT0))
-      return 0;
+    int slot = flag - CLF_RANK_LIMIT0;
+    if (slot >= 0 && slot < 2 * RANK_SLOTS && !slot_present(slot)) return 0;
     foreach (d_sets[i]) if (names_absent_rank(d_sets[i].reg_name)) return 0;
     foreach (d_expect[i]) if (names_absent_rank(d_expect[i].reg_name)) return 0;
     return 1;
@@ -997,7 +1000,7 @@ module tb_csr;
   // which are worked out by hand from the rules, and that flag bit flag was set.
   task automatic directed(string label, int flag);
     logic [31:0] data0, data1;
-    logic [47:0] flags_read;
+    logic [NUM_FLAGS-1:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
     if (!case_fits_build(flag)) begin
@@ -1024,7 +1027,7 @@ module tb_csr;
     end
     apb_read(REG_CLAMP_FLAGS0, data0, err);
     apb_read(REG_CLAMP_FLAGS1, data1, err);
-    flags_read = {data1[15:0], data0};
+    flags_read = {data1[NUM_FLAGS-33:0], data0};
     if (flag >= 0) begin
       check(flags_read[flag] && ref_model.new_flags[flag], $sformatf("clamp flag %0d not set", flag
             ));
@@ -1323,22 +1326,61 @@ module tb_csr;
     dset("PI_CFG", "SETPOINT_STEP", 0);
     dexp("PI_CFG", "SETPOINT_STEP", 1);
     directed("SETPOINT_STEP", 38);
-    dset("PI_LIMITS", "FRAC_MAX", 0);
-    dexp("PI_LIMITS", "FRAC_MAX", 1);
-    dexp("PI_LIMITS", "FRAC_MIN", 1);
-    dexp("PI_CFG", "SAFE_FRAC", 1);
-    directed("FRAC_MAX zero", 39);
-    dset("PI_LIMITS", "FRAC_MAX", 'h3000);
-    dexp("PI_CFG", "SAFE_FRAC", 'h3000);
-    directed("SAFE_FRAC above FRAC_MAX", 39);
-    dset("PI_CFG", "SAFE_FRAC", 'h0100);
-    dexp("PI_CFG", "SAFE_FRAC", 'h0800);
-    directed("SAFE_FRAC below FRAC_MIN", 39);
-    dset("PI_LIMITS", "FRAC_MIN", 'hF000);
-    dset("PI_LIMITS", "FRAC_MAX", 'h2000);
-    dexp("PI_LIMITS", "FRAC_MIN", 'h2000);
-    dexp("PI_CFG", "SAFE_FRAC", 'h2000);
-    directed("FRAC_MIN above FRAC_MAX", 39);
+    dset("PI_LIMITS", "BUDGET_MAX", 0);
+    dexp("PI_LIMITS", "BUDGET_MAX", 1);
+    dexp("PI_LIMITS", "BUDGET_MIN", 1);
+    dexp("PI_CFG", "SAFE_BUDGET", 1);
+    directed("BUDGET_MAX zero", 39);
+    dset("PI_LIMITS", "BUDGET_MAX", 3000);
+    dexp("PI_CFG", "SAFE_BUDGET", 3000);
+    directed("SAFE_BUDGET above BUDGET_MAX", 39);
+    dset("PI_CFG", "SAFE_BUDGET", 100);
+    dexp("PI_CFG", "SAFE_BUDGET", 256);
+    directed("SAFE_BUDGET below BUDGET_MIN", 39);
+    dset("PI_LIMITS", "BUDGET_MIN", 'hF000);
+    dset("PI_LIMITS", "BUDGET_MAX", 'h2000);
+    dexp("PI_LIMITS", "BUDGET_MIN", 'h2000);
+    dexp("PI_CFG", "SAFE_BUDGET", 'h2000);
+    directed("BUDGET_MIN above BUDGET_MAX", 39);
+    dset("PI_LIMITS", "BUDGET_MIN", 5000);
+    dset("PI_LIMITS", "BUDGET_MAX", 5000);
+    dset("PI_CFG", "SAFE_BUDGET", 5000);
+    dexp("PI_CFG", "SAFE_BUDGET", 5000);
+    directed("budget limits equal", -1);
+
+    // Credit depth against one cycle of the heaviest passes: 4 x 2000 pJ with the reset weights
+    dset("CREDIT_CFG", "DEPTH", 100);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH below four activates", 48);
+    dset("CREDIT_CFG", "DEPTH", 7999);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH one below four activates", 48);
+    dset("CREDIT_CFG", "DEPTH", 8000);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH at four activates", -1);
+    dset("EW_CMD1", "WR", 30000);
+    dexp("CREDIT_CFG", "DEPTH", 120000);
+    directed("DEPTH below four writes", 48);
+    dset("EW_CMD0", "RD", 5000);
+    dset("CREDIT_CFG", "DEPTH", 0);
+    dexp("CREDIT_CFG", "DEPTH", 20000);
+    directed("DEPTH zero below four reads", 48);
+    dset("EW_CMD0", "ACT", 'hFFFF);
+    dset("CREDIT_CFG", "DEPTH", 'hFFFFF);
+    dexp("CREDIT_CFG", "DEPTH", 'hFFFFF);
+    directed("DEPTH at its largest", -1);
+    dset("EW_CMD0", "ACT", 'hFFFF);
+    dexp("CREDIT_CFG", "DEPTH", 262140);
+    directed("DEPTH below four of the largest weight", 48);
+    dset("EW_CMD0", "ACT", 0);
+    dset("EW_CMD0", "RD", 0);
+    dset("EW_CMD1", "WR", 0);
+    dset("CREDIT_CFG", "DEPTH", 0);
+    dexp("CREDIT_CFG", "DEPTH", 0);
+    directed("DEPTH zero with weights of zero", -1);
+    dset("CREDIT_CFG", "BUDGET_STEP", 0);
+    dexp("CREDIT_CFG", "BUDGET_STEP", 1);
+    directed("BUDGET_STEP zero", 49);
     dset("PT_RANGE", "MIN", 60001);
     dexp("PT_RANGE", "MIN", 60000);
     directed("PT_RANGE", 40);
@@ -1731,6 +1773,7 @@ module tb_csr;
       status_step0     = 3'($urandom_range(4, 0));
       status_step1     = 3'($urandom_range(4, 0));
       status_safe      = 1'($urandom());
+      status_in_force  = 1'($urandom());
       apb_read(REG_STATUS, data, err);
     end
     next_cycle();
@@ -1740,6 +1783,7 @@ module tb_csr;
     status_step0     = '0;
     status_step1     = '0;
     status_safe      = 1'b0;
+    status_in_force  = 1'b0;
   endtask
 
   initial begin
@@ -1756,6 +1800,7 @@ module tb_csr;
     status_step0     = '0;
     status_step1     = '0;
     status_safe      = 1'b0;
+    status_in_force  = 1'b0;
     rst_n            = 1'b0;
     bus_idle();
     wait_cycles(5);

@@ -10,10 +10,10 @@ package tb_csr_ref_pkg;
   } access_e;
 
   localparam int ACTIVE_OFFSET = 'h400;
-  localparam int RECIP_OFFSET = 'h5FC;
+  localparam int RECIP_OFFSET = 'h020;
   localparam int STATS_FIRST = 'h800;
   localparam int STATS_LAST = 'hCFC;
-  localparam int NUM_FLAGS = 48;
+  localparam int NUM_FLAGS = 50;
   localparam int NUM_CAUSES = 10;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
@@ -147,11 +147,13 @@ package tb_csr_ref_pkg;
       row('h008, "STATUS", 1, "STEP0", 10, 8, ACC_RO, '{0});
       row('h008, "STATUS", 1, "STEP1", 14, 12, ACC_RO, '{0});
       row('h008, "STATUS", 1, "LOOP_SAFE", 15, 15, ACC_RO, '{0});
+      row('h008, "STATUS", 1, "CREDIT_IN_FORCE", 16, 16, ACC_RO, '{0});
       row('h00C, "CLAMP_FLAGS0", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
-      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 15, 0, ACC_W1C, '{0});
+      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 17, 0, ACC_W1C, '{0});
       row('h014, "CLAMP_COUNT", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h018, "INT_STATUS", 1, "CAUSE", 9, 0, ACC_W1C, '{0});
       row('h01C, "INT_ENABLE", 1, "ENABLE", 9, 0, ACC_RW, '{0});
+      row('h020, "EST_RECIP", 1, "RECIP", 31, 0, ACC_RO, '{262144});
       row('h100, "MODE", 1, "MODE", 3, 0, ACC_RW, '{0});
       row('h104, "WINDOW", 1, "BUCKET_LEN", 8, 0, ACC_RW, '{64});
       row('h108, "EST_PERIOD", 1, "PERIOD", 19, 0, ACC_RW, '{16384});
@@ -188,12 +190,12 @@ package tb_csr_ref_pkg;
       row('h19C, "THERM_COL_RATE", 4, "RD_RATE", 9, 0, ACC_RW, '{384, 256, 128, 64});
       row('h19C, "THERM_COL_RATE", 4, "WR_RATE", 25, 16, ACC_RW, '{384, 256, 128, 64});
       row('h1AC, "PWR_LIMIT", 1, "LIMIT", 15, 0, ACC_RW, '{20000});
-      row('h1B0, "PI_GAIN", 1, "KP", 15, 0, ACC_RW, '{'h0400});
-      row('h1B0, "PI_GAIN", 1, "KI", 31, 16, ACC_RW, '{'h0100});
+      row('h1B0, "PI_GAIN", 1, "KP", 15, 0, ACC_RW, '{'h0100});
+      row('h1B0, "PI_GAIN", 1, "KI", 31, 16, ACC_RW, '{'h0800});
       row('h1B4, "PI_CFG", 1, "SETPOINT_STEP", 15, 0, ACC_RW, '{500});
-      row('h1B4, "PI_CFG", 1, "SAFE_FRAC", 31, 16, ACC_RW, '{'h4000});
-      row('h1B8, "PI_LIMITS", 1, "FRAC_MIN", 15, 0, ACC_RW, '{'h0800});
-      row('h1B8, "PI_LIMITS", 1, "FRAC_MAX", 31, 16, ACC_RW, '{'hFFFF});
+      row('h1B4, "PI_CFG", 1, "SAFE_BUDGET", 31, 16, ACC_RW, '{4096});
+      row('h1B8, "PI_LIMITS", 1, "BUDGET_MIN", 15, 0, ACC_RW, '{256});
+      row('h1B8, "PI_LIMITS", 1, "BUDGET_MAX", 31, 16, ACC_RW, '{65535});
       row('h1BC, "PT_STATUS_MASK", 1, "MASK", 15, 0, ACC_RW, '{'hFFFF});
       row('h1C0, "PT_RANGE", 1, "MIN", 15, 0, ACC_RW, '{0});
       row('h1C0, "PT_RANGE", 1, "MAX", 31, 16, ACC_RW, '{60000});
@@ -219,7 +221,8 @@ package tb_csr_ref_pkg;
       row('h1F0, "EW_BG0", 1, "PD", 31, 16, ACC_RW, '{250});
       row('h1F4, "EW_BG1", 1, "SR", 15, 0, ACC_RW, '{60});
       row('h1F8, "PD_IDLE", 1, "CYCLES", 15, 0, ACC_RW, '{512});
-      row('h5FC, "EST_RECIP", 1, "RECIP", 31, 0, ACC_RO, '{262144});
+      row('h1FC, "CREDIT_CFG", 1, "DEPTH", 19, 0, ACC_RW, '{16384});
+      row('h1FC, "CREDIT_CFG", 1, "BUDGET_STEP", 31, 20, ACC_RW, '{16});
       row('h800, "THROTTLED_CYCLES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h804, "FORCED_PASSES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h808, "UNRECOGNIZED", 1, "COUNT", 31, 0, ACC_WC, '{0});
@@ -230,9 +233,10 @@ package tb_csr_ref_pkg;
       row('h8A0, "TT_REJECT", 5, "COUNT", 31, 0, ACC_WC, '{0});
       row('h8C0, "EST_POWER", 1, "MW", 15, 0, ACC_RO, '{0});
       row('h8C4, "TELEM_POWER", 1, "MW", 15, 0, ACC_RO, '{0});
-      row('h8C8, "LOOP_FRAC", 1, "FRAC", 15, 0, ACC_RO, '{'hFFFF});
+      row('h8C8, "LOOP_BUDGET", 1, "BUDGET", 15, 0, ACC_RO, '{65535});
       row('h8CC, "TEMP_FILT", 1, "DIMM0", 15, 0, ACC_RO, '{0});
       row('h8CC, "TEMP_FILT", 1, "DIMM1", 31, 16, ACC_RO, '{0});
+      row('h8D0, "CREDIT_LEVEL", 1, "LEVEL", 31, 0, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "COUNT", 6, 0, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "OVERFLOW", 8, 8, ACC_RO, '{0});
       row('hC04, "LOG_INDEX", 1, "INDEX", 5, 0, ACC_RW, '{0});
@@ -441,6 +445,7 @@ package tb_csr_ref_pkg;
         "TT_SLEW": return 42;
         "TT_TIMING", "TT_RUNS": return 43;
         "PD_IDLE": return 44;
+        "CREDIT_CFG": return (field_name == "DEPTH") ? 48 : 49;
         default: return -1;
       endcase
     endfunction
@@ -451,6 +456,7 @@ package tb_csr_ref_pkg;
       longint unsigned bucket_len, window, period, tfaw, ceiling, chan, rank_min;
       longint unsigned subch[2];
       longint unsigned share_own, share_subch, share_chan, bound_own, bound_caps, rate_min;
+      longint unsigned budget_min, budget_max, safe_budget, heaviest;
 
       work = snapshot;
 
@@ -489,11 +495,11 @@ package tb_csr_ref_pkg;
         put(name, "LIMIT", limit);
         rank_min = lmin(rank_min, limit);
       end
-      share_own = lmin(lmax(get("MIN_SHARE", "SHARE"), 1), rank_min);
+      share_own   = lmin(lmax(get("MIN_SHARE", "SHARE"), 1), rank_min);
       // Consistency: the shares of a subchannel's ranks within the smaller subchannel limit, and
       // those of the channel's ranks within the channel limit
       share_subch = lmin(share_own, lmax(lmin(subch[0], subch[1]) / RANKS, 1));
-      share_chan = lmin(share_subch, lmax(chan / (2 * RANKS), 1));
+      share_chan  = lmin(share_subch, lmax(chan / (2 * RANKS), 1));
       put("MIN_SHARE", "SHARE", share_chan);
 
       for (int s = 0; s < 2; s++) begin
@@ -509,7 +515,7 @@ package tb_csr_ref_pkg;
       rule_rate("EMER_COL_RATE", "WR_RATE");
       bound_own = lmax(get("STARVE_BOUND", "BOUND"), 16);
       // Consistency: the slowest read or write cap serves one command of each rank of a subchannel
-      rate_min = 512;
+      rate_min  = 512;
       for (int s = 0; s < 2; s++) begin
         rate_min = lmin(rate_min, get($sformatf("RD_CAP%0d", s), "RATE"));
         rate_min = lmin(rate_min, get($sformatf("WR_CAP%0d", s), "RATE"));
@@ -538,16 +544,16 @@ package tb_csr_ref_pkg;
       end
       rule_nonzero("PWR_LIMIT", "LIMIT");
       rule_nonzero("PI_CFG", "SETPOINT_STEP");
-      rule_nonzero("PI_LIMITS", "FRAC_MAX");
-      put("PI_LIMITS", "FRAC_MIN", lmin(get("PI_LIMITS", "FRAC_MIN"), get("PI_LIMITS", "FRAC_MAX")
-          ));
-      put("PI_CFG", "SAFE_FRAC", lmin(
-          lmax(
-              get("PI_CFG", "SAFE_FRAC"), get("PI_LIMITS", "FRAC_MIN")
-          ),
-          get(
-              "PI_LIMITS", "FRAC_MAX")
-          ));
+      rule_nonzero("PI_LIMITS", "BUDGET_MAX");
+      budget_max = get("PI_LIMITS", "BUDGET_MAX");
+      budget_min = lmin(get("PI_LIMITS", "BUDGET_MIN"), budget_max);
+      put("PI_LIMITS", "BUDGET_MIN", budget_min);
+      safe_budget = lmin(lmax(get("PI_CFG", "SAFE_BUDGET"), budget_min), budget_max);
+      put("PI_CFG", "SAFE_BUDGET", safe_budget);
+      // One cycle of the heaviest throttled class on all four lanes
+      heaviest = lmax(lmax(get("EW_CMD0", "ACT"), get("EW_CMD0", "RD")), get("EW_CMD1", "WR"));
+      put("CREDIT_CFG", "DEPTH", lmax(get("CREDIT_CFG", "DEPTH"), 4 * heaviest));
+      rule_nonzero("CREDIT_CFG", "BUDGET_STEP");
       put("PT_RANGE", "MIN", lmin(get("PT_RANGE", "MIN"), get("PT_RANGE", "MAX")));
       rule_nonzero("PT_SLEW", "SLEW");
       rule_nonzero("PT_TIMING", "STALE");
