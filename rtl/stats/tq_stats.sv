@@ -1,6 +1,7 @@
 // Statistics counters, readouts and interrupt causes behind the register bus.
 module tq_stats
   import tq_pkg::*;
+  import tq_csr_pkg::RANK_SLOTS;
 (
     input logic               clk,
     input logic               rst_n,
@@ -12,11 +13,13 @@ module tq_stats
           tq_energy_if.unit   energy_if,
           tq_therm_if.unit    therm_if,
           tq_loop_if.unit     loop_if,
+          tq_ecredit_if.unit  ecredit_if,
           tq_regbus_if.target stats_bus
 );
 
   // COUNTER MAP
   localparam int unsigned NUM_WITHHELD = NUM_KINDS * NUM_RANKS_TOTAL;
+  localparam int unsigned KIND_SLOTS = NUM_SUBCH * RANK_SLOTS;  // WITHHELD registers per kind
   localparam int unsigned C_THROTTLED = 0;
   localparam int unsigned C_FORCED = 1;
   localparam int unsigned C_UNRECOGNIZED = 2;
@@ -35,8 +38,9 @@ module tq_stats
   localparam logic [WORD_W-1:0] W_TT_REJECT0 = WORD_W'((REG_TT_REJECT0 - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_EST_POWER = WORD_W'((REG_EST_POWER - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TELEM_POWER = WORD_W'((REG_TELEM_POWER - STATS_BASE) >> 2);
-  localparam logic [WORD_W-1:0] W_LOOP_FRAC = WORD_W'((REG_LOOP_FRAC - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_LOOP_BUDGET = WORD_W'((REG_LOOP_BUDGET - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TEMP_FILT = WORD_W'((REG_TEMP_FILT - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_CREDIT_LEVEL = WORD_W'((REG_CREDIT_LEVEL - STATS_BASE) >> 2);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
@@ -48,7 +52,7 @@ module tq_stats
     unknown_lanes = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        forced_lanes  += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].forced);
+        forced_lanes += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].forced);
         unknown_lanes += INC_W'(issue_if.lane[s][l].valid && issue_if.lane[s][l].cls == CLS_UNKNOWN);
       end
     end
@@ -111,6 +115,7 @@ module tq_stats
   logic [      WORD_W-1:0] word;
   logic                    counter_hit;
   logic [NUM_COUNTERS-1:0] counter_select;
+  logic                    withheld_hit;
   logic                    readout_hit;
   logic                    log_status_hit;
   logic                    log_index_hit;
@@ -123,13 +128,21 @@ module tq_stats
   assign in_log = addr_q[APB_ADDR_W-1:4] == REG_LOG_STATUS[APB_ADDR_W-1:4];
   assign word = addr_q[WORD_W+1:2];
 
+  // WITHHELD has a register for every rank slot, and those of absent ranks read 0
   always_comb begin
     counter_select = '0;
+    withheld_hit   = 1'b0;
     if (in_counters && addr_q[1:0] == 2'b00) begin
       for (int j = 0; j < C_WITHHELD0; j++) counter_select[j] = word == WORD_W'(j);
-      for (int j = 0; j < NUM_WITHHELD; j++) begin
-        counter_select[C_WITHHELD0+j] = word == W_WITHHELD0 + WORD_W'(j);
+      for (int k = 0; k < NUM_KINDS; k++) begin
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            counter_select[C_WITHHELD0+k*NUM_RANKS_TOTAL+s*NUM_RANKS+r] =
+                word == W_WITHHELD0 + WORD_W'(k * KIND_SLOTS + s * RANK_SLOTS + r);
+          end
+        end
       end
+      withheld_hit = word >= W_WITHHELD0 && word < W_WITHHELD0 + WORD_W'(NUM_KINDS * KIND_SLOTS);
       for (int j = 0; j < NUM_REJECT; j++) begin
         counter_select[C_PT_REJECT0+j] = word == W_PT_REJECT0 + WORD_W'(j);
         counter_select[C_TT_REJECT0+j] = word == W_TT_REJECT0 + WORD_W'(j);
@@ -137,9 +150,9 @@ module tq_stats
     end
   end
 
-  assign counter_hit = |counter_select;
+  assign counter_hit = |counter_select || withheld_hit;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
-                       (word >= W_EST_POWER && word <= W_TEMP_FILT);
+                       (word >= W_EST_POWER && word <= W_CREDIT_LEVEL);
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
   assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
   assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
@@ -193,11 +206,11 @@ module tq_stats
   assign urgent_rise = ref_if.urgent & ~urgent_q;
 
   // EVENT LOG
-  logic [         5:0] log_index_q;
-  logic [         6:0] log_count;
-  logic                log_overflow;
-  logic [        63:0] log_entry;
-  logic                log_drop;
+  logic [ 5:0] log_index_q;
+  logic [ 6:0] log_count;
+  logic        log_overflow;
+  logic [63:0] log_entry;
+  logic        log_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) log_index_q <= '0;
@@ -205,30 +218,34 @@ module tq_stats
   end
 
   tq_stats_log u_log (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .now       (cand_if.now),
-      .commit    (cfg_if.commit),
-      .src_switch(telem_if.src_switch),
-      .pwr_src   (telem_if.pwr_src),
-      .emergency (therm_if.emergency),
-      .step      (therm_if.step),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (cand_if.now),
+      .commit     (cfg_if.commit),
+      .src_switch (telem_if.src_switch),
+      .pwr_src    (telem_if.pwr_src),
+      .emergency  (therm_if.emergency),
+      .step       (therm_if.step),
       .step_change(therm_if.step_change),
       .urgent_rise(urgent_rise),
-      .lane      (issue_if.lane),
-      .clear     (load && log_status_hit && strb_q != '0),
-      .read      (stats_bus.req),
-      .index     (log_index_q),
-      .count     (log_count),
-      .overflow  (log_overflow),
-      .entry     (log_entry),
-      .drop      (log_drop)
+      .lane       (issue_if.lane),
+      .clear      (load && log_status_hit && strb_q != '0),
+      .read       (stats_bus.req),
+      .index      (log_index_q),
+      .count      (log_count),
+      .overflow   (log_overflow),
+      .entry      (log_entry),
+      .drop       (log_drop)
   );
 
   // READ DATA
-  logic [APB_DATA_W-1:0] read_word;
-  logic [APB_DATA_W-1:0] rdata_q;
-  logic                  error_q;
+  // The credit reads in whole picojoules, rounded toward minus infinity
+  logic signed [ECREDIT_W-EFRAC_W-1:0] credit_pj;
+  logic        [       APB_DATA_W-1:0] read_word;
+  logic        [       APB_DATA_W-1:0] rdata_q;
+  logic                                error_q;
+
+  assign credit_pj = ecredit_if.level[ECREDIT_W-1:EFRAC_W];
 
   always_comb begin
     read_word = '0;
@@ -239,8 +256,9 @@ module tq_stats
       case (word)
         W_EST_POWER:   read_word = APB_DATA_W'(energy_if.est_mw);
         W_TELEM_POWER: read_word = APB_DATA_W'(telem_if.pwr_mw);
-        W_LOOP_FRAC:   read_word = APB_DATA_W'(loop_if.frac);
-        default:       read_word = {telem_if.temp[1], telem_if.temp[0]};
+        W_LOOP_BUDGET: read_word = APB_DATA_W'(loop_if.budget);
+        W_TEMP_FILT:   read_word = {telem_if.temp[1], telem_if.temp[0]};
+        default:       read_word = APB_DATA_W'(credit_pj);
       endcase
     end
     if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
@@ -291,8 +309,11 @@ module tq_stats
                            cfg_if.period_end, cfg_if.bucket, ref_if.col_exempt, ref_if.act_block,
                            ref_if.pullin, ref_if.rfm_req, telem_if.pwr_valid, telem_if.temp_valid,
                            telem_if.temp_raw, telem_if.temp_lost, energy_if.est_valid,
-                           therm_if.pd_req, loop_if.safe, loop_if.update, issue_if.outcome,
-                           issue_if.stalled, issue_if.offered, issue_if.charged,
+                           energy_if.est_cmd_mw, therm_if.pd_req, loop_if.safe, loop_if.update,
+                           loop_if.in_force, ecredit_if.in_force, ecredit_if.refill,
+                           ecredit_if.level[EFRAC_W-1:0], issue_if.outcome, issue_if.stalled,
+                           issue_if.offered, issue_if.charged, issue_if.credit_out,
+                           issue_if.other_out,
                            addr_q[APB_ADDR_W-1:WORD_W+2]};
 
 endmodule
