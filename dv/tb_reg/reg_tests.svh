@@ -593,6 +593,13 @@ function longint level_after(longint x, longint charged, int depth, int weight, 
   return c >>> 4;
 endfunction
 
+// Budget in cycle x of a ramp from start to top by step in every bucket end after cycle copy
+function int ramped(int start, int top, int step, longint copy, int bucket, longint x);
+  longint ends = x > copy + 1 ? (x - copy - 1) / bucket : 0;
+  longint v = start + ends * step;
+  return v > top ? top : int'(v);
+endfunction
+
 localparam int CREDIT_SLACK = 3;  // cycles either side of the expected one that a readout may show
 localparam int LOOP_LAG = 32;  // budget change to refill and in-force change
 
@@ -626,7 +633,6 @@ task test_reg_credit();
   wr(REG_EW_REF, {16'd6000, 16'(weight)});
   wr(REG_MODE, 32'h4);
   timed_commit(12'h500, copy);
-  check_active();
 
   read_at(REG_STATUS, data, a);
   check(data[3:2] == SRC_NONE,
@@ -634,25 +640,21 @@ task test_reg_credit();
   check(data[tq_reg_model::STATUS_IN_FORCE],
         $sformatf("STATUS reads 0x%08h after the entry, CREDIT_IN_FORCE clear", data));
 
-  // Entry: no command energy, so the budget starts at BUDGET_MIN and ramps to SAFE_BUDGET
-  begin
-    int first = -1;
-    prev = 0;
-    limit = tb.cycle + ((safe - budget_min) / entry_step + 4) * bucket + 64;
-    do begin
-      read_at(REG_LOOP_BUDGET, data, a);
-      v = data[15:0];
-      if (first < 0) first = v;
-      check(data[31:16] == 0 && v >= prev && v <= safe && (v == safe || (v - first) % entry_step == 0),
-            $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d after 0x%04h, ramping from %0d to %0d by %0d",
-                      data, a, prev, first, safe, entry_step));
-      prev = v;
-    end while (v != safe && tb.cycle < limit);
-    $display("MEASURED %s seed=%0d entry_budget=%0d read_at=%0d copy=%0d", test, seed, first, a, copy);
-    check(first == budget_min || first == budget_min + entry_step,
-          $sformatf("LOOP_BUDGET reads %0d right after the entry, expected BUDGET_MIN %0d", first, budget_min));
-    check(v == safe, $sformatf("LOOP_BUDGET reads %0d at cycle %0d, SAFE_BUDGET %0d not reached", v, a, safe));
-  end
+  // Entry: no command energy, so the budget starts at BUDGET_MIN and rises by BUDGET_STEP in
+  // every bucket end after the copy up to SAFE_BUDGET
+  limit = tb.cycle + ((safe - budget_min) / entry_step + 4) * bucket + 64;
+  do begin
+    int lo, hi;
+    read_at(REG_LOOP_BUDGET, data, a);
+    v = data[15:0];
+    lo = ramped(budget_min, safe, entry_step, copy, bucket, a);
+    hi = ramped(budget_min, safe, entry_step, copy, bucket, a + 2);
+    check(data[31:16] == 0 && v >= lo && v <= hi,
+          $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d, expected %0d to %0d ramping from %0d to %0d by %0d from the copy at %0d",
+                    data, a, lo, hi, budget_min, safe, entry_step, copy));
+  end while (v != safe && tb.cycle < limit);
+  check(v == safe, $sformatf("LOOP_BUDGET reads %0d at cycle %0d, SAFE_BUDGET %0d not reached", v, a, safe));
+  check_active();
 
   // Fill: up by at most the refill of every cycle, capped at DEPTH
   prev = -1;
@@ -717,16 +719,17 @@ task test_reg_credit();
     wr(REG_MODE, 32'h0);
     timed_commit(12'h500, copy);
     limit = copy + longint'(steps + 4) * bucket + 256;
-    prev = safe;
     while (tb.cycle < limit && !(full_at >= 0 && first_off >= 0 && first_zero_level >= 0)) begin
       case (k++ % 3)
         0: begin
+          int lo, hi;
           read_at(REG_LOOP_BUDGET, data, a);
           v = data[15:0];
-          check(data[31:16] == 0 && v >= prev && (v == 16'hFFFF || (v - safe) % exit_step == 0),
-                $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d after %0d, ramping from %0d by %0d",
-                          data, a, prev, safe, exit_step));
-          prev = v;
+          lo = ramped(safe, 16'hFFFF, exit_step, copy, bucket, a);
+          hi = ramped(safe, 16'hFFFF, exit_step, copy, bucket, a + 2);
+          check(data[31:16] == 0 && v >= lo && v <= hi,
+                $sformatf("LOOP_BUDGET reads 0x%08h at cycle %0d, expected %0d to %0d ramping from %0d by %0d from the copy at %0d",
+                          data, a, lo, hi, safe, exit_step, copy));
           if (v < threshold) last_below = a;
           else if (first_above < 0) first_above = a;
           if (v == 16'hFFFF && full_at < 0) full_at = a;
