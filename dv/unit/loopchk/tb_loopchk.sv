@@ -18,16 +18,18 @@ module tb_loopchk;
   tq_therm_if therm_if ();
   tq_limit_if limit_if ();
   tq_loop_if loop_if ();
+  tq_ecredit_if ecredit_if ();
 
   tq_cap_loop dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg_if   (cfg_if),
-      .telem_if (telem_if),
-      .energy_if(energy_if),
-      .therm_if (therm_if),
-      .limit_if (limit_if),
-      .loop_if  (loop_if)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_if    (cfg_if),
+      .telem_if  (telem_if),
+      .energy_if (energy_if),
+      .therm_if  (therm_if),
+      .limit_if  (limit_if),
+      .loop_if   (loop_if),
+      .ecredit_if(ecredit_if)
   );
 
   // ACTIVE REGISTERS AT THEIR RESET VALUES
@@ -45,8 +47,8 @@ module tb_loopchk;
     c.chan_act_limit = 16'd4096;
     c.min_share = 16'd8;
     foreach (c.rd_rate[s]) begin
-      c.rd_rate[s] = 10'd512;
-      c.wr_rate[s] = 10'd512;
+      c.rd_rate[s]  = 10'd512;
+      c.wr_rate[s]  = 10'd512;
       c.rd_depth[s] = 10'd64;
       c.wr_depth[s] = 10'd64;
     end
@@ -81,12 +83,14 @@ module tb_loopchk;
     c.therm_rd_rate[3] = 10'd64;
     c.therm_wr_rate = c.therm_rd_rate;
     c.pwr_limit = 16'd20000;
-    c.kp = 16'h0400;
-    c.ki = 16'h0100;
+    c.kp = 16'h0100;
+    c.ki = 16'h0800;
     c.setpoint_step = 16'd500;
-    c.safe_frac = 16'h4000;
-    c.frac_min = 16'h0800;
-    c.frac_max = 16'hFFFF;
+    c.safe_budget = 16'd4096;
+    c.budget_min = 16'd256;
+    c.budget_max = 16'hFFFF;
+    c.credit_depth = 20'd16384;
+    c.budget_step = 12'd16;
     c.pt_status_mask = 16'hFFFF;
     c.pt_max = 16'd60000;
     c.pt_slew = 16'd4000;
@@ -114,25 +118,47 @@ module tb_loopchk;
     return c;
   endfunction
 
-  // PLANT: BOARD POWER FOLLOWS THE APPLIED FRACTION
-  real plant_mw, plant_bg, plant_gain, plant_tau, noise_mw;
-  real period_sum, smooth_mw;
-  logic [FRAC_W-1:0] frac_seen = '1;
+  // PLANT: COMMAND POWER FOLLOWS THE SMALLER OF THE DEMAND AND THE APPLIED BUDGET
+  real plant_bg, plant_tau, noise_mw, demand_mw;
+  real cmd_mw, board_mw, smooth_mw;
+  real period_board, period_cmd;
+  logic [MW_W-1:0] budget_seen = '1;
   int period_cycles;
   int interval_min, interval_max;
   longint next_sample;
+
+  // WITHHOLD COUNTS, A PATTERN PER PERIOD
+  typedef enum int {
+    HELD_BIND,  // the credit withholds, others now and then
+    HELD_NONE,  // no credit withhold in the period
+    HELD_OTHERS,  // others withhold more than the credit
+    HELD_EQUAL,  // both counts equal in every cycle
+    HELD_ONE_MORE,  // others withhold exactly one more over the period
+    HELD_QUIET,  // nothing withheld
+    HELD_FULL,  // eight of each in every cycle
+    NUM_HELD
+  } held_e;
+  held_e held_kind;
+  int held_rate;  // chance in 256 of a cycle with leave-outs
+  bit held_extra;
+  int held_kinds[held_e];
 
   // SCHEDULE
   longint period;
   int est_delay = -1;  // cycles from a period end to est_valid, drawn per period when negative
   longint next_est = -1;
+  longint next_cmd = -1;
+  real cmd_report;
   int delays[int];
-  longint run_cycles = 72000;
+  longint run_cycles = 90000;
   cfg_t next_cfg;
   bit cfg_pending;
+  longint cfg_when = -1;  // cycle of the pending commit, or -1 for any cycle clear of the ends
+  bit exit_after_switch;  // clear MODE bit 2 three cycles after the next switch
   pwr_src_e src_next;
   bit src_pending;
   longint src_phase;  // cycle of the period for the switch, or -1 for any cycle clear of the ends
+  longint next_limit_step, next_demand, next_therm, next_emer;
 
   function automatic real gauss();
     real u1 = (real'($urandom) + 1.0) / 4294967297.0;
@@ -148,7 +174,6 @@ module tb_loopchk;
 
   // STIMULUS
   int fd;
-  bit [1:0] prev_src;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -158,17 +183,25 @@ module tb_loopchk;
     period = 256 * (4 + (seed - 1) % 3);
     void'($value$plusargs("period=%d", period));
     void'($value$plusargs("est_delay=%d", est_delay));
+    void'($value$plusargs("cycles=%d", run_cycles));
 
     plant_bg = 1200.0 + real'($urandom_range(800));
-    plant_gain = 2000.0 + real'($urandom_range(3000));
     plant_tau = 100.0 + real'($urandom_range(400));
     noise_mw = real'($urandom_range(20));
+    demand_mw = 6000.0 + real'($urandom_range(8000));
     interval_min = $urandom_range(96, 16);
     interval_max = interval_min + $urandom_range(96, 0);
-    plant_mw = plant_bg + plant_gain;
-    smooth_mw = plant_mw;
+    cmd_mw = demand_mw;
+    board_mw = plant_bg + cmd_mw;
+    smooth_mw = board_mw;
+    next_limit_step = 8000 + $urandom_range(4000);
+    next_demand = 5000 + $urandom_range(5000);
+    next_therm = 2000 + $urandom_range(3000);
+    next_emer = 4000 + $urandom_range(8000);
+    new_held_pattern();
 
     cfg_if.cfg = reset_cfg();
+    if (seed % 6 == 0) cfg_if.cfg.mode[MODE_PWRCAP] = 1'b1;
     cfg_if.commit = 1'b0;
     cfg_if.bucket_end = 1'b0;
     cfg_if.window_end = 1'b0;
@@ -188,15 +221,20 @@ module tb_loopchk;
     telem_if.fallback = 1'b0;
     energy_if.est_valid = 1'b0;
     energy_if.est_mw = '0;
+    energy_if.est_cmd_mw = '0;
     therm_if.emergency = 1'b0;
     therm_if.emergency_rise = 1'b0;
     therm_if.step = '0;
     therm_if.step_change = '0;
     therm_if.pd_req = '0;
+    ecredit_if.permit = 1'b0;
+    ecredit_if.level = '0;
+    ecredit_if.credit_held = '0;
+    ecredit_if.other_held = '0;
 
     fd = $fopen(log_path, "w");
     if (fd == 0) $fatal(1, "FAIL loopchk: cannot write %s", log_path);
-    $fdisplay(fd, "cycle,mode,src,src_switch,est_valid,period_end,pwr_raw,pwr_mw,est_mw,est_recip,limit,sp_step,kp,ki,frac_min,frac_max,safe_frac,rate_step,bucket_end,update,frac");
+    write_header();
 
     // inputs change just after a rising edge and hold for the cycle
     repeat (4) @(posedge clk);
@@ -208,9 +246,56 @@ module tb_loopchk;
     end
   end
 
+  function automatic void new_held_pattern();
+    held_kind  = held_e'($urandom_range(NUM_HELD - 1));
+    held_rate  = $urandom_range(255, 4);
+    held_extra = 1'b1;
+    if (held_kinds.exists(held_kind)) held_kinds[held_kind]++;
+    else held_kinds[held_kind] = 1;
+  endfunction
+
+  // One cycle of leave-out counts, 0 to 8 each
+  task automatic drive_held(longint c);
+    logic [EHELD_W-1:0] credit_count = '0;
+    logic [EHELD_W-1:0] other_count = '0;
+    bit busy = $urandom_range(255) < held_rate;
+    case (held_kind)
+      HELD_BIND: begin
+        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
+        if ($urandom_range(7) == 0) other_count = EHELD_W'($urandom_range(8));
+      end
+      HELD_NONE: if (busy) other_count = EHELD_W'($urandom_range(8));
+      HELD_OTHERS: begin
+        if (busy) other_count = EHELD_W'($urandom_range(8, 2));
+        if (busy && $urandom_range(3) == 0) credit_count = EHELD_W'($urandom_range(1));
+      end
+      HELD_EQUAL: begin
+        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
+        other_count = credit_count;
+      end
+      HELD_ONE_MORE: begin
+        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
+        other_count = credit_count;
+        // the extra leave-out goes in the middle of the period
+        if (held_extra && c % period == period / 2) begin
+          if (credit_count == 4'd8) credit_count = 4'd7;
+          other_count = credit_count + 1'b1;
+          held_extra  = 1'b0;
+        end
+      end
+      HELD_FULL: begin
+        credit_count = 4'd8;
+        other_count  = 4'd8;
+      end
+      default:   ;
+    endcase
+    ecredit_if.credit_held <= credit_count;
+    ecredit_if.other_held  <= other_count;
+  endtask
+
   task automatic drive(longint c);
     cfg_t k = cfg_if.cfg;
-    int bucket_len = int'(k.bucket_len);
+    int   bucket_len = int'(k.bucket_len);
 
     // timebase
     cfg_if.bucket_end <= (c % bucket_len) == 0;
@@ -218,15 +303,19 @@ module tb_loopchk;
     cfg_if.window_end <= (c % (16 * bucket_len)) == 0;
     cfg_if.bucket <= 4'((c - 1) / bucket_len);
 
-    // plant, first order toward background plus a share of the gain
-    plant_mw += (plant_bg + plant_gain * real'(frac_seen) / 65536.0 - plant_mw) / plant_tau;
-    period_sum += plant_mw;
+    // plant, first order toward the background plus the command power the budget lets through
+    if (k.mode[MODE_PWRCAP] || ecredit_if.in_force)
+      cmd_mw += (((demand_mw < real'(budget_seen)) ? demand_mw : real'(budget_seen)) - cmd_mw) / plant_tau;
+    else cmd_mw += (demand_mw - cmd_mw) / plant_tau;
+    board_mw = plant_bg + cmd_mw;
+    period_board += board_mw;
+    period_cmd += cmd_mw;
     period_cycles++;
 
     // telemetry power, raw and held at once, smoothed late
     telem_if.pwr_valid <= 1'b0;
     if (c >= next_sample) begin
-      real v = plant_mw + noise_mw * gauss();
+      real v = board_mw + noise_mw * gauss();
       if (v < 0.0) v = 0.0;
       next_sample = c + $urandom_range(interval_max, interval_min);
       telem_if.pwr_raw <= MW_W'(longint'(v));
@@ -235,8 +324,8 @@ module tb_loopchk;
       telem_if.pwr_mw <= MW_W'(longint'(smooth_mw));
     end
 
-    // The block's estimator answers 11 cycles after the period end. The mean is ready from the
-    // sixth, so 5 and 6 are drawn often to pin that edge down.
+    // The mean is ready from the sixth cycle after the period end, so 5 and 6 are drawn often to
+    // pin that edge down. The command part follows two cycles after the estimate.
     if (c % period == 0) begin
       int d = est_delay;
       if (d < 0) begin
@@ -248,23 +337,63 @@ module tb_loopchk;
       else delays[d] = 1;
     end
     energy_if.est_valid <= 1'b0;
-    if (c == next_est && k.mode[MODE_PWRCAP]) begin
+    if (c == next_est) begin
       energy_if.est_valid <= 1'b1;
-      energy_if.est_mw <= MW_W'(longint'(period_sum / real'(period_cycles) * 1.03));
-      period_sum = 0.0;
+      energy_if.est_mw <= MW_W'(longint'(period_board / real'(period_cycles) * 1.03));
+      cmd_report = period_cmd / real'(period_cycles) * (0.8 + 0.5 * real'($urandom_range(100)) / 100.0);
+      next_cmd = c + 2;
+      period_board = 0.0;
+      period_cmd = 0.0;
       period_cycles = 0;
+    end
+    if (c == next_cmd) energy_if.est_cmd_mw <= MW_W'(longint'(cmd_report));
+
+    // withhold counts
+    if (c % period == 1) new_held_pattern();
+    drive_held(c);
+
+    // thermal steps and emergency level
+    therm_if.step_change <= '0;
+    therm_if.emergency_rise <= 1'b0;
+    if (c >= next_therm) begin
+      int d = $urandom_range(NUM_DIMMS - 1);
+      logic [STEP_W-1:0] s = STEP_W'($urandom_range(6));
+      if ($urandom_range(2) != 0) s = '0;
+      therm_if.step[d] <= s;
+      therm_if.step_change[d] <= s != therm_if.step[d];
+      next_therm = c + $urandom_range(9000, 1500);
+    end
+    if (c >= next_emer) begin
+      therm_if.emergency <= ~therm_if.emergency;
+      therm_if.emergency_rise <= ~therm_if.emergency;
+      next_emer = c + (therm_if.emergency ? $urandom_range(20000, 6000) : $urandom_range(1500, 200));
+    end
+
+    // demand, sometimes below the budget so that the credit withholds nothing
+    if (c >= next_demand) begin
+      demand_mw   = 1000.0 + real'($urandom_range(14000));
+      next_demand = c + $urandom_range(12000, 4000);
     end
 
     // configuration and source schedule
     cfg_if.commit <= 1'b0;
     telem_if.src_switch <= 1'b0;
     schedule(c);
-    if (cfg_pending && clear_of_period(c)) begin
+    if (cfg_pending && (cfg_when < 0 ? clear_of_period(c) : c == cfg_when)) begin
       cfg_if.cfg <= next_cfg;
       cfg_if.commit <= 1'b1;
       cfg_pending = 1'b0;
+      cfg_when = -1;
     end
     if (src_pending && (src_phase < 0 ? clear_of_period(c) : c % period == src_phase)) begin
+      // a step starts on the switch, and the exit drops it in its fourth cycle
+      if (exit_after_switch) begin
+        cfg_t k = cfg_pending ? next_cfg : cfg_if.cfg;
+        k.mode[MODE_PWRCAP] = 1'b0;
+        change(k);
+        cfg_when = c + 3;
+        exit_after_switch = 1'b0;
+      end
       telem_if.pwr_src <= src_next;
       telem_if.src_switch <= src_next != telem_if.pwr_src;
       telem_if.fallback <= telem_if.pwr_src == SRC_TELEM && src_next != SRC_TELEM;
@@ -285,83 +414,236 @@ module tb_loopchk;
     cfg_pending = 1'b1;
   endfunction
 
-  // Segments: entry from safe, limit steps down and up, fallback and return, switches next to a
-  // period end, safe level, gain change and a clipping FRAC_MIN
+  function automatic logic [MW_W-1:0] limit_near(real share);
+    return MW_W'(int'(plant_bg + share * demand_mw));
+  endfunction
+
+  // Other sources of the combiner, drawn anew at every commit that touches them
+  function automatic void draw_sources(ref cfg_t k);
+    foreach (k.rank_act_limit[s, r]) k.rank_act_limit[s][r] = ACT_LIMIT_W'($urandom_range(1100, 1));
+    foreach (k.subch_act_limit[s]) k.subch_act_limit[s] = ACT_LIMIT_W'($urandom_range(2200, 1));
+    k.chan_act_limit = ACT_LIMIT_W'($urandom_range(4400, 1));
+    foreach (k.rd_rate[s]) begin
+      k.rd_rate[s] = RATE_W'($urandom_range(600, 1));
+      k.wr_rate[s] = RATE_W'($urandom_range(600, 1));
+    end
+    k.ramp_act = ACT_LIMIT_W'($urandom_range(200, 1));
+    k.ramp_rate = RATE_W'($urandom_range(64, 1));
+    k.emer_act_limit = ACT_LIMIT_W'($urandom_range(300, 1));
+    k.emer_rd_rate = RATE_W'($urandom_range(200, 1));
+    k.emer_wr_rate = RATE_W'($urandom_range(200, 1));
+    foreach (k.therm_act_limit[i]) begin
+      k.therm_act_limit[i] = ACT_LIMIT_W'($urandom_range(1100, 1));
+      k.therm_rd_rate[i]   = RATE_W'($urandom_range(600, 1));
+      k.therm_wr_rate[i]   = RATE_W'($urandom_range(600, 1));
+    end
+  endfunction
+
+  // Command weights, with a peak sometimes above the budget so that the credit stays in force for
+  // a while after an exit
+  function automatic void draw_weights(ref cfg_t k);
+    k.ew_act = WEIGHT_W'($urandom_range(60000, 500));
+    k.ew_rd  = WEIGHT_W'($urandom_range(30000, 500));
+    k.ew_wr  = WEIGHT_W'($urandom_range(30000, 500));
+  endfunction
+
+  // Segments: entry, limit steps, fallback and return, switches next to a period end, safe level,
+  // gain changes, a clipping BUDGET_MIN and BUDGET_MAX, exits with quick and late re-entries
   task automatic schedule(longint c);
     cfg_t k = cfg_pending ? next_cfg : cfg_if.cfg;
     case (c)
       // the setpoint takes PWR_LIMIT only while MODE bit 2 is clear, so the limit goes first
       600: begin
-        k.pwr_limit = MW_W'(int'(plant_bg + 0.8 * plant_gain));
+        k.pwr_limit = limit_near(0.8);
         change(k);
       end
       1000: begin
-        k.mode = 4'h4;
+        k.mode = {1'($urandom_range(1)), 1'b1, 2'($urandom_range(3))};
         k.bucket_len = 9'd16;
         k.est_period = 20'(period);
         k.est_recip = 32'((64'd1 << 32) / 64'(period));
-        k.setpoint_step = MW_W'($urandom_range(600, 100));
-        k.kp = GAIN_W'($urandom_range(16'hFFFF, 16'h1000));
-        k.ki = GAIN_W'($urandom_range(16'hFFFF, 16'h2000));
-        k.ramp_rate = RATE_W'($urandom_range(64, 4));
-        k.safe_frac = FRAC_W'($urandom_range(16'hC000, 16'h2000));
-        k.frac_min = FRAC_W'($urandom_range(16'h1000, 16'h0100));
+        k.setpoint_step = MW_W'($urandom_range(1500, 100));
+        if (seed % 2 == 0) begin
+          k.ki = GAIN_W'($urandom_range(16'h1800, 16'h0200));
+          k.kp = GAIN_W'($urandom_range(16'h0800, 16'h0000));
+        end
+        k.budget_step = BSTEP_W'($urandom_range(200, 1));
+        k.safe_budget = MW_W'($urandom_range(9000, 2000));
+        k.budget_min  = MW_W'($urandom_range(1500, 100));
+        draw_sources(k);
         change(k);
       end
-      3000: set_src(SRC_TELEM);
-      20000: begin
-        k.pwr_limit = MW_W'(int'(plant_bg + 0.35 * plant_gain));
+      3000:  set_src(SRC_TELEM);
+      14000: begin
+        draw_weights(k);
         change(k);
       end
-      32000: begin
-        k.pwr_limit = MW_W'(int'(plant_bg + 0.65 * plant_gain));
-        k.frac_max = FRAC_W'($urandom_range(16'hFFFF, 16'hA000));
+      // exit and quick re-entry, with the credit possibly still in force
+      24000: begin
+        k.mode[MODE_PWRCAP] = 1'b0;
         change(k);
       end
-      42000: set_src(SRC_EST);
+      24000 + 16 * 2: begin
+        k.mode[MODE_PWRCAP] = 1'b1;
+        change(k);
+      end
+      30000: set_src(SRC_EST);
 
       // a switch while the mean of a whole period is converted, and one in a period end cycle
-      45000: set_src(SRC_TELEM, 3);
-      47000: set_src(SRC_EST, 0);
-      50000: set_src(SRC_NONE);
-      53000: set_src(SRC_TELEM);
-      58000: begin
-        k.kp = GAIN_W'($urandom_range(16'hFFFF, 16'h0100));
-        k.ki = GAIN_W'($urandom_range(16'hFFFF, 16'h0100));
-        k.pwr_limit = MW_W'(int'(plant_bg + 0.2 * plant_gain));
+      33000: set_src(SRC_TELEM, 3);
+      34600: set_src(SRC_EST, 0);
+      // switches that drop the step of an est_valid a few cycles earlier
+      36200: set_src(SRC_TELEM, 8);
+      37800: set_src(SRC_EST, 12);
+      39400: set_src(SRC_NONE);
+      41000: set_src(SRC_TELEM);
+      44000: begin
+        k.kp = GAIN_W'($urandom_range(16'hFFFF, 16'h0000));
+        k.ki = GAIN_W'($urandom_range(16'h4000, 16'h0100));
+        k.budget_step = BSTEP_W'($urandom_range(4095, 1));
+        draw_sources(k);
         change(k);
       end
+      50000: begin
+        k.budget_min = MW_W'($urandom_range(9000, 4000));
+        change(k);
+      end
+      // long exit, the credit leaves force before the re-entry
+      54000: begin
+        k.mode = 4'($urandom_range(15)) & ~4'b0100;
+        change(k);
+      end
+      60000: begin
+        k.mode = 4'($urandom_range(15)) | 4'b0100;
+        k.budget_min = MW_W'($urandom_range(1500, 100));
+        k.budget_max = MW_W'($urandom_range(12000, 3000));
+        draw_weights(k);
+        change(k);
+      end
+      // BUDGET_MIN above BUDGET_MAX, which only the sanitizer keeps out of the active set
       64000: begin
-        k.frac_min = FRAC_W'($urandom_range(16'h9000, 16'h5000));
+        k.budget_min = MW_W'($urandom_range(12000, 6000));
+        k.budget_max = MW_W'($urandom_range(5000, 1000));
         change(k);
       end
-      68000: set_src(SRC_EST);
-      default: ;
+      66000: set_src(SRC_EST);
+      67000: begin
+        k.budget_min = MW_W'($urandom_range(1500, 100));
+        k.budget_max = MW_W'($urandom_range(16'hFFFF, 12000));
+        change(k);
+      end
+      70000: begin
+        k.ki = 16'h0800;
+        k.kp = 16'h0100;
+        k.budget_max = 16'hFFFF;
+        k.budget_step = BSTEP_W'($urandom_range(64, 1));
+        change(k);
+      end
+      // exit while a step is in progress, re-entry a few buckets later
+      76000: begin
+        set_src(SRC_TELEM);
+        exit_after_switch = 1'b1;
+      end
+      76000 + 16 * 8: begin
+        k.mode[MODE_PWRCAP] = 1'b1;
+        change(k);
+      end
+      82000: set_src(SRC_NONE);
+      84000: begin
+        k.safe_budget = MW_W'($urandom_range(20000, 500));
+        change(k);
+      end
+      86000: set_src(SRC_TELEM);
+      default: begin
+        // random steps of the limit
+        if (c >= next_limit_step && !cfg_pending) begin
+          k.pwr_limit = limit_near(0.2 + 0.9 * real'($urandom_range(100)) / 100.0);
+          change(k);
+          next_limit_step = c + $urandom_range(9000, 3000);
+        end
+      end
     endcase
   endtask
 
   // LOG: every cycle's inputs and the outputs of the same cycle, taken mid-cycle
+  task automatic write_header();
+    $fwrite(fd, "cycle,commit,mode,bucket_len,src,src_switch,est_valid,period_end,bucket_end,");
+    $fwrite(fd, "pwr_raw,pwr_mw,est_mw,est_cmd_mw,est_recip,limit,sp_step,kp,ki,");
+    $fwrite(fd, "budget_min,budget_max,safe_budget,budget_step,depth,ew_act,ew_rd,ew_wr,");
+    $fwrite(fd, "credit_held,other_held,emergency,");
+    for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "step%0d,", d);
+    for (int i = 0; i < NUM_SUBCH * NUM_RANKS; i++) $fwrite(fd, "cfg_rank%0d,", i);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "cfg_subch%0d,", s);
+    $fwrite(fd, "cfg_chan,");
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "cfg_rd%0d,cfg_wr%0d,", s, s);
+    $fwrite(fd, "ramp_act,ramp_rate,emer_act,emer_rd,emer_wr,");
+    for (int i = 0; i < THERM_STEPS; i++) $fwrite(fd, "therm_act%0d,therm_rd%0d,therm_wr%0d,", i, i, i);
+    $fwrite(fd, "update,budget,loop_in_force,safe,refill,in_force,");
+    for (int i = 0; i < NUM_SUBCH * NUM_RANKS; i++) $fwrite(fd, "rank%0d,", i);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "subch%0d,", s);
+    $fwrite(fd, "chan");
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, ",rd%0d,wr%0d", s, s);
+    $fwrite(fd, "\n");
+  endtask
+
+  task automatic write_row();
+    cfg_t k = cfg_if.cfg;
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,", cycle, cfg_if.commit, k.mode, k.bucket_len,
+            int'(telem_if.pwr_src), telem_if.src_switch, energy_if.est_valid, cfg_if.period_end, cfg_if.bucket_end);
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,", telem_if.pwr_raw, telem_if.pwr_mw, energy_if.est_mw,
+            energy_if.est_cmd_mw, k.est_recip, k.pwr_limit, k.setpoint_step, k.kp, k.ki);
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,", k.budget_min, k.budget_max, k.safe_budget, k.budget_step,
+            k.credit_depth, k.ew_act, k.ew_rd, k.ew_wr);
+    $fwrite(fd, "%0d,%0d,%0d,", ecredit_if.credit_held, ecredit_if.other_held, therm_if.emergency);
+    for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "%0d,", therm_if.step[d]);
+    for (int s = 0; s < NUM_SUBCH; s++) for (int r = 0; r < NUM_RANKS; r++) $fwrite(fd, "%0d,", k.rank_act_limit[s][r]);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,", k.subch_act_limit[s]);
+    $fwrite(fd, "%0d,", k.chan_act_limit);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,%0d,", k.rd_rate[s], k.wr_rate[s]);
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,", k.ramp_act, k.ramp_rate, k.emer_act_limit, k.emer_rd_rate, k.emer_wr_rate);
+    for (int i = 0; i < THERM_STEPS; i++)
+      $fwrite(fd, "%0d,%0d,%0d,", k.therm_act_limit[i], k.therm_rd_rate[i], k.therm_wr_rate[i]);
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,", loop_if.update, loop_if.budget, loop_if.in_force, loop_if.safe,
+            ecredit_if.refill, ecredit_if.in_force);
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int r = 0; r < NUM_RANKS; r++) $fwrite(fd, "%0d,", limit_if.rank_act_limit[s][r]);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,", limit_if.subch_act_limit[s]);
+    $fwrite(fd, "%0d", limit_if.chan_act_limit);
+    for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, ",%0d,%0d", limit_if.rd_rate[s], limit_if.wr_rate[s]);
+    $fwrite(fd, "\n");
+  endtask
+
   int updates;
   always @(negedge clk) begin
     if (rst_n && cycle >= 1) begin
-      cfg_t k;
-      k = cfg_if.cfg;
-      frac_seen = loop_if.frac;
-      $fdisplay(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
-                cycle, k.mode[MODE_PWRCAP], int'(telem_if.pwr_src), telem_if.src_switch, energy_if.est_valid,
-                cfg_if.period_end, telem_if.pwr_raw, telem_if.pwr_mw, energy_if.est_mw, k.est_recip,
-                k.pwr_limit, k.setpoint_step, k.kp, k.ki, k.frac_min, k.frac_max, k.safe_frac, k.ramp_rate,
-                cfg_if.bucket_end, loop_if.update, loop_if.frac);
+      budget_seen = loop_if.budget;
+      write_row();
       if (loop_if.update === 1'b1) updates++;
-      if ($isunknown(loop_if.frac) || $isunknown(loop_if.update)) begin
+      if ($isunknown(
+              {
+                loop_if.budget,
+                loop_if.update,
+                loop_if.in_force,
+                loop_if.safe,
+                ecredit_if.refill,
+                ecredit_if.in_force,
+                limit_if.rank_act_limit,
+                limit_if.subch_act_limit,
+                limit_if.chan_act_limit,
+                limit_if.rd_rate,
+                limit_if.wr_rate
+              }
+          )) begin
         errors++;
-        $display("ERROR cycle=%0d loop outputs unknown", cycle);
+        if (errors <= 10) $display("ERROR cycle=%0d loop outputs unknown", cycle);
       end
       if (cycle == run_cycles) begin
         $fclose(fd);
-        $display("INFO loopchk seed=%0d plant_bg=%0.0f plant_gain=%0.0f tau=%0.0f noise=%0.0f interval=%0d..%0d period=%0d updates=%0d",
-                 seed, plant_bg, plant_gain, plant_tau, noise_mw, interval_min, interval_max, period, updates);
-        foreach (delays[d]) $display("INFO loopchk est_valid %0d cycles after the period end: %0d periods", d, delays[d]);
+        $display("INFO loopchk seed=%0d plant_bg=%0.0f tau=%0.0f noise=%0.0f interval=%0d..%0d period=%0d updates=%0d",
+                 seed, plant_bg, plant_tau, noise_mw, interval_min, interval_max, period, updates);
+        foreach (delays[d])
+        $display("INFO loopchk est_valid %0d cycles after the period end: %0d periods", d, delays[d]);
+        foreach (held_kinds[h]) $display("INFO loopchk withhold pattern %s: %0d periods", h.name(), held_kinds[h]);
         if (updates < 40) begin
           errors++;
           $display("ERROR only %0d loop updates", updates);
