@@ -12,6 +12,7 @@ STEP_CYCLES = 6  # a step is in progress in cycles s+1 to s+6
 SUM_MAX = (1 << 36) - 1
 COUNT_MAX = (1 << 24) - 1
 REFILL_MAX = (1 << 22) - 1
+REFILL_FULL = 3276750  # refill of A = 0xFFFF000
 MEAN_READY = 5  # MP and V are loaded at the end of cycle m+5
 RATE_CEILING = 512
 THERM_STEPS = 4
@@ -25,6 +26,7 @@ VARIANTS = {
     "conversion_eager": "refill conversion issued over the controller's passes",
     "conversion_round": "refill rounded to nearest instead of floor",
     "conversion_scale": "refill of A * 25 / 2^12 instead of 2^11",
+    "peak_unclamped": "in-force peak not limited to the full-scale refill",
     "ramp_half": "ramp step of BUDGET_STEP << 11",
     "ramp_every": "ramp in every cycle, not only at bucket_end",
     "limit_clamp_early": "emergency clamp on the limits in the cycle of the level",
@@ -125,7 +127,8 @@ class Model:
         self.stats = dict(entries=0, entries_on_estimate=0, entries_on_applied=0, entries_clipped=0,
                           frozen_rises=0, frozen_falls=0, unfrozen_rises=0, equal_counts=0,
                           conversions=0, deferred=0, clipped_low=0, clipped_high=0, inverted_limits=0,
-                          dropped_by_switch=0, dropped_by_exit=0, ramp_cycles=0, force_after_exit=0)
+                          dropped_by_switch=0, dropped_by_exit=0, ramp_cycles=0, force_after_exit=0,
+                          force_left_at_full_scale=0)
 
     def conversion(self, applied):
         units = applied * 4096.0  # exact, a 28-bit integer
@@ -287,9 +290,12 @@ class Model:
         self.applied = next_applied
 
         # IN FORCE AND SAFE LEVEL
-        peak = 64 * max(c["ew_act"][i], c["ew_rd"][i], c["ew_wr"][i])
+        heaviest = 64 * max(c["ew_act"][i], c["ew_rd"][i], c["ew_wr"][i])
+        peak = heaviest if self.variant == "peak_unclamped" else min(REFILL_FULL, heaviest)
         if not mode2 and self.in_force and self.refill < peak:
             self.stats["force_after_exit"] += 1
+        if not mode2 and self.in_force and self.refill == REFILL_FULL and heaviest > REFILL_FULL:
+            self.stats["force_left_at_full_scale"] += 1
         self.in_force = int(mode2 or (self.in_force and self.refill < peak))
         self.safe = int(mode2 and src == SRC_NONE)
         self.mode2_last = mode2
@@ -502,6 +508,7 @@ def main():
         (stats["equal_counts"] >= 1, "no step saw equal nonzero withhold counts"),
         (stats["entries"] >= 3, "fewer than 3 entries"),
         (stats["force_after_exit"] >= 1, "the credit never stayed in force after an exit"),
+        (stats["force_left_at_full_scale"] >= 1, "the credit never left force at the full-scale refill"),
         (stats["dropped_by_switch"] >= 1, "no step was dropped by a source switch"),
         (stats["dropped_by_exit"] >= 1, "no step was dropped by an exit"),
         (stats["deferred"] >= 1, "no refill conversion waited for the controller"),

@@ -508,9 +508,12 @@ module tb_loopchk;
         k.budget_min = MW_W'($urandom_range(9000, 4000));
         change(k);
       end
-      // long exit, the credit leaves force before the re-entry
+      // long exit with a weight whose peak lies above the full-scale refill, so the credit leaves
+      // force only when the budget reaches full scale
       54000: begin
         k.mode = 4'($urandom_range(15)) & ~4'b0100;
+        k.ew_act = WEIGHT_W'($urandom_range(16'hFFFF, 51200));
+        k.budget_step = BSTEP_W'($urandom_range(4095, 200));
         change(k);
       end
       60000: begin
