@@ -1,25 +1,26 @@
 // Event log: captures events with their time and writes one per cycle into a 64-entry RAM.
 module tq_stats_log
   import tq_pkg::*;
+  import tq_csr_pkg::RANK_SLOTS;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic     [  STAMP_W-1:0]               now,
-    input  logic                                   commit,
-    input  logic                                   src_switch,
-    input  pwr_src_e                               pwr_src,
-    input  logic                                   emergency,
-    input  logic     [NUM_DIMMS-1:0][  STEP_W-1:0] step,
-    input  logic     [NUM_DIMMS-1:0]               step_change,
-    input  logic     [NUM_RANKS_TOTAL-1:0]          urgent_rise,  // index 4s + r
-    input  issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0] lane,
-    input  logic                                   clear,       // empty the log, clear overflow
-    input  logic                                   read,        // read entry index this cycle
-    input  logic     [          5:0]               index,       // entry to read, 0 is the oldest
-    output logic     [          6:0]               count,
-    output logic                                   overflow,
-    output logic     [         63:0]               entry,       // the cycle after read
-    output logic                                   drop         // an event was lost this cycle
+    input logic clk,
+    input logic rst_n,
+    input logic [STAMP_W-1:0] now,
+    input logic commit,
+    input logic src_switch,
+    input pwr_src_e pwr_src,
+    input logic emergency,
+    input logic [NUM_DIMMS-1:0][STEP_W-1:0] step,
+    input logic [NUM_DIMMS-1:0] step_change,
+    input logic [NUM_RANKS_TOTAL-1:0] urgent_rise,  // index s * NUM_RANKS + r
+    input issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
+    input logic clear,  // empty the log, clear overflow
+    input logic read,  // read entry index this cycle
+    input logic [5:0] index,  // entry to read, 0 is the oldest
+    output logic [6:0] count,
+    output logic overflow,
+    output logic [63:0] entry,  // the cycle after read
+    output logic drop  // an event was lost this cycle
 );
 
   localparam int unsigned DEPTH = 64;
@@ -52,10 +53,10 @@ module tq_stats_log
   // CAPTURE
   // Events are registered once, so the source and step values after a change are taken in the
   // cycle after its strobe, when they have settled.
-  logic [NUM_SOURCES-1:0]                    seen_q;
-  logic [    STAMP_W-1:0]                    now_q;
-  logic                                      emergency_q;
-  logic [NUM_SUBCH*NUM_PASS-1:0][ARG_W-1:0]  forced_arg_q;
+  logic [       NUM_SOURCES-1:0]              seen_q;
+  logic [           STAMP_W-1:0]              now_q;
+  logic                                       emergency_q;
+  logic [NUM_SUBCH*NUM_PASS-1:0][  ARG_W-1:0] forced_arg_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][VALUE_W-1:0] forced_value_q;
 
   always_ff @(posedge clk) begin
@@ -81,7 +82,7 @@ module tq_stats_log
     now_q <= now;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * NUM_RANKS) + ARG_W'(lane[s][l].rank);
+        forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * RANK_SLOTS) + ARG_W'(lane[s][l].rank);
         forced_value_q[s*NUM_PASS+l] <= VALUE_W'(lane[s][l].cls);
       end
     end
@@ -103,7 +104,7 @@ module tq_stats_log
       code[E_STEP0+d] = CODE_STEP;
     end
     for (int r = 0; r < NUM_RANKS_TOTAL; r++) begin
-      info[E_URGENT0+r] = {VALUE_W'(1), ARG_W'(r)};
+      info[E_URGENT0+r] = {VALUE_W'(1), ARG_W'(r / NUM_RANKS * RANK_SLOTS + r % NUM_RANKS)};
       code[E_URGENT0+r] = CODE_URGENT;
     end
     for (int f = 0; f < NUM_SUBCH * NUM_PASS; f++) begin
@@ -115,11 +116,11 @@ module tq_stats_log
   // PENDING EVENTS
   // One event of each source can wait. A second one of the same source before the first is
   // written is lost and counted as an overflow.
-  logic [NUM_SOURCES-1:0]               pending_q;
-  logic [NUM_SOURCES-1:0][ STAMP_W-1:0] time_q;
-  logic [NUM_SOURCES-1:0][  INFO_W-1:0] info_q;
-  logic [NUM_SOURCES-1:0]               grant;
-  logic [NUM_SOURCES-1:0]               collide;
+  logic [NUM_SOURCES-1:0]              pending_q;
+  logic [NUM_SOURCES-1:0][STAMP_W-1:0] time_q;
+  logic [NUM_SOURCES-1:0][ INFO_W-1:0] info_q;
+  logic [NUM_SOURCES-1:0]              grant;
+  logic [NUM_SOURCES-1:0]              collide;
 
   assign collide = seen_q & pending_q & ~grant;
 

@@ -94,7 +94,7 @@ module tb_csr;
     therm_if.emergency_rise = 1'b0;
     therm_if.step_change    = '0;
     therm_if.pd_req         = '0;
-    loop_if.frac            = '1;
+    loop_if.budget          = '1;
   end
 
   logic [1:0] status_src;
@@ -103,16 +103,19 @@ module tb_csr;
   logic [2:0] status_step0;
   logic [2:0] status_step1;
   logic       status_safe;
+  logic       status_in_force;
 
   assign telem_if.pwr_src   = pwr_src_e'(status_src);
   assign telem_if.temp_lost = status_lost;
   assign therm_if.emergency = status_emergency;
   assign therm_if.step      = {status_step1, status_step0};
   assign loop_if.safe       = status_safe;
+  assign loop_if.in_force   = status_in_force;
 
   function automatic bit [31:0] status_inputs();
     return {
-      16'h0,
+      15'h0,
+      status_in_force,
       status_safe,
       status_step1,
       1'b0,
@@ -140,8 +143,8 @@ module tb_csr;
   bit   [ 9:0] cause_bits;
 
   function automatic bit stub_error(logic [11:0] addr, bit write);
-    if (addr inside {[12'h814 : 12'h81C], [12'h8D0 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
-    if (write && (addr inside {[12'h8C0 : 12'h8CC], 12'hC00, 12'hC08, 12'hC0C})) return 1;
+    if (addr inside {[12'h814 : 12'h81C], [12'h8D4 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
+    if (write && (addr inside {[12'h8C0 : 12'h8D0], 12'hC00, 12'hC08, 12'hC0C})) return 1;
     return 0;
   endfunction
 
@@ -260,9 +263,9 @@ module tb_csr;
     cmp("kp", c.kp, ref_model.active_field("PI_GAIN", "KP"));
     cmp("ki", c.ki, ref_model.active_field("PI_GAIN", "KI"));
     cmp("setpoint_step", c.setpoint_step, ref_model.active_field("PI_CFG", "SETPOINT_STEP"));
-    cmp("safe_frac", c.safe_frac, ref_model.active_field("PI_CFG", "SAFE_FRAC"));
-    cmp("frac_min", c.frac_min, ref_model.active_field("PI_LIMITS", "FRAC_MIN"));
-    cmp("frac_max", c.frac_max, ref_model.active_field("PI_LIMITS", "FRAC_MAX"));
+    cmp("safe_budget", c.safe_budget, ref_model.active_field("PI_CFG", "SAFE_BUDGET"));
+    cmp("budget_min", c.budget_min, ref_model.active_field("PI_LIMITS", "BUDGET_MIN"));
+    cmp("budget_max", c.budget_max, ref_model.active_field("PI_LIMITS", "BUDGET_MAX"));
     cmp("pt_status_mask", c.pt_status_mask, ref_model.active_field("PT_STATUS_MASK", "MASK"));
     cmp("pt_min", c.pt_min, ref_model.active_field("PT_RANGE", "MIN"));
     cmp("pt_max", c.pt_max, ref_model.active_field("PT_RANGE", "MAX"));
@@ -288,6 +291,8 @@ module tb_csr;
     cmp("bg_pd", c.bg_pd, ref_model.active_field("EW_BG0", "PD"));
     cmp("bg_sr", c.bg_sr, ref_model.active_field("EW_BG1", "SR"));
     cmp("pd_idle", c.pd_idle, ref_model.active_field("PD_IDLE", "CYCLES"));
+    cmp("credit_depth", c.credit_depth, ref_model.active_field("CREDIT_CFG", "DEPTH"));
+    cmp("budget_step", c.budget_step, ref_model.active_field("CREDIT_CFG", "BUDGET_STEP"));
   endfunction
 
   // MONITOR AND SCOREBOARD
@@ -755,35 +760,35 @@ module tb_csr;
             "header has %0d active offsets, the map %0d", actives_seen, shadows_expected));
     end
 
-    // Every register that tq_csr serves, read through APB against the header
+    // Every register that tq_csr serves, read through APB against the header. A rank slot without
+    // a rank in this build reads 0.
     foreach (word[offset]) begin
+      bit [31:0] expected;
       if (offset >= STATS_FIRST) continue;
+      expected = absent_rank_reg(offset) ? 32'h0 : word[offset];
       apb_read(12'(offset), data, err);
-      check(!err && data == word[offset], $sformatf(
-            "reset of 0x%03h reads 0x%08h err %0b, header says 0x%08h",
-            offset,
-            data,
-            err,
-            word[offset]
-            ));
+      check(!err && data == expected, $sformatf(
+            "reset of 0x%03h reads 0x%08h err %0b, expected 0x%08h", offset, data, err, expected));
       if (active_of.exists(offset)) begin
         apb_read(12'(active_of[offset]), data, err);
-        check(!err && data == word[offset], $sformatf(
-              "reset of active 0x%03h reads 0x%08h, header says 0x%08h",
+        check(!err && data == expected, $sformatf(
+              "reset of active 0x%03h reads 0x%08h, expected 0x%08h",
               active_of[offset],
               data,
-              word[offset]
+              expected
               ));
       end
     end
 
     // Defined bits of the writable registers, from the header masks
     foreach (word[offset]) begin
+      bit [31:0] expected;
       if (!ref_model.is_shadow(offset) && offset != REG_INT_ENABLE) continue;
+      expected = absent_rank_reg(offset) ? 32'h0 : mask[offset];
       apb_write(12'(offset), 32'hFFFF_FFFF);
       apb_read(12'(offset), data, err);
-      check(data == mask[offset], $sformatf(
-            "0x%03h reads 0x%08h after all ones, header mask 0x%08h", offset, data, mask[offset]));
+      check(!err && data == expected, $sformatf(
+            "0x%03h reads 0x%08h after all ones, expected 0x%08h", offset, data, expected));
       apb_write(12'(offset), word[offset]);
     end
     apb_write(REG_INT_ENABLE, 32'h0);
@@ -856,7 +861,7 @@ module tb_csr;
           apb_write(12'(ref_model.regs[i].offset), 32'h0);
       end
       commit_now();
-      check(ref_model.flags[44:32] != 0 && ref_model.flags[31:0] != 0, "zero set did not clamp");
+      check(ref_model.flags[49:32] != 0 && ref_model.flags[31:0] != 0, "zero set did not clamp");
       for (int n = 0; n < 12; n++) begin
         apb_write(REG_CLAMP_FLAGS0, $urandom(), 4'($urandom()));
         apb_read(REG_CLAMP_FLAGS0, data, err);
@@ -906,10 +911,9 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     int unmapped[$] = '{
-        'h020,
         'h024,
+        'h028,
         'h0FC,
-        'h1FC,
         'h200,
         'h3FC,
         'h400,
@@ -973,13 +977,39 @@ module tb_csr;
     d_expect.push_back('{r, f, v});
   endfunction
 
+  // A case that writes or expects the register or flag of a rank slot without a rank is written
+  // for four ranks per subchannel, and a build with fewer leaves it out and says so.
+  int directed_left_out = 0;
+
+  function automatic bit names_absent_rank(string reg_name);
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      if (reg_name == $sformatf("RANK_ACT_LIMIT%0d", i)) return !slot_present(i);
+    end
+    return 0;
+  endfunction
+
+  function automatic bit case_fits_build(int flag);
+    int slot = flag - CLF_RANK_LIMIT0;
+    if (slot >= 0 && slot < 2 * RANK_SLOTS && !slot_present(slot)) return 0;
+    foreach (d_sets[i]) if (names_absent_rank(d_sets[i].reg_name)) return 0;
+    foreach (d_expect[i]) if (names_absent_rank(d_expect[i].reg_name)) return 0;
+    return 1;
+  endfunction
+
   // Starts from the reset values, writes the listed fields, commits and checks the listed results,
   // which are worked out by hand from the rules, and that flag bit flag was set.
   task automatic directed(string label, int flag);
     logic [31:0] data0, data1;
-    logic [47:0] flags_read;
+    logic [NUM_FLAGS-1:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
+    if (!case_fits_build(flag)) begin
+      $display("tb_csr: directed case '%s' left out, it needs four ranks per subchannel", label);
+      directed_left_out++;
+      d_sets.delete();
+      d_expect.delete();
+      return;
+    end
     write_shadow_resets();
     foreach (d_sets[i]) write_field(d_sets[i].reg_name, d_sets[i].field_name, d_sets[i].value);
     apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
@@ -997,7 +1027,7 @@ module tb_csr;
     end
     apb_read(REG_CLAMP_FLAGS0, data0, err);
     apb_read(REG_CLAMP_FLAGS1, data1, err);
-    flags_read = {data1[15:0], data0};
+    flags_read = {data1[NUM_FLAGS-33:0], data0};
     if (flag >= 0) begin
       check(flags_read[flag] && ref_model.new_flags[flag], $sformatf("clamp flag %0d not set", flag
             ));
@@ -1085,7 +1115,7 @@ module tb_csr;
     dset("CHAN_ACT_LIMIT", "LIMIT", 0);
     dexp("CHAN_ACT_LIMIT", "LIMIT", 1);
     dexp("SUBCH_ACT_LIMIT0", "LIMIT", 1);
-    dexp("RANK_ACT_LIMIT3", "LIMIT", 1);
+    dexp("RANK_ACT_LIMIT1", "LIMIT", 1);
     dexp("MIN_SHARE", "SHARE", 1);
     directed("CHAN_ACT_LIMIT zero", 15);
     dset("CHAN_ACT_LIMIT", "LIMIT", 5000);
@@ -1162,40 +1192,72 @@ module tb_csr;
     directed("STARVE_BOUND", 25);
 
     // Consistency rules, worked from the reset values (channel 4096, subchannels 2048, rates 512)
-    dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 50);
-    dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
-    dexp("MIN_SHARE", "SHARE", 25);
-    directed("MIN_SHARE above a quarter of a subchannel", 45);
+    if (RANKS == 4) begin
+      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 50);
+      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE above a quarter of a subchannel", 45);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 20);
+      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 12);
+      directed("MIN_SHARE above an eighth of the channel", 46);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 12);
+      dexp("MIN_SHARE", "SHARE", 12);
+      directed("MIN_SHARE at an eighth of the channel", 13);
+      dset("RD_CAP1", "RATE", 3);
+      dset("STARVE_BOUND", "BOUND", 100);
+      dexp("STARVE_BOUND", "BOUND", 342);
+      directed("STARVE_BOUND below the read cap", 47);
+      dset("WR_CAP0", "RATE", 50);
+      dset("STARVE_BOUND", "BOUND", 5);
+      dexp("STARVE_BOUND", "BOUND", 21);
+      directed("STARVE_BOUND below 16 and the write cap", 47);
+      dset("RD_CAP0", "RATE", 0);
+      dset("STARVE_BOUND", "BOUND", 1000);
+      dexp("STARVE_BOUND", "BOUND", 1024);
+      directed("STARVE_BOUND with a read rate of zero", 47);
+    end else if (RANKS == 2) begin
+      // Two ranks per subchannel: halves of a subchannel, quarters of the channel, 512 tokens
+      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 80);
+      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 50);
+      directed("MIN_SHARE above half of a subchannel", 45);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 40);
+      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE above a quarter of the channel", 46);
+      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
+      dset("MIN_SHARE", "SHARE", 25);
+      dexp("MIN_SHARE", "SHARE", 25);
+      directed("MIN_SHARE at a quarter of the channel", 13);
+      dset("RD_CAP1", "RATE", 3);
+      dset("STARVE_BOUND", "BOUND", 100);
+      dexp("STARVE_BOUND", "BOUND", 171);
+      directed("STARVE_BOUND below the read cap", 47);
+      dset("WR_CAP0", "RATE", 30);
+      dset("STARVE_BOUND", "BOUND", 5);
+      dexp("STARVE_BOUND", "BOUND", 18);
+      directed("STARVE_BOUND below 16 and the write cap", 47);
+      dset("RD_CAP0", "RATE", 0);
+      dset("STARVE_BOUND", "BOUND", 1000);
+      dexp("STARVE_BOUND", "BOUND", 1000);
+      directed("STARVE_BOUND with a read rate of zero", 17);
+    end else begin
+      fail($sformatf("no consistency cases written for %0d ranks per subchannel", RANKS));
+    end
     dset("SUBCH_ACT_LIMIT0", "LIMIT", 3);
     dexp("RANK_ACT_LIMIT0", "LIMIT", 3);
     dexp("MIN_SHARE", "SHARE", 1);
     directed("MIN_SHARE with a subchannel limit below 4", 45);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 20);
-    dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
-    dexp("MIN_SHARE", "SHARE", 12);
-    directed("MIN_SHARE above an eighth of the channel", 46);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-    dset("MIN_SHARE", "SHARE", 12);
-    dexp("MIN_SHARE", "SHARE", 12);
-    directed("MIN_SHARE at an eighth of the channel", 13);
-    dset("RD_CAP1", "RATE", 3);
-    dset("STARVE_BOUND", "BOUND", 100);
-    dexp("STARVE_BOUND", "BOUND", 342);
-    directed("STARVE_BOUND below the read cap", 47);
-    dset("WR_CAP0", "RATE", 50);
-    dset("STARVE_BOUND", "BOUND", 5);
-    dexp("STARVE_BOUND", "BOUND", 21);
-    directed("STARVE_BOUND below 16 and the write cap", 47);
     dset("WR_CAP0", "RATE", 64);
     dset("STARVE_BOUND", "BOUND", 5);
     dexp("STARVE_BOUND", "BOUND", 16);
     directed("STARVE_BOUND at the write cap", 25);
-    dset("RD_CAP0", "RATE", 0);
-    dset("STARVE_BOUND", "BOUND", 1000);
-    dexp("STARVE_BOUND", "BOUND", 1024);
-    directed("STARVE_BOUND with a read rate of zero", 47);
     dset("REF_CFG0", "TREFI", 10);
     dexp("REF_CFG0", "TREFI", 64);
     directed("TREFI", 26);
@@ -1264,22 +1326,61 @@ module tb_csr;
     dset("PI_CFG", "SETPOINT_STEP", 0);
     dexp("PI_CFG", "SETPOINT_STEP", 1);
     directed("SETPOINT_STEP", 38);
-    dset("PI_LIMITS", "FRAC_MAX", 0);
-    dexp("PI_LIMITS", "FRAC_MAX", 1);
-    dexp("PI_LIMITS", "FRAC_MIN", 1);
-    dexp("PI_CFG", "SAFE_FRAC", 1);
-    directed("FRAC_MAX zero", 39);
-    dset("PI_LIMITS", "FRAC_MAX", 'h3000);
-    dexp("PI_CFG", "SAFE_FRAC", 'h3000);
-    directed("SAFE_FRAC above FRAC_MAX", 39);
-    dset("PI_CFG", "SAFE_FRAC", 'h0100);
-    dexp("PI_CFG", "SAFE_FRAC", 'h0800);
-    directed("SAFE_FRAC below FRAC_MIN", 39);
-    dset("PI_LIMITS", "FRAC_MIN", 'hF000);
-    dset("PI_LIMITS", "FRAC_MAX", 'h2000);
-    dexp("PI_LIMITS", "FRAC_MIN", 'h2000);
-    dexp("PI_CFG", "SAFE_FRAC", 'h2000);
-    directed("FRAC_MIN above FRAC_MAX", 39);
+    dset("PI_LIMITS", "BUDGET_MAX", 0);
+    dexp("PI_LIMITS", "BUDGET_MAX", 1);
+    dexp("PI_LIMITS", "BUDGET_MIN", 1);
+    dexp("PI_CFG", "SAFE_BUDGET", 1);
+    directed("BUDGET_MAX zero", 39);
+    dset("PI_LIMITS", "BUDGET_MAX", 3000);
+    dexp("PI_CFG", "SAFE_BUDGET", 3000);
+    directed("SAFE_BUDGET above BUDGET_MAX", 39);
+    dset("PI_CFG", "SAFE_BUDGET", 100);
+    dexp("PI_CFG", "SAFE_BUDGET", 256);
+    directed("SAFE_BUDGET below BUDGET_MIN", 39);
+    dset("PI_LIMITS", "BUDGET_MIN", 'hF000);
+    dset("PI_LIMITS", "BUDGET_MAX", 'h2000);
+    dexp("PI_LIMITS", "BUDGET_MIN", 'h2000);
+    dexp("PI_CFG", "SAFE_BUDGET", 'h2000);
+    directed("BUDGET_MIN above BUDGET_MAX", 39);
+    dset("PI_LIMITS", "BUDGET_MIN", 5000);
+    dset("PI_LIMITS", "BUDGET_MAX", 5000);
+    dset("PI_CFG", "SAFE_BUDGET", 5000);
+    dexp("PI_CFG", "SAFE_BUDGET", 5000);
+    directed("budget limits equal", -1);
+
+    // Credit depth against one cycle of the heaviest passes: 4 x 2000 pJ with the reset weights
+    dset("CREDIT_CFG", "DEPTH", 100);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH below four activates", 48);
+    dset("CREDIT_CFG", "DEPTH", 7999);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH one below four activates", 48);
+    dset("CREDIT_CFG", "DEPTH", 8000);
+    dexp("CREDIT_CFG", "DEPTH", 8000);
+    directed("DEPTH at four activates", -1);
+    dset("EW_CMD1", "WR", 30000);
+    dexp("CREDIT_CFG", "DEPTH", 120000);
+    directed("DEPTH below four writes", 48);
+    dset("EW_CMD0", "RD", 5000);
+    dset("CREDIT_CFG", "DEPTH", 0);
+    dexp("CREDIT_CFG", "DEPTH", 20000);
+    directed("DEPTH zero below four reads", 48);
+    dset("EW_CMD0", "ACT", 'hFFFF);
+    dset("CREDIT_CFG", "DEPTH", 'hFFFFF);
+    dexp("CREDIT_CFG", "DEPTH", 'hFFFFF);
+    directed("DEPTH at its largest", -1);
+    dset("EW_CMD0", "ACT", 'hFFFF);
+    dexp("CREDIT_CFG", "DEPTH", 262140);
+    directed("DEPTH below four of the largest weight", 48);
+    dset("EW_CMD0", "ACT", 0);
+    dset("EW_CMD0", "RD", 0);
+    dset("EW_CMD1", "WR", 0);
+    dset("CREDIT_CFG", "DEPTH", 0);
+    dexp("CREDIT_CFG", "DEPTH", 0);
+    directed("DEPTH zero with weights of zero", -1);
+    dset("CREDIT_CFG", "BUDGET_STEP", 0);
+    dexp("CREDIT_CFG", "BUDGET_STEP", 1);
+    directed("BUDGET_STEP zero", 49);
     dset("PT_RANGE", "MIN", 60001);
     dexp("PT_RANGE", "MIN", 60000);
     directed("PT_RANGE", 40);
@@ -1320,6 +1421,36 @@ module tb_csr;
     dset("PD_IDLE", "CYCLES", 0);
     dexp("PD_IDLE", "CYCLES", 1);
     directed("PD_IDLE", 44);
+  endtask
+
+  // Rank slots without a rank: writes are taken without PSLVERR and change nothing, and a commit
+  // clamps none of them. Four ranks per subchannel leave no slot empty.
+  task automatic test_absent_slots();
+    logic [31:0] data;
+    bit err;
+    int absent = 0;
+    test_name = "absent rank slots";
+    write_shadow_resets();
+    apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      logic [11:0] offset = REG_RANK_ACT_LIMIT0 + 12'(4 * i);
+      if (slot_present(i)) continue;
+      absent++;
+      apb_write(offset, (i % 2 == 0) ? 32'h0 : 32'hFFFF);
+      apb_read(offset, data, err);
+      check(!err && data == 0, $sformatf("absent slot %0d reads 0x%08h err %0b", i, data, err));
+    end
+    check(absent == 2 * (RANK_SLOTS - RANKS), $sformatf("%0d absent slots", absent));
+    if (absent == 0) return;
+    commit_now();
+    apb_read(REG_CLAMP_FLAGS0, data, err);
+    check(data == 0 && ref_model.new_count == 0, $sformatf(
+          "commit with only absent slots written gave CLAMP_FLAGS0 0x%08h", data));
+    for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
+      if (slot_present(i)) continue;
+      apb_read(REG_RANK_ACT_LIMIT0 + 12'(4 * i) + 12'h400, data, err);
+      check(!err && data == 0, $sformatf("active copy of absent slot %0d reads 0x%08h", i, data));
+    end
   endtask
 
   task automatic test_random_commits(int count);
@@ -1380,7 +1511,7 @@ module tb_csr;
     write_shadow_resets();
     write_field("WINDOW", "BUCKET_LEN", length);
     commit_now();
-    write_field("RANK_ACT_LIMIT2", "LIMIT", 0);
+    write_field("RANK_ACT_LIMIT1", "LIMIT", 0);
     write_field("MIN_SHARE", "SHARE", 0);
     request_commit();
     while (ref_model.pending) begin
@@ -1424,7 +1555,7 @@ module tb_csr;
     end
     if (addr == REG_CLAMP_FLAGS0) begin
       apb_read(REG_CLAMP_FLAGS0, rdata, err);
-      check(rdata == ref_model.new_flags[31:0] && rdata[7] && rdata[16], $sformatf(
+      check(rdata == ref_model.new_flags[31:0] && rdata[6] && rdata[16], $sformatf(
             "CLAMP_FLAGS0 reads 0x%08h after a clear in the commit cycle", rdata));
     end
   endtask
@@ -1642,6 +1773,7 @@ module tb_csr;
       status_step0     = 3'($urandom_range(4, 0));
       status_step1     = 3'($urandom_range(4, 0));
       status_safe      = 1'($urandom());
+      status_in_force  = 1'($urandom());
       apb_read(REG_STATUS, data, err);
     end
     next_cycle();
@@ -1651,6 +1783,7 @@ module tb_csr;
     status_step0     = '0;
     status_step1     = '0;
     status_safe      = 1'b0;
+    status_in_force  = 1'b0;
   endtask
 
   initial begin
@@ -1667,6 +1800,7 @@ module tb_csr;
     status_step0     = '0;
     status_step1     = '0;
     status_safe      = 1'b0;
+    status_in_force  = 1'b0;
     rst_n            = 1'b0;
     bus_idle();
     wait_cycles(5);
@@ -1680,6 +1814,7 @@ module tb_csr;
     test_slverr();
     test_stats_bus();
     test_directed_rules();
+    test_absent_slots();
     test_random_commits(random_commits);
     test_commit_while_pending();
     test_races();
@@ -1695,6 +1830,8 @@ module tb_csr;
         "tb_csr seed %0d: %0d checks, %0d commits (latency %0d to %0d cycles), %0d bucket ends, %0d window ends, %0d period ends, %0d errors",
         seed, checks, commits, commit_latency_min, commit_latency_max, bucket_ends, window_ends,
         period_ends, errors);
+    $display("tb_csr seed %0d: %0d ranks per subchannel, %0d directed cases left out", seed, RANKS,
+             directed_left_out);
     if (errors == 0 && checks > 0) begin
       $display("tb_csr seed %0d: PASS", seed);
       $finish;
