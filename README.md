@@ -123,14 +123,10 @@ if it starts to pass.
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | One top-level test on the netlist | passes | `path_random` seed 1 passed on the same netlist, 12,695 cycles compared. That run throttled nothing, so the netlist test covers the pass-through and hint paths only | `make gate_top` |
