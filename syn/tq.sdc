@@ -10,7 +10,7 @@ set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.35 * $clk_period}]
 set output_min 0
 set split_fraction 0.3
-set split_earliest_fraction 0.2
+set split_earliest_fraction 0.1
 set split_late_fraction 0.64
 set reset_max [expr {0.1 * $clk_period}]
 
@@ -42,7 +42,8 @@ set_input_delay -clock clk -max $reset_max -reference_pin $clock_leaf [get_ports
 # the like) joins two partitions. The sending side must deliver by a split point and the
 # receiving side has the rest of the period, so a path across the boundary still fits in one
 # cycle once the partitions join. Unit outputs are registered and split early. The thermal
-# outputs split earliest, because the emergency level enters the gate decision directly. The
+# outputs split earliest, because the emergency level enters the gate decision directly and
+# leaves tq_thermal straight from its qualifier flop. The
 # issue bus and the refresh guard's outputs are decided in the cycle they are used, and the
 # statistics bus carries the APB address, so they split late. A boundary input may change as soon
 # as the clock reaches the reference register, and a boundary output no earlier than that.
