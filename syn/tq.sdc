@@ -43,10 +43,10 @@ set_input_delay -clock clk -max $reset_max -reference_pin $clock_leaf [get_ports
 # receiving side has the rest of the period, so a path across the boundary still fits in one
 # cycle once the partitions join. Unit outputs are registered and split early. The thermal
 # outputs split earliest, because the emergency level enters the gate decision directly and
-# leaves tq_thermal straight from its qualifier flop. The
-# issue bus and the refresh guard's outputs are decided in the cycle they are used, and the
-# statistics bus carries the APB address, so they split late. A boundary input may change as soon
-# as the clock reaches the reference register, and a boundary output no earlier than that.
+# leaves tq_thermal straight from its qualifier flop. The issue bus and the refresh guard's
+# outputs are decided in the cycle they are used, and the statistics bus carries the APB
+# address, so they split late. A boundary input may change as soon as the clock reaches the
+# reference register, and a boundary output no earlier than that.
 set split_late {issue_out issue_if ref_out ref_if stats_bus}
 set split_earliest {therm_if}
 foreach port [get_ports -quiet *.*] {
