@@ -1290,6 +1290,210 @@ package tq_top_test_pkg;
     endtask
   endclass
 
+  // THROTTLE_CAPS: the static budget and the bandwidth cap at once, both binding under saturating
+  // traffic, so activates, reads and writes are withheld in large numbers. +power_cap=<mW> adds
+  // MODE bit 2 with that SAFE_BUDGET and no power source.
+  class test_throttle_caps extends tq_thr_test;
+    localparam int MIN_LEAVE_OUTS = 500;  // throttle leave-outs of each kind
+    int power_cap = -1;
+    longint withheld_beyond[3], passed_beyond, forced_left, judged;
+
+    // decision facts of the next offer, taken before the step that closes it
+    tq_offer next;
+    outcome_e fixed[NUM_SUBCH][NUM_CAND];
+    bit free_of_throttle[NUM_SUBCH][NUM_CAND];
+    bit may_force[NUM_SUBCH][NUM_CAND];
+    bit permit[NUM_SUBCH][NUM_CAND][NUM_PASS+1];
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // The model holds no energy credit, so with the power cap only the checks that do not depend
+    // on throttle decisions stay on.
+    virtual function void configure();
+      super.configure();
+      cfg.p_row_hit = 85;
+      cfg.p_ap = 10;
+      cfg.p_write = 40;
+      if ($value$plusargs("power_cap=%d", power_cap)) cfg.exact = 1'b0;
+    endfunction
+
+    virtual task body();
+      int rank_lim = $urandom_range(12, 8), subch_lim = $urandom_range(20, 14), chan_lim = $urandom_range(32, 24);
+      int rank_lims[NUM_SUBCH][NUM_RANKS], subch_lims[NUM_SUBCH];
+      int rd_rate[NUM_SUBCH], rd_depth[NUM_SUBCH], wr_rate[NUM_SUBCH], wr_depth[NUM_SUBCH];
+      int most_share, most_forced;
+      longint first, start, stop, leave[3], forced_n[3];
+      bit [3:0] mode = (1 << MODE_BUDGET) | (1 << MODE_BWCAP);
+      real unexplained, per_cycle;
+
+      base_setup(16 * $urandom_range(16, 8));
+      set_all_limits(rank_lim, subch_lim, chan_lim, 1);
+      foreach (rank_lims[s, r]) rank_lims[s][r] = rank_lim;
+      foreach (subch_lims[s]) subch_lims[s] = subch_lim;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        rd_rate[s] = $urandom_range(32, 20);
+        rd_depth[s] = $urandom_range(4, 2);
+        wr_rate[s] = $urandom_range(24, 12);
+        wr_depth[s] = $urandom_range(4, 2);
+        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'(rd_depth[s]), 6'h0, 10'(rd_rate[s])});
+        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'(wr_depth[s]), 6'h0, 10'(wr_rate[s])});
+      end
+      if (power_cap >= 0) begin
+        mode |= 1 << MODE_PWRCAP;
+        reg_write(REG_PI_LIMITS, {16'hFFFF, 16'(power_cap)});
+        reg_write(REG_PI_CFG, {16'(power_cap), 16'd500});
+      end
+      reg_write(REG_MODE, mode);
+      reg_commit();
+      env.starve_bound = active(REG_STARVE_BOUND, 0, 16);
+      $display("INFO %s seed=%0d MODE=%h rank=%0d subch=%0d chan=%0d rd_rate=%0d/%0d wr_rate=%0d/%0d starve_bound=%0d power_cap=%0d",
+               name, seed, mode, rank_lim, subch_lim, chan_lim, rd_rate[0], rd_rate[1], wr_rate[0], wr_rate[1],
+               env.starve_bound, power_cap);
+
+      foreach (leave[k]) begin
+        leave[k] = throttled(k);
+        forced_n[k] = forced(k);
+      end
+      fork
+        watch();
+      join_none
+      env.model.clear_columns();
+      first = bucket_now() + NUM_BUCKETS + 1;
+      start = env.cycle;
+      traffic_start();
+      run_for(10000);
+      stop = env.cycle - 2;
+      traffic_stop();
+      foreach (leave[k]) begin
+        leave[k] = throttled(k) - leave[k];
+        forced_n[k] = forced(k) - forced_n[k];
+      end
+
+      // BOUNDS OF THE CAPS
+      // The forced and minimum-share terms of the bounds are the model's, so they need the exact run.
+      if (cfg.exact) begin
+        void'(window_bound("caps", rank_lims, subch_lims, chan_lim, 1, first, bucket_now() - 1, most_share,
+                           most_forced));
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          void'(credit_bound("caps", s, 0, rd_rate[s], rd_depth[s], start, stop, unexplained, per_cycle));
+          void'(credit_bound("caps", s, 1, wr_rate[s], wr_depth[s], start, stop, unexplained, per_cycle));
+        end
+      end
+
+      // LEAVE-OUTS
+      $display("MEASURED %s seed=%0d throttle_leave_outs=%0d act=%0d rd=%0d wr=%0d forced act=%0d rd=%0d wr=%0d over_starve_bound=%0d",
+               name, seed, leave[0] + leave[1] + leave[2], leave[0], leave[1], leave[2], forced_n[0], forced_n[1],
+               forced_n[2], env.over_bound);
+      $display("MEASURED %s seed=%0d candidates_judged=%0d credit_withholds=%0d act=%0d rd=%0d wr=%0d passed_beyond_model=%0d forced_left_out=%0d",
+               name, seed, judged, withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2], withheld_beyond[0],
+               withheld_beyond[1], withheld_beyond[2], passed_beyond, forced_left);
+      foreach (leave[k])
+        if (leave[k] < MIN_LEAVE_OUTS)
+          fail($sformatf("only %0d throttle leave-outs of kind %0d, fewer than %0d", leave[k], k, MIN_LEAVE_OUTS));
+      if (judged == 0) fail("no candidate was judged against the model's permits");
+      if (cfg.exact) begin
+        if (withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2] + passed_beyond + forced_left != 0)
+          fail("the judgement against the model's permits disagrees with the cycle-exact comparison");
+        if (env.over_bound != 0) fail($sformatf("%0d commands throttled past the starvation bound", env.over_bound));
+      end else if (withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2] == 0) begin
+        fail("the power cap withheld nothing beyond the static budget and the bandwidth cap");
+      end
+    endtask
+
+    // WITHHOLDS BEYOND THE MODEL
+    // Each offer is judged candidate by candidate on the model's permits, taken before the step
+    // that closes the decision, with the block's own accepts standing for the earlier candidates.
+    // A leave-out that the model passes comes from a throttle the model does not hold, which under
+    // the power cap is the energy credit.
+    task watch();
+      forever begin
+        @(env.tick);
+        if (next != null) judge(next, vif.sched_accept);
+        take_facts();
+      end
+    endtask
+
+    // The next step closes decision d = cycle - 1 on the offer of cycle d - 2
+    function void take_facts();
+      tq_cmd_ref_model m = env.model;
+      longint d = env.cycle - 1;
+      int n = m.offer_n + 1;
+      next = null;
+      if (env.cycle <= LATENCY || !m.high(d) || !m.high(d - 1) || m.n_cycle + 1 < 3) return;
+      if (!m.offers.exists(d - 2) || !m.offers[d - 2].rst_n) return;
+      next = m.offers[d - 2];
+      m.fill_permits();
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int j = 0; j < NUM_CAND; j++) begin
+          cmd_class_e cls = tq_decode(next.ca0[s][j]);
+          int rank = int'(next.cs[s][j]);
+          int bg = int'(next.ca0[s][j][CA_BG_LSB+:BG_W]);
+          int bank = BANKS_PER_BG * bg + int'(next.ca0[s][j][CA_BA_LSB+:BA_W]);
+          logic [NUM_BANKS-1:0] scope = tq_scope(cls, next.ca0[s][j]);
+          longint t = 8 * longint'(n - 1) + longint'(next.slot[s][j]);
+          bit held = 1'b0;
+          for (int b = 0; b < NUM_BANKS; b++)
+            if (scope[b] && m.hold_n[s][rank][b] < n && m.hold_n[s][rank][b] >= n - 3) held = 1'b1;
+          fixed[s][j] = OUT_NONE;
+          if (!next.valid[s][j]) continue;
+          if (n <= 3) fixed[s][j] = OUT_RESET;
+          else if (held) fixed[s][j] = OUT_HELD;
+          else if (cls == CLS_ACT && t < m.first_legal(s, rank, bg)) fixed[s][j] = OUT_TIMING;
+          else if (cls == CLS_ACT && m.perm[s].raa_block[rank][bank]) fixed[s][j] = OUT_RAA;
+          free_of_throttle[s][j] = tq_exempt_class(cls) || (cls inside {CLS_RD, CLS_WR} && m.perm[s].urgent[rank]);
+          may_force[s][j] = m.age[s][rank][bank] >= 4;
+          for (int k = 1; k <= NUM_PASS; k++) permit[s][j][k] = m.perm[s].permits(cls, rank, k);
+        end
+      end
+    endfunction
+
+    function void judge(tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        int passed = 0;
+        int n_kind[3];
+        bit act_rank[NUM_RANKS];
+        logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
+        n_kind = '{0, 0, 0};
+        foreach (act_rank[r]) begin
+          act_rank[r] = 1'b0;
+          left_scope[r] = '0;
+        end
+        for (int j = 0; j < NUM_CAND; j++) begin
+          cmd_class_e cls;
+          int rank, kind;
+          logic [NUM_BANKS-1:0] scope;
+          outcome_e out;
+          bit acc = accept[s][j] === 1'b1;
+          if (!o.valid[s][j]) continue;
+          cls = tq_decode(o.ca0[s][j]);
+          rank = int'(o.cs[s][j]);
+          scope = tq_scope(cls, o.ca0[s][j]);
+          kind = cls == CLS_ACT ? 0 : cls == CLS_RD ? 1 : 2;
+          if (fixed[s][j] != OUT_NONE) out = fixed[s][j];
+          else if ((left_scope[rank] & scope) != '0) out = OUT_ORDER;
+          else if (passed >= NUM_PASS) out = OUT_WIDTH;
+          else if (cls == CLS_ACT && act_rank[rank]) out = OUT_TIMING;
+          else if (!free_of_throttle[s][j] && !permit[s][j][n_kind[kind] + 1])
+            out = may_force[s][j] ? OUT_PASS_FORCED : OUT_THROTTLE;
+          else out = OUT_PASS;
+          judged++;
+          if (acc && !(out inside {OUT_PASS, OUT_PASS_FORCED})) passed_beyond++;
+          if (!acc && out == OUT_PASS) withheld_beyond[kind]++;
+          if (!acc && out == OUT_PASS_FORCED) forced_left++;
+          if (acc) begin
+            passed++;
+            if (cls == CLS_ACT) act_rank[rank] = 1'b1;
+            if (!tq_exempt_class(cls)) n_kind[kind]++;
+          end else begin
+            left_scope[rank] |= scope;
+          end
+        end
+      end
+    endfunction
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_path_random t1;
@@ -1308,6 +1512,7 @@ package tq_top_test_pkg;
     test_mode_change t14;
     test_starve t15;
     test_transparency_modes t16;
+    test_throttle_caps t17;
     case (name)
       "path_random": begin t1 = new(name, vif, avif, seed); return t1; end
       "faw_boundary": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -1325,6 +1530,7 @@ package tq_top_test_pkg;
       "mode_change": begin t14 = new(name, vif, avif, seed); return t14; end
       "starve": begin t15 = new(name, vif, avif, seed); return t15; end
       "transparency_modes": begin t16 = new(name, vif, avif, seed); return t16; end
+      "throttle_caps": begin t17 = new(name, vif, avif, seed); return t17; end
       default: return null;
     endcase
   endfunction
