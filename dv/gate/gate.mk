@@ -8,11 +8,13 @@ VVP             ?= vvp
 ASAP7_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS    = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
 
-# The seed of the top-level test run on the netlist
-NETLIST_TEST    := path_random
-NETLIST_SEED    := 1
+# Top-level runs on the netlist, as test:seed. path_random throttles nothing, and throttle_caps
+# keeps the static budget and the bandwidth cap binding. NETLIST_THROTTLE_ARGS goes to the
+# throttle_caps run only, for example +power_cap=<SAFE_BUDGET in mW> to add the power cap.
+NETLIST_RUNS          := path_random:1 throttle_caps:1
+NETLIST_THROTTLE_ARGS ?=
 
-.PHONY: gate_netlist gate_x gate_top netlist_present
+.PHONY: gate_netlist gate_x gate_top gate_top_rtl netlist_present
 
 # NETLIST OF THE WHOLE BLOCK
 # make pnr lays out partitions only, so the stock flow runs just its synthesis step on the whole
@@ -53,6 +55,19 @@ $(NETLIST_DIR)/top/sim: $(NETLIST_DIR)/flat.v $(TOP_TB_SRCS)
 	  rtl/pkg/tq_pkg.sv $(NETLIST_DIR)/flat.v +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr \
 	  $(TOP_TB_SRCS) > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
+# $(call gate_runs,prefix,simulator) runs every test of NETLIST_RUNS, logs named <prefix>_<test>_<seed>
+gate_runs = fail=0; for run in $(NETLIST_RUNS); do \
+	  test=$${run%:*}; seed=$${run\#*:}; extra=; \
+	  if [ $$test = throttle_caps ]; then extra="$(NETLIST_THROTTLE_ARGS)"; fi; \
+	  scripts/run_test.sh $(TEST_LOGS) $(1)_$${test}_$$seed $(2) +test=$$test +seed=$$seed \
+	    +verilator+seed+$$seed $(TOP_RUN_ARGS) $$extra || fail=1; \
+	  grep -h -E "^SUMMARY $$test seed=|^MEASURED $$test seed=$$seed (throttle_leave_outs|candidates_judged)" \
+	    $(TEST_LOGS)/$(1)_$${test}_$$seed.log | sed 's/^/  /'; \
+	done; exit $$fail
+
 gate_top: netlist_present $(NETLIST_DIR)/top/sim $(TOP_DIR)/cases.txt
-	@$(call run_test,gate_top_$(NETLIST_TEST)_$(NETLIST_SEED),$(NETLIST_DIR)/top/sim \
-	  +test=$(NETLIST_TEST) +seed=$(NETLIST_SEED) +verilator+seed+$(NETLIST_SEED) $(TOP_RUN_ARGS))
+	@$(call gate_runs,gate_top,$(NETLIST_DIR)/top/sim)
+
+# The same runs on the RTL at the reduced sizes, bound checkers included
+gate_top_rtl: $(RED_SIM) $(TOP_DIR)/cases.txt
+	@$(call gate_runs,gate_rtl,$(RED_SIM))
