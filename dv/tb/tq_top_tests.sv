@@ -150,9 +150,11 @@ package tq_top_test_pkg;
         c.therm_rd[k] = field(set, REG_THERM_COL_RATE0 + 12'(4 * k), 0, 10);
         c.therm_wr[k] = field(set, REG_THERM_COL_RATE0 + 12'(4 * k), 16, 10);
       end
-      c.safe_frac = field(set, REG_PI_CFG, 16, 16);
-      c.frac_min = field(set, REG_PI_LIMITS, 0, 16);
-      c.frac_max = field(set, REG_PI_LIMITS, 16, 16);
+      c.safe_budget = field(set, REG_PI_CFG, 16, 16);
+      c.budget_min = field(set, REG_PI_LIMITS, 0, 16);
+      c.budget_max = field(set, REG_PI_LIMITS, 16, 16);
+      c.credit_depth = field(set, REG_CREDIT_CFG, 0, 20);
+      c.budget_step = field(set, REG_CREDIT_CFG, 20, 12);
       return c;
     endfunction
 
@@ -1091,7 +1093,9 @@ package tq_top_test_pkg;
       int c, share = 1;
       int rank_lim = $urandom_range(28, 20), subch_lim = $urandom_range(90, 70), chan_lim = $urandom_range(160, 130);
       int therm_lim = $urandom_range(18, 12), emer_lim = $urandom_range(10, 6);
-      int frac = 'h2000;
+      // The power cap runs at a safe budget above any charge, so its credit never binds and the
+      // model stays exact
+      int safe_budget = 'hFFFF;
       bit first_seen[NUM_STATES];
       base_setup();
       c = ceiling_c();
@@ -1101,7 +1105,8 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd96});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd64});
       end
-      reg_write(REG_PI_CFG, {16'(frac), 16'd500});
+      reg_write(REG_PI_LIMITS, {16'(safe_budget), 16'(safe_budget)});
+      reg_write(REG_PI_CFG, {16'(safe_budget), 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd2, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd4, therm_lim);
       reg_write(REG_THERM_COL_RATE0 + 12'd4, {6'h0, 10'd96, 6'h0, 10'd128});
@@ -1109,10 +1114,10 @@ package tq_top_test_pkg;
       reg_write(REG_EMER_ACT_LIMIT, emer_lim);
       reg_write(REG_EMER_COL_RATE, {6'h0, 10'd32, 6'h0, 10'd32});
 
-      // effective limits of each state; the power cap scales the window by the fraction
-      rank_eff = '{rank_lim, c, (window_len() * frac + 65535) / 65536, therm_lim, emer_lim};
-      subch_eff = '{subch_lim, 2 * c, (window_len() * frac + 32767) / 32768, 2 * c, 4 * emer_lim};
-      chan_eff = '{chan_lim, 4 * c, (window_len() * frac + 16383) / 16384, 4 * c, 8 * emer_lim};
+      // effective limits of each state; the power cap sets no activate limit
+      rank_eff = '{rank_lim, c, c, therm_lim, emer_lim};
+      subch_eff = '{subch_lim, 2 * c, 2 * c, 2 * c, 4 * emer_lim};
+      chan_eff = '{chan_lim, 4 * c, 4 * c, 4 * c, 8 * emer_lim};
 
       reg_write(REG_MODE, mode_of(order[0]));
       reg_commit();
@@ -1211,7 +1216,8 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd24});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd22});
       end
-      reg_write(REG_PI_LIMITS, {16'hFFFF, 16'h0100});
+      // The power cap's budget is pinned at 256 mW, so its credit withholds in every period
+      reg_write(REG_PI_LIMITS, {16'h0100, 16'h0100});
       reg_write(REG_PI_CFG, {16'h0100, 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd4, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd12, 2);
@@ -1274,6 +1280,8 @@ package tq_top_test_pkg;
     virtual task body();
       longint thr;
       base_setup(1024);
+      // A budget pinned at full scale refills more than any cycle can charge
+      reg_write(REG_PI_LIMITS, {16'hFFFF, 16'hFFFF});
       reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd0, 16'h0020});
       reg_write(REG_MODE, 4'hF);

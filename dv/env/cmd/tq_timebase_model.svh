@@ -21,7 +21,8 @@ class tq_active_cfg;
   int safe_step = 4;
   int therm_act[THERM_STEPS];
   int therm_rd[THERM_STEPS], therm_wr[THERM_STEPS];
-  int safe_frac = 'h4000, frac_min = 'h800, frac_max = 'hFFFF;
+  int safe_budget = 4096, budget_min = 256, budget_max = 'hFFFF;  // mW
+  int credit_depth = 16384, budget_step = 16;  // pJ, mW per bucket
 
   function new();
     foreach (rank_limit[s, r]) rank_limit[s][r] = 1024;
@@ -72,9 +73,11 @@ class tq_active_cfg;
     c.therm_act = therm_act;
     c.therm_rd = therm_rd;
     c.therm_wr = therm_wr;
-    c.safe_frac = safe_frac;
-    c.frac_min = frac_min;
-    c.frac_max = frac_max;
+    c.safe_budget = safe_budget;
+    c.budget_min = budget_min;
+    c.budget_max = budget_max;
+    c.credit_depth = credit_depth;
+    c.budget_step = budget_step;
     return c;
   endfunction
 endclass
