@@ -385,7 +385,8 @@ fails gives the outcome. A candidate is eligible when it passes all of them.
      - An activate to a bank at RAAMMT.
    * - ``THROTTLE``
      - A throttled candidate (see below) that a throttle does not permit, unless the starvation guard
-       forces it.
+       forces it. The throttles are the activate budget, the read and write credits, the energy
+       credit and, while the qualified emergency level is high, the emergency permits.
    * - ``PASS``, ``PASS_FORCED``
      - Passed. ``PASS_FORCED`` marks a pass that only the starvation guard allowed.
 
@@ -399,26 +400,54 @@ management, precharge of every kind, ``MODE``, ``PDE``, ``SRE``, ``EXIT`` and ``
 While a rank is urgent (``ref_if.col_exempt``, the same flop as ``hint_urgent_o``), its reads and
 writes are exempt too. The pull-in request exempts nothing. Exempt, forced and minimum-share
 commands are still charged to the budgets and credits. A credit goes into debt for them and repays
-it at its rate, and an activate window keeps every activate until its bucket drops out.
+it at its rate, and an activate window keeps every activate until its bucket drops out. The energy
+credit is charged with the weight of every pass, whatever its class (see `Energy credit
+(tq_energy_credit)`_).
 
 The throttle permits are registered in the cycle before the decision. ``n`` below counts the
 activates (or reads, or writes) of the subchannel that passed earlier in the same offer, exempt and
 forced ones included, plus one for the candidate itself.
 
 - An activate is permitted when ``min_share_ok`` of its rank is set, or when ``rank_ok`` of its
-  rank is set, ``subch_allow >= n`` and ``chan_allow >= n``.
-- A read is permitted when ``rd_allow >= n``, and a write when ``wr_allow >= n``.
+  rank is set, ``subch_allow >= n``, ``chan_allow >= n`` and the energy credit permit
+  ``ecredit_if.permit`` is 1.
+- A read is permitted when ``rd_allow >= n`` and the energy credit permit is 1, and a write when
+  ``wr_allow >= n`` and the energy credit permit is 1.
 - While the qualified emergency level is high, the emergency permits must also hold:
   ``emer_rank_ok`` for an activate (even under the minimum share), ``emer_rd_allow >= n`` for a read
   and ``emer_wr_allow >= n`` for a write. Emergency therefore only tightens, and it acts from the
   first decision after qualification.
 
+The energy credit permit is one bit for the whole channel. An activate under its minimum share
+ignores it, as it ignores the subchannel and channel headroom, and exempt and forced candidates pass
+over it as over any other throttle. A leave-out for a closed energy credit is an ordinary throttle
+leave-out: it gets ``THROTTLE``, is counted in WITHHELD and in the throttled cycles, stalls its rank
+for the refresh guard, starts the starvation age of its bank and is logged like any other.
+
+For the anti-windup of the power loop the gate sorts its throttle leave-outs on ``issue_if``. Both
+bits can be set for one candidate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Output
+     - Set for candidate ``c`` of subchannel ``s`` when
+   * - ``credit_out[s][c]``
+     - The outcome is ``THROTTLE``, the energy credit permit is 0 and the credit applies to the
+       candidate (a read, a write, or an activate whose rank has ``min_share_ok`` clear).
+   * - ``other_out[s][c]``
+     - The outcome is ``THROTTLE`` and the candidate would still be refused with the energy credit
+       permit at 1. That is, the activate budget, the read or write credit or, in emergency, an
+       emergency permit refuses it on its own, with the same ``n``.
+
 Passes beyond the caps
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A throttle holds its kind of pass to its limit except for three classes of pass, which the
-testbench can tell apart at the ports. A pass leaves the decision in cycle ``u`` and is on the PHY
-lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
+testbench can tell apart at the ports. The energy credit also charges the exempt classes, which no
+throttle holds back, so its bound has a fourth class. A pass leaves the decision in cycle ``u`` and
+is on the PHY lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +468,10 @@ lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
    * - Minimum share ``M``
      - An activate of rank ``r`` that is one of the first MIN_SHARE activates of ``r`` in the window.
      - At most MIN_SHARE per rank per window (the largest MIN_SHARE in force during it).
+   * - Exempt class ``X``
+     - A pass of any class other than ``ACT``, ``RD`` and ``WR``. Of these only ``REF_AB`` and
+       ``REF_SB`` have an energy weight.
+     - Set by the scheduler and the refresh guard, not by a throttle.
 
 Every other pass of a throttled class is one the throttle permitted, and no charge is ever dropped.
 The following then holds for every interval and every throttle. An interval ends after cycle ``b``,
@@ -454,9 +487,35 @@ and its count includes the passes of cycles ``a`` to ``b``.
   it) are at most ``L + M + F``. ``L`` is the largest limit of that scope in force during the
   window, ``M`` and ``F`` count the activates of the scope in the window, and ``M`` is the sum over
   its ranks. A rank's own count also obeys ``max(L, MIN_SHARE) + F``.
+- The energy of the passes of cycles ``a`` to ``b``, when ``ecredit_if.in_force`` is 1 in every
+  cycle from ``a`` to ``b - 1``, is at most
+
+  .. math::
+
+     E \le D + \frac{1}{16} \sum_{t=a}^{b-1} \mathrm{refill}(t) + 8 W + E_U + E_F + E_M + E_X
+
+  in pJ. The energy of a pass is the weight of its class (see `Energy credit
+  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is CREDIT_CFG.DEPTH in force
+  in cycle ``a - 1``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
+  of tq_cap_loop), ``W`` is the largest of EW_CMD0.ACT, EW_CMD0.RD and EW_CMD1.WR in force from
+  ``a`` to ``b``, and ``E_U``, ``E_F``, ``E_M`` and ``E_X`` are the energies of the passes of each
+  class in the interval, all four subchannel lanes together.
+
+The energy bound follows from the update of the credit. Let ``v`` be the last cycle of the interval
+in which the permit is 1. The credit is at most ``16 D`` in cycle ``a``, every update from ``a`` to
+``v - 1`` adds the refill and takes 16 times the energy of the cycle before it, and the permit of
+cycle ``v`` is 1 only if the credit is not negative in cycle ``v``. So the energy of cycles ``a - 1``
+to ``v - 2`` is at most ``D`` plus the refills of cycles ``a`` to ``v - 1`` over 16. Cycles
+``v - 1`` and ``v`` add at most four passes each of a throttled class outside ``U``, ``F`` and ``M``,
+which is the ``8 W`` term (the charge arrives one cycle late and the permit is registered). Every pass
+after ``v`` went through a closed permit, so it belongs to ``U``, ``F``, ``M`` or ``X``. When no
+cycle of the interval has the permit at 1, every pass belongs to one of them.
 
 The credit bound assumes that no credit reached its saturation value (see `Read and write
 credits (tq_cas_limit)`_), which takes a debt of 32,768 commands and is flagged by the bound checker.
+In the same way the energy bound assumes that the energy credit is not at its saturation value
+``-2^27`` in any cycle from ``a + 1`` to ``b`` (a debt of 8,388,608 pJ, also flagged by the bound
+checker).
 The first three offers after reset are left out whole, so the reset value of a credit never lets a
 command through before the first update.
 
@@ -1207,6 +1266,166 @@ For each possible charge (0, 1 or 2 commands) the next credit and its permit are
 registered credit, the rate, the depth and the lower limit. The lower limit is selected by the
 registered emergency level ahead of the compare. The issue bus only selects one of the three, so
 neither the wider credit nor the emergency floor adds to the decision loop.
+
+Energy credit (tq_energy_credit)
+--------------------------------
+
+tq_energy_credit keeps one energy credit for the channel. Every pass is charged with the energy
+weight of its class, the power loop refills the credit every cycle by its applied budget, and the
+gate may pass activates, reads and writes over a throttle only while the credit is not negative.
+The unit is placed in tq_decide next to the other permit units.
+
+Energies are in pJ. The credit and its refill are in units of 1/16 pJ (4 fraction bits). One cycle
+is 3.125 ns, so a refill of 50 per cycle (3.125 pJ) is 1 mW.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``issue_if.lane``
+     - in
+     - Passes of the cycle (``valid`` and ``cls`` of the four lanes)
+   * - ``issue_if.credit_out``, ``issue_if.other_out``
+     - in
+     - Throttle leave-outs of the cycle, sorted by the gate (see `Exempt and throttled classes`_)
+   * - ``ecredit_if.in_force``
+     - in
+     - 1 while the credit applies, from a flop of tq_cap_loop (STATUS.CREDIT_IN_FORCE)
+   * - ``ecredit_if.refill``
+     - in
+     - Refill per cycle, 22 bits unsigned, 1/16 pJ, from a flop of tq_cap_loop
+   * - ``ecredit_if.permit``
+     - out
+     - Credit permit of the gate, a flop
+   * - ``ecredit_if.level``
+     - out
+     - The credit ``C``, 28 bits signed, 1/16 pJ, a flop. CREDIT_LEVEL reads ``level >>> 4``.
+   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+     - out
+     - Numbers of ``credit_out`` and ``other_out`` bits set in the cycle before, 0 to 8, flops
+
+The unit reads CREDIT_CFG.DEPTH and the weights from the active registers in the cycle they are
+used. MODE is not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Class on a lane
+     - Weight in pJ
+   * - ``ACT``
+     - EW_CMD0.ACT
+   * - ``RD``
+     - EW_CMD0.RD
+   * - ``WR``
+     - EW_CMD1.WR
+   * - ``REF_AB``
+     - EW_REF.AB
+   * - ``REF_SB``
+     - EW_REF.SB
+   * - any other class
+     - 0
+
+These are the command weights of the energy estimator.
+
+Credit
+~~~~~~
+
+In cycle ``t`` the unit loads ``Q[s]``, for each subchannel ``s``, with the sum of the weights of
+the valid lanes of ``s`` on the issue bus in cycle ``t``. Every pass counts, exempt, forced, urgent
+and minimum-share passes included, and no charge is ever dropped. ``Q[s]`` in cycle ``t`` therefore
+holds the energy of the passes of cycle ``t - 1``.
+
+The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
+``in_force``, all as they are in cycle ``t``:
+
+.. math::
+
+   C(t+1) = \begin{cases}
+     0 & \text{if } \mathrm{in\_force}(t) = 0 \\
+     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,(Q[0](t) + Q[1](t))\right)\right)
+       & \text{otherwise}
+   \end{cases}
+
+The charge of the passes of cycle ``t`` thus enters the credit at the end of cycle ``t + 1``. A debt
+is kept in full. A lowered depth brings the credit down to the new cap in the first update that
+sees it, and a raised depth lets it fill at the refill, with nothing added at once. While the
+credit is not in force it is held at zero, so the first update after ``in_force`` rises starts from
+zero.
+
+The lower limit ``-2^27`` (a debt of 8,388,608 pJ) is a saturation value, not a floor the bound of
+`Passes beyond the caps`_ relies on. It is reached only when exempt, forced, urgent and
+minimum-share passes outrun the refill by that much. Charges beyond it are lost, and the bound
+checker flags a credit at the limit.
+
+Permit
+~~~~~~
+
+The permit is registered at the end of cycle ``t`` and used by the gate in cycle ``t + 1``:
+
+.. math::
+
+   \mathrm{permit}(t+1) = \lnot\,\mathrm{in\_force}(t) \lor C(t+1) \ge 0
+
+The passes of cycle ``t`` are first seen by the permit of cycle ``t + 2``. One permit of 1 lets the
+gate pass up to four throttled commands, so the credit can fall below zero by up to two cycles of
+the heaviest passes beyond what the exempt and forced passes take.
+
+Withhold counts
+~~~~~~~~~~~~~~~
+
+``credit_held`` in cycle ``t + 1`` is the number of ``issue_if.credit_out`` bits set in cycle ``t``
+over both subchannels, and ``other_held`` the same for ``issue_if.other_out``. The power loop sums
+them over each estimation period.
+
+Reset
+~~~~~
+
+Reset is synchronous. The credit, both charge registers and both counts reset to 0, and the permit
+flop resets to 0, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves out
+offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in the
+loop, so the permit is 1 from the second cycle until the credit is put in force.
+
+Ranges
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Value
+     - Width
+     - Range
+   * - ``Q[s]``
+     - 17 bits, pJ
+     - 0 to 131,070
+   * - ``refill``
+     - 22 bits, 1/16 pJ
+     - 0 to 4,194,303
+   * - ``C``
+     - 28 bits signed, 1/16 pJ
+     - ``-2^27`` to ``16 D``, at most 16,777,200
+   * - ``credit_held``, ``other_held``
+     - 4 bits
+     - 0 to 8
+
+The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 (Q[0] + Q[1])`` never wraps
+before it is limited.
+
+Timing
+~~~~~~
+
+Only the weight select of each lane and one 17-bit add per subchannel follow the issue bus before
+the ``Q`` flops, so the energy credit adds almost nothing to the decision-to-permit loop. The update
+reads only flops (``C``, ``Q``, the refill, ``in_force`` and the registers). The sum and the same
+sum less the cap are formed side by side, so the cap compare needs no second carry chain after the
+first. The price is one cycle of charge delay, which the ``8 W`` term of the bound covers.
 
 Power loop and limit combiner (tq_cap_loop)
 -------------------------------------------
