@@ -14,6 +14,8 @@ rtl/chk/tq_act_budget_chk.sv
 rtl/chk/tq_act_budget_bind.sv
 rtl/chk/tq_cas_limit_chk.sv
 rtl/chk/tq_cas_limit_bind.sv
+rtl/chk/tq_energy_credit_chk.sv
+rtl/chk/tq_energy_credit_bind.sv
 rtl/chk/tq_cap_loop_chk.sv
 rtl/chk/tq_cap_loop_bind.sv
 rtl/chk/tq_telem_chk.sv

@@ -1,4 +1,4 @@
-// Bound checks of the gate: scheduler obligations, holds, lanes and responses.
+// Bound checks of the gate: scheduler obligations, holds, lanes, responses and the energy credit.
 module tq_gate_chk
   import tq_pkg::*;
 (
@@ -6,6 +6,10 @@ module tq_gate_chk
     input logic                                                rst_n,
     input cand_t    [NUM_SUBCH-1:0][ NUM_CAND-1:0]             cand,
     input logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0]             col_exempt,
+    input logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0]             min_share_ok,
+    input logic                                                credit_ok,
+    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             credit_out,
+    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             other_out,
     input outcome_e [NUM_SUBCH-1:0][ NUM_CAND-1:0]             outcome,
     input issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0]             lane,
     input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             sched_accept,
@@ -245,6 +249,30 @@ module tq_gate_chk
         $error("exempt candidate %0d of subchannel %0d throttled", c, s);
       end
 
+      // LEAVE-OUTS FOR A CLOSED ENERGY CREDIT
+      a_credit_out :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        credit_out[s][c] ==
+          (outcome[s][c] == OUT_THROTTLE && !credit_ok &&
+           (cand[s][c].cls == CLS_RD || cand[s][c].cls == CLS_WR ||
+            (cand[s][c].cls == CLS_ACT && !min_share_ok[s][cand[s][c].rank]))))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: credit_out %0b off its definition", c, s,
+               credit_out[s][c]);
+      end
+
+      a_other_out :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (other_out[s][c] |-> outcome[s][c] == OUT_THROTTLE) and
+        ((outcome[s][c] == OUT_THROTTLE && credit_ok) |-> other_out[s][c]) and
+        (outcome[s][c] == OUT_THROTTLE |-> (credit_out[s][c] || other_out[s][c])))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: other_out %0b does not sort its throttle", c, s,
+               other_out[s][c]);
+      end
+
       // EVERY PASS ON A LANE
       a_pass_on_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,6 +317,19 @@ module tq_gate_chk
     end
 
     for (genvar l = 0; l < NUM_PASS; l++) begin : g_lane
+      // An activate, read or write passes a closed energy credit only when exempt, forced or
+      // (an activate) under the minimum share of its rank
+      a_credit_closed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (lane[s][l].valid && !credit_ok &&
+         (lane[s][l].cls == CLS_ACT || lane[s][l].cls == CLS_RD || lane[s][l].cls == CLS_WR)) |->
+          (lane[s][l].exempt || lane[s][l].forced ||
+           (lane[s][l].cls == CLS_ACT && min_share_ok[s][lane[s][l].rank])))
+      else begin
+        failures++;
+        $error("lane %0d of subchannel %0d passed a closed energy credit", l, s);
+      end
+
       a_lane_passed :
       assert property (@(posedge clk) disable iff (!rst_n)
         lane[s][l].valid |->
