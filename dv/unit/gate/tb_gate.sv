@@ -25,6 +25,7 @@ module tb_gate;
   tq_cas_if cas_if ();
   tq_ref_if ref_if ();
   tq_therm_if therm_if ();
+  tq_ecredit_if ecredit_if ();
   tq_issue_if issue_if ();
 
   tq_gate dut (
@@ -37,6 +38,7 @@ module tb_gate;
       .cas_if      (cas_if.gate),
       .ref_if      (ref_if.gate),
       .therm_if    (therm_if.unit),
+      .ecredit_if  (ecredit_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),
@@ -73,6 +75,7 @@ module tb_gate;
   int unsigned     valid_pct;
   int unsigned     avoid_held_pct;
   int unsigned     overlap_pct;
+  int unsigned     credit_closed_pct;
 
   // COVERAGE
   covergroup outcome_cg with function sample (
@@ -86,6 +89,15 @@ module tb_gate;
   endgroup
 
   outcome_cg outcome_cov = new;
+
+  // Energy credit leave-outs and passes over a closed credit
+  int unsigned credit_only_hits;  // leave-outs only the energy credit refused
+  int unsigned other_only_hits;  // leave-outs another throttle refused, credit_out clear
+  int unsigned both_out_hits;
+  int unsigned closed_pass_hits[NUM_CLASSES];
+  int unsigned closed_min_share_hits;
+  int unsigned closed_urgent_hits;
+  int unsigned closed_forced_hits;
 
   // DRIVE, SAMPLE AND COMPARE
   task automatic drive(input stim_t stim);
@@ -105,22 +117,25 @@ module tb_gate;
     ref_if.col_exempt       = stim.col_exempt;
     ref_if.act_block        = stim.act_block;
     therm_if.emergency      = stim.emergency;
+    ecredit_if.permit       = stim.credit_ok;
     cfg_if.cfg.starve_bound = stim.starve_bound;
   endtask
 
   function automatic void sample_dut();
-    seen.lane      = issue_if.lane;
-    seen.outcome   = issue_if.outcome;
-    seen.stalled   = issue_if.stalled;
-    seen.offered   = issue_if.offered;
-    seen.withheld  = issue_if.withheld;
-    seen.charged   = issue_if.charged;
-    seen.accept    = sched_accept;
-    seen.phy_valid = phy_valid;
-    seen.phy_ca0   = phy_ca0;
-    seen.phy_ca1   = phy_ca1;
-    seen.phy_cs    = phy_cs;
-    seen.phy_slot  = phy_slot;
+    seen.lane       = issue_if.lane;
+    seen.outcome    = issue_if.outcome;
+    seen.stalled    = issue_if.stalled;
+    seen.offered    = issue_if.offered;
+    seen.withheld   = issue_if.withheld;
+    seen.charged    = issue_if.charged;
+    seen.credit_out = issue_if.credit_out;
+    seen.other_out  = issue_if.other_out;
+    seen.accept     = sched_accept;
+    seen.phy_valid  = phy_valid;
+    seen.phy_ca0    = phy_ca0;
+    seen.phy_ca1    = phy_ca1;
+    seen.phy_cs     = phy_cs;
+    seen.phy_slot   = phy_slot;
   endfunction
 
   function automatic string outcome_name(logic [3:0] value);
@@ -176,6 +191,11 @@ module tb_gate;
       mismatch("withheld", $sformatf("%b", expected.withheld), $sformatf("%b", seen.withheld));
     if (seen.charged !== expected.charged)
       mismatch("charged", $sformatf("%b", expected.charged), $sformatf("%b", seen.charged));
+    if (seen.credit_out !== expected.credit_out)
+      mismatch("credit_out", $sformatf("%b", expected.credit_out), $sformatf("%b", seen.credit_out
+               ));
+    if (seen.other_out !== expected.other_out)
+      mismatch("other_out", $sformatf("%b", expected.other_out), $sformatf("%b", seen.other_out));
     if (seen.accept !== expected.accept)
       mismatch("sched_accept", $sformatf("%b", expected.accept), $sformatf("%b", seen.accept));
     if (seen.phy_valid !== expected.phy_valid)
@@ -199,7 +219,20 @@ module tb_gate;
           outcome_cov.sample(outcome, stim.cand[s][c].cls, c);
           hits_by_class[outcome][stim.cand[s][c].cls]++;
           hits_by_index[outcome][c]++;
+          if (model.resp.credit_out[s][c] && model.resp.other_out[s][c]) both_out_hits++;
+          else if (model.resp.credit_out[s][c]) credit_only_hits++;
+          else if (model.resp.other_out[s][c]) other_only_hits++;
         end
+      end
+      // Passes over a closed energy credit, by the reason they were let through
+      for (int l = 0; l < NUM_PASS; l++) begin
+        issue_t lane;
+        lane = model.resp.lane[s][l];
+        if (!lane.valid || stim.credit_ok) continue;
+        closed_pass_hits[lane.cls]++;
+        if (lane.forced) closed_forced_hits++;
+        else if (lane.cls == CLS_ACT && stim.min_share_ok[s][lane.rank]) closed_min_share_hits++;
+        else if ((lane.cls == CLS_RD || lane.cls == CLS_WR) && lane.exempt) closed_urgent_hits++;
       end
     end
   endfunction
@@ -319,6 +352,7 @@ module tb_gate;
     stim.emer_rank_ok  = '0;
     stim.emer_rd_allow = '0;
     stim.emer_wr_allow = '0;
+    stim.credit_ok     = 1'b0;
   endfunction
 
   `include "tb_gate_directed.svh"
@@ -422,6 +456,7 @@ module tb_gate;
       stim.emer_wr_allow[s] = ($urandom_range(99) < pct) ? ALLOW_W'($urandom_range(1)) :
           ALLOW_W'(NUM_PASS);
     end
+    stim.credit_ok = $urandom_range(99) >= credit_closed_pct;
   endfunction
 
   // Offers and permits of one random cycle; candidates only once offer 1 can reach the gate
@@ -452,8 +487,9 @@ module tb_gate;
   endfunction
 
   task automatic test_random(int unsigned cycles);
-    int unsigned               pct_choices  [ 6] = '{0, 5, 20, 40, 70, 95};
-    logic        [BOUND_W-1:0] bound_choices[10] = '{0, 3, 4, 16, 17, 23, 64, 100, 1024, 16'hFFFF};
+    int unsigned               pct_choices   [ 6] = '{0, 5, 20, 40, 70, 95};
+    logic        [BOUND_W-1:0] bound_choices [10] = '{0, 3, 4, 16, 17, 23, 64, 100, 1024, 16'hFFFF};
+    int unsigned               credit_choices[ 5] = '{0, 10, 50, 90, 100};
     int unsigned               low_left;
     low_left = 0;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -463,6 +499,7 @@ module tb_gate;
         valid_pct         = 40 + 20 * $urandom_range(3);
         avoid_held_pct    = 50 + 25 * $urandom_range(2);
         base.starve_bound = bound_choices[$urandom_range(9)];
+        credit_closed_pct = credit_choices[$urandom_range(4)];
       end
       if ($urandom_range(999) == 0) base.starve_bound = bound_choices[$urandom_range(9)];
       if ($urandom_range(99) < 2) base.emergency = !base.emergency;
@@ -477,6 +514,7 @@ module tb_gate;
     end
     base.emergency = 1'b0;
     base.starve_bound = BOUND_QUIET;
+    credit_closed_pct = 0;
   endtask
 
 
@@ -522,6 +560,20 @@ module tb_gate;
         missing++;
       end
     end
+    if (credit_only_hits == 0 || other_only_hits == 0 || both_out_hits == 0) begin
+      $display(
+          "COVERAGE seed=%0d leave-outs by the credit alone %0d, by another alone %0d, both %0d",
+          seed, credit_only_hits, other_only_hits, both_out_hits);
+      missing++;
+    end
+    if (closed_min_share_hits == 0 || closed_urgent_hits == 0 || closed_forced_hits == 0 ||
+        closed_pass_hits[CLS_REF_AB] == 0 || closed_pass_hits[CLS_PRE_PB] == 0) begin
+      $display(
+          "COVERAGE seed=%0d closed credit passes: min share %0d urgent %0d forced %0d REF %0d PRE %0d",
+          seed, closed_min_share_hits, closed_urgent_hits, closed_forced_hits,
+          closed_pass_hits[CLS_REF_AB], closed_pass_hits[CLS_PRE_PB]);
+      missing++;
+    end
     return missing;
   endfunction
 
@@ -548,6 +600,14 @@ module tb_gate;
     valid_pct = 80;
     avoid_held_pct = 90;
     overlap_pct = 30;
+    credit_closed_pct = 0;
+    credit_only_hits = 0;
+    other_only_hits = 0;
+    both_out_hits = 0;
+    closed_min_share_hits = 0;
+    closed_urgent_hits = 0;
+    closed_forced_hits = 0;
+    foreach (closed_pass_hits[cls]) closed_pass_hits[cls] = 0;
     foreach (hits_by_class[o, cls]) hits_by_class[o][cls] = 0;
     foreach (hits_by_index[o, c]) hits_by_index[o][c] = 0;
     cfg_if.cfg              = '0;
@@ -578,6 +638,7 @@ module tb_gate;
     test_col_permits();
     test_col_exempt();
     test_exempt_classes();
+    test_credit_permit();
     if (illegal_offers) begin
       test_order();
       test_slot7_spill();
@@ -611,6 +672,18 @@ module tb_gate;
     summary = {
       summary,
       $sformatf(" case_files=%0d case_errors=%0d/%0d", case_files, case_errors, case_checks)
+    };
+    summary = {
+      summary,
+      $sformatf(
+          " credit_leave_outs=%0d/%0d/%0d closed_credit_passes=%0d/%0d/%0d",
+          credit_only_hits,
+          other_only_hits,
+          both_out_hits,
+          closed_min_share_hits,
+          closed_urgent_hits,
+          closed_forced_hits
+      )
     };
     summary = {
       summary,

@@ -745,3 +745,71 @@ task automatic test_reset();
     idle(HOLD_OFFERS);
   end
 endtask
+
+// Energy credit permit: every other permit open, so only the credit refuses
+task automatic test_credit_permit();
+  for (int credit = 0; credit < 2; credit++) begin
+    stim_t    stim;
+    outcome_e metered;
+    string    tag;
+    tag = $sformatf("credit %0d", credit);
+    metered = credit ? OUT_PASS : OUT_THROTTLE;
+
+    // Activate outside and under the minimum share, read and urgent read
+    stim = empty_stim();
+    stim.credit_ok = credit[0];
+    stim.min_share_ok[0][1] = 1'b1;
+    stim.col_exempt[1][1] = 1'b1;
+    stim.cand[0][0] = make_cand(CLS_ACT, 0, 2, 1, 0);
+    stim.cand[0][1] = make_cand(CLS_ACT, 1, 2, 1, 2);
+    stim.cand[1][0] = make_cand(CLS_RD, 0, 5, 0, 0);
+    stim.cand[1][1] = make_cand(CLS_RD, 1, 5, 0, 2);
+    run_cycle(stim);
+    expect_offer({tag, " activates"}, 0, metered, OUT_PASS, OUT_NONE, OUT_NONE);
+    expect_offer({tag, " reads"}, 1, metered, OUT_PASS, OUT_NONE, OUT_NONE);
+    expect_lane({tag, " urgent read"}, 1, credit, 1, 1);
+    expect_true({tag, " credit_out"},
+                seen.credit_out[0] == {3'b000, !credit[0]} &&
+                seen.credit_out[1] == {3'b000, !credit[0]} && seen.other_out == '0,
+                $sformatf("credit_out %b other_out %b", seen.credit_out, seen.other_out));
+    expect_true({tag, " stalled"},
+                seen.stalled[0] == {3'b000, !credit[0]} && seen.stalled[1] == {3'b000, !credit[0]} &&
+                seen.withheld[0][0] == (credit[0] ? 3'b000 : 3'b001) &&
+                seen.withheld[1][0] == (credit[0] ? 3'b000 : 3'b010),
+                "a closed credit is an ordinary throttle leave-out");
+    idle(HOLD_OFFERS);
+
+    // Write and refresh, then a write and an activate that another throttle refuses as well
+    stim = empty_stim();
+    stim.credit_ok = credit[0];
+    stim.wr_allow[1] = '0;
+    stim.rank_ok[1][2] = 1'b0;
+    stim.cand[0][0] = make_cand(CLS_WR, 2, 3, 3, 0);
+    stim.cand[0][1] = make_cand(CLS_REF_AB, 3, 0, 0, 2);
+    stim.cand[1][0] = make_cand(CLS_WR, 0, 6, 2, 0);
+    stim.cand[1][1] = make_cand(CLS_ACT, 2, 6, 1, 2);
+    run_cycle(stim);
+    expect_offer({tag, " write"}, 0, metered, OUT_PASS, OUT_NONE, OUT_NONE);
+    expect_offer({tag, " both throttles"}, 1, OUT_THROTTLE, OUT_THROTTLE, OUT_NONE, OUT_NONE);
+    expect_true({tag, " sorted leave-outs"},
+                seen.credit_out[0] == {3'b000, !credit[0]} &&
+                seen.credit_out[1] == {2'b00, !credit[0], !credit[0]} &&
+                seen.other_out[0] == '0 && seen.other_out[1] == 4'b0011,
+                $sformatf("credit_out %b other_out %b", seen.credit_out, seen.other_out));
+    idle(HOLD_OFFERS);
+
+    // An activate under the minimum share that the emergency permit refuses is not the credit's
+    stim = empty_stim();
+    stim.credit_ok = credit[0];
+    stim.emergency = 1'b1;
+    stim.min_share_ok[0][3] = 1'b1;
+    stim.emer_rank_ok[0][3] = 1'b0;
+    stim.cand[0][0] = make_cand(CLS_ACT, 3, 7, 3, 0);
+    run_cycle(stim);
+    expect_outcome({tag, " emergency minimum share"}, 0, 0, OUT_THROTTLE);
+    expect_true({tag, " emergency minimum share sorted"},
+                seen.credit_out[0] == '0 && seen.other_out[0] == 4'b0001, $sformatf(
+                "credit_out %b other_out %b", seen.credit_out, seen.other_out));
+    idle(HOLD_OFFERS);
+  end
+endtask

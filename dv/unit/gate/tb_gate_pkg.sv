@@ -23,6 +23,7 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                                 wr_allow;
     logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                                 emer_rd_allow;
     logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                                 emer_wr_allow;
+    logic                                                              credit_ok;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                               col_exempt;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                act_block;
     logic                                                              emergency;
@@ -37,6 +38,8 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                offered;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] withheld;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] charged;
+    logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 credit_out;
+    logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 other_out;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 accept;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0]                 phy_valid;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0]       phy_ca0;
@@ -101,6 +104,7 @@ package tb_gate_pkg;
     stim.rank_ok      = '1;
     stim.min_share_ok = '0;
     stim.emer_rank_ok = '1;
+    stim.credit_ok    = 1'b1;
     stim.col_exempt   = '0;
     stim.act_block    = '0;
     stim.emergency    = 1'b0;
@@ -165,21 +169,24 @@ package tb_gate_pkg;
       return (len == 0) ? 1 : len;
     endfunction
 
+    // The energy credit permit is passed in, so the same rule with the credit open tells whether
+    // another throttle refused the candidate on its own
     function bit permitted(const ref stim_t in, input int s, input int kind, input int rank,
-                           input int n);
+                           input int n, input bit credit_ok);
       bit ok;
       case (kind)
         0: begin
           ok = in.min_share_ok[s][rank] ||
-               (in.rank_ok[s][rank] && int'(in.subch_allow[s]) >= n && int'(in.chan_allow[s]) >= n);
+               (in.rank_ok[s][rank] && int'(in.subch_allow[s]) >= n &&
+                int'(in.chan_allow[s]) >= n && credit_ok);
           if (in.emergency) ok = ok && in.emer_rank_ok[s][rank];
         end
         1: begin
-          ok = int'(in.rd_allow[s]) >= n;
+          ok = int'(in.rd_allow[s]) >= n && credit_ok;
           if (in.emergency) ok = ok && int'(in.emer_rd_allow[s]) >= n;
         end
         2: begin
-          ok = int'(in.wr_allow[s]) >= n;
+          ok = int'(in.wr_allow[s]) >= n && credit_ok;
           if (in.emergency) ok = ok && int'(in.emer_wr_allow[s]) >= n;
         end
         default: ok = 1;
@@ -197,6 +204,8 @@ package tb_gate_pkg;
       resp.offered  = '0;
       resp.withheld = '0;
       resp.charged  = '0;
+      resp.credit_out = '0;
+      resp.other_out  = '0;
 
       for (int s = 0; s < NUM_SUBCH; s++) begin
         int passes;
@@ -242,7 +251,7 @@ package tb_gate_pkg;
                    (int'(cand.slot) < int'(in.first_slot[s][rank][cand.bg]) || rank_activated[rank]))
             outcome = OUT_TIMING;
           else if (kind == 0 && in.act_block[s][rank][bank]) outcome = OUT_RAA;
-          else if (!exempt && !permitted(in, s, kind, rank, kind_passes[kind] + 1))
+          else if (!exempt && !permitted(in, s, kind, rank, kind_passes[kind] + 1, in.credit_ok))
             outcome = (age[s][rank][bank] == AGE_EXPIRED) ? OUT_PASS_FORCED : OUT_THROTTLE;
           else outcome = OUT_PASS;
 
@@ -251,6 +260,8 @@ package tb_gate_pkg;
           if (outcome == OUT_THROTTLE) begin
             resp.stalled[s][rank] = 1'b1;
             resp.withheld[s][rank][kind] = 1'b1;
+            resp.credit_out[s][c] = !in.credit_ok && (kind != 0 || !in.min_share_ok[s][rank]);
+            resp.other_out[s][c] = !permitted(in, s, kind, rank, kind_passes[kind] + 1, 1'b1);
           end
 
           if (outcome == OUT_PASS || outcome == OUT_PASS_FORCED) begin
