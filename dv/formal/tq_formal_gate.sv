@@ -33,6 +33,7 @@ module tq_formal_gate
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  col_exempt,
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                   act_block,
     input logic                                                                 emergency,
+    input logic                                                                 credit_permit,
 
     // Free timebase and commits
     input logic                   bucket_end,
@@ -77,6 +78,7 @@ module tq_formal_gate
   tq_cas_if cas_if ();
   tq_ref_if ref_if ();
   tq_therm_if therm_if ();
+  tq_ecredit_if ecredit_if ();
   tq_issue_if issue_if ();
 
   cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0] cand;
@@ -149,6 +151,13 @@ module tq_formal_gate
     therm_if.step           = '0;
     therm_if.step_change    = '0;
     therm_if.pd_req         = '0;
+
+    ecredit_if.in_force     = 1'b0;
+    ecredit_if.refill       = '0;
+    ecredit_if.permit       = credit_permit;
+    ecredit_if.level        = '0;
+    ecredit_if.credit_held  = '0;
+    ecredit_if.other_held   = '0;
   end
 
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;
@@ -168,6 +177,7 @@ module tq_formal_gate
       .cas_if      (cas_if),
       .ref_if      (ref_if),
       .therm_if    (therm_if),
+      .ecredit_if  (ecredit_if),
       .issue_if    (issue_if),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),
@@ -312,6 +322,15 @@ module tq_formal_gate
 
           // no pass over a leave-out of the last three offers
           if (passed[s][c]) assert ((held[s][rank[s][c]] & scope[s][c]) == '0);
+
+          // a throttled class passes a closed energy credit only when exempt, forced or an
+          // activate under the minimum share
+          if (passed[s][c] && !credit_permit) begin
+            if (cls[s][c] == CLS_ACT)
+              assert (min_share_ok[s][rank[s][c]] || issue_if.outcome[s][c] == OUT_PASS_FORCED);
+            if (cls[s][c] == CLS_RD || cls[s][c] == CLS_WR)
+              assert (col_exempt[s][rank[s][c]] || issue_if.outcome[s][c] == OUT_PASS_FORCED);
+          end
 
           // no pass over an earlier leave-out of the same offer
           for (int e = 0; e < c; e++) begin
