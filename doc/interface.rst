@@ -1337,10 +1337,10 @@ These are the command weights of the energy estimator.
 Credit
 ~~~~~~
 
-In cycle ``t`` the unit loads ``Q[s]``, for each subchannel ``s``, with the sum of the weights of
-the valid lanes of ``s`` on the issue bus in cycle ``t``. Every pass counts, exempt, forced, urgent
-and minimum-share passes included, and no charge is ever dropped. ``Q[s]`` in cycle ``t`` therefore
-holds the energy of the passes of cycle ``t - 1``.
+At the end of cycle ``t`` the unit registers the weight of each of the four lanes of the issue bus
+in cycle ``t``, 0 for a lane that is not valid. ``Q`` in cycle ``t + 1`` is the sum of the four, the
+energy of the passes of cycle ``t``. Every pass counts, exempt, forced, urgent and minimum-share
+passes included, and no charge is ever dropped.
 
 The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
 ``in_force``, all as they are in cycle ``t``:
@@ -1349,7 +1349,7 @@ The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.
 
    C(t+1) = \begin{cases}
      0 & \text{if } \mathrm{in\_force}(t) = 0 \\
-     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,(Q[0](t) + Q[1](t))\right)\right)
+     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
        & \text{otherwise}
    \end{cases}
 
@@ -1387,7 +1387,7 @@ them over each estimation period.
 Reset
 ~~~~~
 
-Reset is synchronous. The credit, both charge registers and both counts reset to 0, and the permit
+Reset is synchronous. The credit, the lane weight registers and both counts reset to 0, and the permit
 flop resets to 0, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves out
 offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in the
 loop, so the permit is 1 from the second cycle until the credit is put in force.
@@ -1402,9 +1402,12 @@ Ranges
    * - Value
      - Width
      - Range
-   * - ``Q[s]``
-     - 17 bits, pJ
-     - 0 to 131,070
+   * - Lane weight
+     - 16 bits, pJ
+     - 0 to 65,535
+   * - ``Q``
+     - 18 bits, pJ
+     - 0 to 262,140
    * - ``refill``
      - 22 bits, 1/16 pJ
      - 0 to 4,194,303
@@ -1415,17 +1418,19 @@ Ranges
      - 4 bits
      - 0 to 8
 
-The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 (Q[0] + Q[1])`` never wraps
-before it is limited.
+The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 Q(t)`` never wraps before it is
+limited.
 
 Timing
 ~~~~~~
 
-Only the weight select of each lane and one 17-bit add per subchannel follow the issue bus before
-the ``Q`` flops, so the energy credit adds almost nothing to the decision-to-permit loop. The update
-reads only flops (``C``, ``Q``, the refill, ``in_force`` and the registers). The sum and the same
-sum less the cap are formed side by side, so the cap compare needs no second carry chain after the
-first. The price is one cycle of charge delay, which the ``8 W`` term of the bound covers.
+Only the weight select of each lane follows the issue bus before the lane weight flops, so the
+energy credit adds no adder to the decision-to-permit loop. The four weights are added in the next
+cycle, where they start from flops and the refill arrives later from the loop partition. The update
+reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The sum and
+the same sum less the cap are formed side by side, so the cap compare needs no second carry chain
+after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
+covers.
 
 Power loop and limit combiner (tq_cap_loop)
 -------------------------------------------

@@ -9,18 +9,19 @@ module tq_energy_credit
           tq_ecredit_if.credit ecredit_if
 );
 
-  localparam int unsigned LANE_W = WEIGHT_W + 1;  // two lanes of one subchannel
+  localparam int unsigned CHARGE_W = WEIGHT_W + 2;  // four lanes
   localparam int unsigned SUM_W = ECREDIT_W + 2;  // update before the cap and the floor
   localparam int unsigned COUNT_W = $clog2(NUM_SUBCH * NUM_CAND + 1);
 
   localparam logic signed [SUM_W-1:0] FLOOR = -(SUM_W'(1) << (ECREDIT_W - 1));
 
   // CHARGES, ONE CYCLE LATE
-  // The weights are those of the energy estimator's command part. Only the weight select and one
-  // add of the two lanes follow the issue bus, so the charge of a cycle reaches the credit in the
-  // next one.
+  // The weights are those of the energy estimator's command part. Only the weight select of each
+  // lane follows the issue bus, to keep the decision loop short. The four weights are added after
+  // their flops, in the time the later refill port leaves.
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0][WEIGHT_W-1:0] lane_weight;
-  logic [NUM_SUBCH-1:0][  LANE_W-1:0]               charge_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][WEIGHT_W-1:0] weight_q;
+  logic [ CHARGE_W-1:0]                             charge_pj;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
@@ -39,11 +40,14 @@ module tq_energy_credit
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) charge_q <= '0;
-    else begin
-      for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
-        charge_q[s] <= LANE_W'(lane_weight[s][0]) + LANE_W'(lane_weight[s][1]);
-      end
+    if (!rst_n) weight_q <= '0;
+    else weight_q <= lane_weight;
+  end
+
+  always_comb begin
+    charge_pj = '0;
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      for (int unsigned l = 0; l < NUM_PASS; l++) charge_pj += CHARGE_W'(weight_q[s][l]);
     end
   end
 
@@ -59,7 +63,7 @@ module tq_energy_credit
   logic signed [ECREDIT_W-1:0] credit_next;
 
   assign refill   = SUM_W'(ecredit_if.refill);
-  assign charge   = SUM_W'({charge_q[0], {EFRAC_W{1'b0}}}) + SUM_W'({charge_q[1], {EFRAC_W{1'b0}}});
+  assign charge   = SUM_W'({charge_pj, {EFRAC_W{1'b0}}});
   assign cap      = SUM_W'({cfg_if.cfg.credit_depth, {EFRAC_W{1'b0}}});
   assign next_sum = SUM_W'(credit_q) + refill - charge;
   assign over_cap = SUM_W'(credit_q) + refill - charge - cap;
