@@ -1387,10 +1387,10 @@ them over each estimation period.
 Reset
 ~~~~~
 
-Reset is synchronous. The credit, the lane weight registers and both counts reset to 0, and the permit
-flop resets to 0, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves out
-offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in the
-loop, so the permit is 1 from the second cycle until the credit is put in force.
+Reset is synchronous. The credit, the lane weight registers and both counts reset to 0. The permit
+flop resets to 0 too, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves
+out offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in
+the loop, so the permit is 1 from the second cycle until the credit is put in force.
 
 Ranges
 ~~~~~~
