@@ -1296,10 +1296,12 @@ Interfaces
      - Throttle leave-outs of the cycle, sorted by the gate (see `Exempt and throttled classes`_)
    * - ``ecredit_if.in_force``
      - in
-     - 1 while the credit applies, from a flop of tq_cap_loop (STATUS.CREDIT_IN_FORCE)
+     - 1 while the credit applies, from a flop of tq_cap_loop (see `Credit in force`_).
+       STATUS.CREDIT_IN_FORCE.
    * - ``ecredit_if.refill``
      - in
-     - Refill per cycle, 22 bits unsigned, 1/16 pJ, from a flop of tq_cap_loop
+     - Refill per cycle, 22 bits unsigned, 1/16 pJ, from a flop of tq_cap_loop (see `Refill
+       conversion`_)
    * - ``ecredit_if.permit``
      - out
      - Credit permit of the gate, a flop
