@@ -38,7 +38,7 @@ SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/lib/asap7sc7p5t_,AO_RVT_SS_nldm_211120.li
                 INVBUF_RVT_SS_nldm_220122.lib OA_RVT_SS_nldm_211120.lib \
                 SIMPLE_RVT_SS_nldm_211120.lib SEQ_RVT_SS_nldm_220123.lib)
 TIMING_SECTIONS := "Cell count" "Setup WNS and TNS" "Hold worst slack" "Worst 10 setup paths" \
-                   "Decision to permit loop"
+                   "Decision to permit loop" "Decision into the energy credit"
 
 $(SYNTH_DIR)/lib/%.lib:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -66,8 +66,10 @@ define sta_run
 	done
 	@echo "== $(1)"
 	@grep -E '^(cells|wns|tns|worst slack)' $(1)/timing.rpt
-	@echo "Decision to permit loop: $$(sed -n '/==== Decision/,$$p' $(1)/timing.rpt \
+	@echo "Decision to permit loop: $$(sed -n '/==== Decision to permit/,$$p' $(1)/timing.rpt \
 	  | grep -m1 'slack')"
+	@echo "Decision into the energy credit: $$(sed -n '/==== Decision into the energy/,$$p' \
+	  $(1)/timing.rpt | grep -m1 'slack')"
 endef
 
 synth: $(SYNTH_LIBS)

@@ -63,3 +63,19 @@ if {[llength $loop_paths] == 0} {
 section "Decision to permit loop (gate decision into tq_faw_track state)"
 report_checks -through $issue_nets -to $faw_flops -path_delay max -fields {fanout capacitance slew net} \
   -digits 1 >> $report
+
+# The energy credit registers the lane weights right after the issue bus.
+set credit_flops {}
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet {u_decide.u_energy_credit.*}] -filter "direction == output"] {
+  set cell [get_cells -of_objects $pin]
+  if {[dict exists $registers [get_full_name $cell]]} {
+    lappend credit_flops $cell
+  }
+}
+if {[llength $credit_flops] == 0 || [llength [find_timing_paths -through $issue_nets -to $credit_flops -path_delay max]] == 0} {
+  puts "ERROR: no timed path from the issue bus into tq_energy_credit"
+  exit 1
+}
+section "Decision into the energy credit"
+report_checks -through $issue_nets -to $credit_flops -path_delay max -fields {fanout capacitance slew net} \
+  -digits 1 >> $report
