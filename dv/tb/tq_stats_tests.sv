@@ -497,7 +497,8 @@ package tq_stats_test_pkg;
         end
     endfunction
 
-    // Without the power cap the credit is not in force and reads zero, whatever passes
+    // Without the power cap the credit is not in force and reads zero, whatever passes, and the
+    // budget stays at full scale
     task check_credit_idle();
       bit [31:0] status, level, budget;
       longint a;
@@ -507,7 +508,7 @@ package tq_stats_test_pkg;
       $display("MEASURED %s seed=%0d status=%h credit_level=%0d loop_budget=%0d", name, seed, status, level, budget);
       if (status[tq_reg_model::STATUS_IN_FORCE] !== 1'b0) fail($sformatf("STATUS reads %h without the power cap", status));
       if (level !== 0) fail($sformatf("CREDIT_LEVEL reads %0d without the power cap", signed'(level)));
-      if (budget[31:16] !== 0) fail($sformatf("LOOP_BUDGET reads %h", budget));
+      if (budget !== 32'hFFFF) fail($sformatf("LOOP_BUDGET reads %h without the power cap", budget));
     endtask
 
     // Registers of rank slots with no rank in this build read zero and ignore writes: the
