@@ -4,8 +4,8 @@ Turquino-DPC micro-architecture
 The block is one clock domain. Every unit registers its outputs, and the units talk through
 SystemVerilog interfaces declared in ``rtl/if`` with records from ``tq_pkg``. The top level has flat
 ports and instantiates one copy of each unit. The tap, the gate, the activate tracker and the
-permit units (refresh guard, activate budgets, column credits) sit one level down in
-``tq_decide``, so the decision-to-permit loop is one module and one layout partition.
+permit units (refresh guard, activate budgets, column credits, energy credit) sit one level down
+in ``tq_decide``, so the decision-to-permit loop is one module and one layout partition.
 
 Command path
 ------------
@@ -92,15 +92,34 @@ that the next bucket reuses is subtracted at the bucket end, so no cycle adds mo
 ``tq_act_split`` divides the channel headroom with the older-flag priority. ``tq_cas_credit`` keeps
 one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
 
+``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
+four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
+the next cycle the credit adds the refill from the loop less the four weights, and the same sum
+less the depth is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
+reaches the permit two cycles later, which the overrun bound of the specification counts.
+
 Power loop and limit combiner
 -----------------------------
 
 ``tq_cap_combine`` keeps every limit in one flat list of 15 entries (8 rank, 2 subchannel and 1
 channel activate limits, 2 read and 2 write rates) so that the minimum, the ramp and the emergency
 clamp are one piece of logic. The target is registered before the ramp, so the minimum over the
-sources is off the loop. ``tq_cap_pi`` is a small sequencer that runs a controller step in
-seven cycles. Both share one ``tq_mult`` (two stages, 16 x 16), and the controller has priority on
-it. The scale buffer is refilled only when the fraction or BUCKET_LEN changes.
+sources is off the loop. The power cap is no longer one of its sources.
+
+``tq_cap_pi`` is a small sequencer that runs a controller step in seven cycles. Its output is a
+command-power budget in milliwatts with 12 guard bits. ``tq_cap_budget`` ramps that request into the
+applied budget, converts the applied budget into the credit's refill, and keeps the in-force flag
+that holds the credit after the cap is left until the ramped refill reaches the peak command
+energy. The controller, the period mean and the refill conversion share one ``tq_mult`` (two
+stages), and the controller has priority on it. A conversion is issued only when the applied
+budget changes, at most once per loop update plus once per bucket while it ramps.
+
+We moved the power cap from the ceilings to an energy credit because scaling the physical activate
+and column ceilings by one fraction made the plant's gain depend on the traffic mix. With reads, a
+mix and an activate-heavy stream the slope of power against the fraction differed by a factor of
+about two, and near the bottom of the fraction a single activate per window was a step of several
+percent. With the credit binding, command power follows the budget at one milliwatt per milliwatt,
+so one gain rule serves every mix.
 
 Telemetry
 ---------
