@@ -13,6 +13,7 @@ package tq_pwr_test_pkg;
   class tq_pwr_test extends tq_top_test;
     tq_pwr_env pwr;
     bit traffic_done = 1'b1;
+    bit credit_only;  // the energy credit is the one permit the reference model does not know
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -26,6 +27,7 @@ package tq_pwr_test_pkg;
     endfunction
 
     task start_pwr();
+      env.model.credit_only = credit_only && !cfg.exact;
       pwr = new(env, vif, pwr_vif);
       fork
         pwr.run();
@@ -53,6 +55,23 @@ package tq_pwr_test_pkg;
 
     function longint now();
       return pwr.cycle;
+    endfunction
+
+    // Leave-outs under the power cap against the reference model: the credit never holds back an
+    // exempt, urgent, forced or minimum-share candidate, the block passes nothing the model leaves
+    // out, and a rank whose activate a throttle withheld already holds MIN_SHARE in its window
+    function void check_model();
+      tq_cmd_ref_model m = env.model;
+      if (!m.credit_only) return;
+      $display("SUMMARY %s credit_leave_outs act=%0d rd=%0d wr=%0d credit_errors=%0d pass_errors=%0d share_checked=%0d share_errors=%0d share_passes=%0d expired_bank_candidates=%0d",
+               name, m.credit_left[0][0] + m.credit_left[1][0], m.credit_left[0][1] + m.credit_left[1][1],
+               m.credit_left[0][2] + m.credit_left[1][2], m.credit_errors, m.pass_errors, m.share_checked,
+               m.share_errors, m.share_passes, m.expired_checked);
+      if (m.credit_errors > 0) fail($sformatf("%0d leave-outs that the energy credit may not make", m.credit_errors));
+      if (m.pass_errors > 0) fail($sformatf("%0d passes the reference model leaves out", m.pass_errors));
+      if (m.share_errors > 0)
+        fail($sformatf("%0d activates withheld by a throttle with the rank below MIN_SHARE in its window", m.share_errors));
+      if (m.credit_left_total() == 0) fail("the energy credit withheld nothing, so the power cap never bound");
     endfunction
 
     task read_status(output bit [31:0] data);
@@ -224,15 +243,18 @@ package tq_pwr_test_pkg;
   endclass
 
   // POWER CAP: steps of PWR_LIMIT down and up, measured on the own DRAM power model
+  // The test name gives the traffic mix and the telemetry: pwr_cap_<reads|mixed|acts>_<clean|corrupt>.
   class test_pwr_cap extends tq_pwr_test;
     int period = 6144;
-    int kp = 'h09B3, ki = 'h4D95, sp_step = 900;  // gain rule for reads, G = 6758 mW
-    int frac_max = 'h8000;
-    int pullin_timeout = 16, depth = 8;
+    int kp = 'h0100, ki = 'h0800, sp_step = 900;  // gain rule, the same for every mix
+    int safe_budget = 4096, budget_min = 256, budget_max = 'hFFFF;
+    int credit_depth = 16384, budget_step = 16;
+    int pullin_timeout = 16, cas_depth = 8;
     int bucket_len = 16;
     int slew = 1000, range_max = 8000;
     int interval_min = 50, interval_max = 70;
     int settle_limit = 64000, tail = 16384;
+    int loop_delay = 110;  // period end to refill change, with margin
     real band = 0.03, overshoot_limit = 0.05;
     int corrupt = 0;  // per mille of telemetry samples
     string mix = "reads";
@@ -241,7 +263,7 @@ package tq_pwr_test_pkg;
     int step_limit[2];
     longint step_settling[2];
     real step_overshoot[2], step_worst[2];
-    bit step_met[2];
+    bit step_met[2], step_run[2];
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -249,23 +271,44 @@ package tq_pwr_test_pkg;
 
     virtual function void configure();
       inexact();
+      credit_only = 1'b1;
       cfg.density = 4;
       cfg.p_full = 80;
       cfg.p_idle = 0;
       cfg.req_rate = 100;
-      cfg.p_row_hit = 80;
-      cfg.p_ap = 20;
-      cfg.p_write = 0;
       cfg.p_pd = 0;
       cfg.p_sr = 0;
       cfg.p_mode = 0;
-      corrupt = seed % 2 == 0 ? 100 : 0;
-      void'($value$plusargs("kp=%h", kp));
-      void'($value$plusargs("ki=%h", ki));
+      if (name.len() > 8 && name.substr(0, 7) == "pwr_cap_") begin
+        string rest = name.substr(8, name.len() - 1);
+        for (int i = 0; i < rest.len(); i++) begin
+          if (rest[i] == "_") begin
+            mix = rest.substr(0, i - 1);
+            corrupt = rest.substr(i + 1, rest.len() - 1) == "corrupt" ? 100 : 0;
+            break;
+          end
+        end
+      end
+      case (mix)
+        "mixed": begin
+          cfg.p_row_hit = 40;
+          cfg.p_ap = 40;
+          cfg.p_write = 40;
+        end
+        "acts": begin
+          cfg.p_row_hit = 5;
+          cfg.p_ap = 80;
+          cfg.p_write = 30;
+        end
+        default: begin
+          mix = "reads";
+          cfg.p_row_hit = 80;
+          cfg.p_ap = 20;
+          cfg.p_write = 0;
+        end
+      endcase
       void'($value$plusargs("pullin_timeout=%d", pullin_timeout));
-      void'($value$plusargs("depth=%d", depth));
       void'($value$plusargs("period=%d", period));
-      void'($value$plusargs("fmax=%h", frac_max));
       void'($value$plusargs("bucket=%d", bucket_len));
       void'($value$plusargs("sp_step=%d", sp_step));
       void'($value$plusargs("slew=%d", slew));
@@ -284,22 +327,27 @@ package tq_pwr_test_pkg;
       reg_write(REG_EW_BG1, 32'd15);
     endtask
 
+    // The period must hold a whole number of windows and at least five loop delays
     task program_loop(int limit);
+      if (period % (16 * bucket_len) != 0 || period < 5 * loop_delay)
+        fail($sformatf("EST_PERIOD %0d is not a whole number of windows of %0d cycles of at least %0d cycles",
+                       period, 16 * bucket_len, 5 * loop_delay));
       reg_write(REG_WINDOW, 32'(bucket_len));
       reg_write(REG_EST_PERIOD, 32'(period));
-      reg_write(REG_STARVE_BOUND, 32'd16384);
+      reg_write(REG_STARVE_BOUND, 32'd1024);
       reg_write(REG_PWR_LIMIT, 32'(limit));
       reg_write(REG_PI_GAIN, {16'(ki), 16'(kp)});
-      reg_write(REG_PI_CFG, {16'h4000, 16'(sp_step)});
-      reg_write(REG_PI_LIMITS, {16'(frac_max), 16'h0400});
+      reg_write(REG_PI_CFG, {16'(safe_budget), 16'(sp_step)});
+      reg_write(REG_PI_LIMITS, {16'(budget_max), 16'(budget_min)});
+      reg_write(REG_CREDIT_CFG, {12'(budget_step), 20'(credit_depth)});
       reg_write(REG_PT_RANGE, {16'(range_max), 16'd0});
       reg_write(REG_PT_SLEW, 32'(slew));
       reg_write(REG_PT_TIMING, {8'd0, 8'd4, 16'd2048});
       reg_write(REG_PT_RUNS, {16'd0, 8'd8, 8'd4});
       reg_write(REG_REF_CFG1, 32'(pullin_timeout));
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'd0, 10'(depth), 16'd512});
-        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'd0, 10'(depth), 16'd512});
+        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'd0, 10'(cas_depth), 16'd512});
+        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'd0, 10'(cas_depth), 16'd512});
       end
     endtask
 
@@ -319,9 +367,38 @@ package tq_pwr_test_pkg;
       at = env.commit_cycle + 1;
     endtask
 
+    // Background and refresh power, which no budget moves
+    function real floor_mw();
+      return 8.0 * 150.0 * MW_PER_PJ_CYCLE + 8.0 * 40000.0 / 1248.0 * MW_PER_PJ_CYCLE;
+    endfunction
+
+    // Uncapped power over the last four periods, and the three limits from it
+    task uncapped(output real p0, output int l_hi, output int l_lo, output int l_up);
+      real p_floor = floor_mw();
+      wait_cycles(6 * period);
+      p0 = pwr.dram.mean_mw(now() - 4 * period, now());
+      l_hi = int'(p_floor + 0.85 * (p0 - p_floor));
+      l_lo = int'(p_floor + 0.45 * (p0 - p_floor));
+      l_up = int'(p_floor + 0.70 * (p0 - p_floor));
+      $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d budget=%0d..%0d safe_budget=%0d credit_depth=%0d budget_step=%0d telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d pullin_timeout=%0d",
+               name, 16 * bucket_len, period, kp, ki, sp_step, budget_min, budget_max, safe_budget, credit_depth,
+               budget_step, interval_min, interval_max, slew, corrupt, pullin_timeout);
+      $display("INFO %s traffic %s density=%0d req_rate=%0d row_hit=%0d auto_precharge=%0d write=%0d, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
+               name, mix, cfg.density, cfg.req_rate, cfg.p_row_hit, cfg.p_ap, cfg.p_write, p0, p_floor, l_hi, l_lo,
+               l_up);
+    endtask
+
+    // The setpoint tracks PWR_LIMIT only while the cap is off, so the limit goes first
+    task cap_on(int limit);
+      longint at;
+      commit_limit(limit, at);
+      reg_write(REG_MODE, 32'h4);
+      reg_commit();
+    endtask
+
     virtual task body();
-      longint t0, t1, t2;
-      real p0, p_floor;
+      longint t1, t2;
+      real p0;
       int l_hi, l_lo, l_up;
 
       start_pwr();
@@ -330,25 +407,9 @@ package tq_pwr_test_pkg;
       reg_commit();
       start_telemetry();
       traffic(64'd10_000_000);
+      uncapped(p0, l_hi, l_lo, l_up);
 
-      // free-running power with no cap
-      wait_cycles(6 * period);
-      p0 = pwr.dram.mean_mw(now() - 4 * period, now());
-      p_floor = 8.0 * 150.0 * MW_PER_PJ_CYCLE + 8.0 * 40000.0 / 1248.0 * MW_PER_PJ_CYCLE;
-      l_hi = int'(p_floor + 0.85 * (p0 - p_floor));
-      l_lo = int'(p_floor + 0.45 * (p0 - p_floor));
-      l_up = int'(p_floor + 0.70 * (p0 - p_floor));
-      $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d frac=0x0400..0x%0h telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d pullin_timeout=%0d credit_depth=%0d",
-               name, 16 * bucket_len, period, kp, ki, sp_step, frac_max, interval_min, interval_max, slew, corrupt,
-               pullin_timeout, depth);
-      $display("INFO %s traffic %s density=%0d req_rate=%0d row_hit=%0d auto_precharge=%0d write=%0d, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
-               name, mix, cfg.density, cfg.req_rate, cfg.p_row_hit, cfg.p_ap, cfg.p_write, p0, p_floor, l_hi, l_lo,
-               l_up);
-
-      // the setpoint tracks PWR_LIMIT only while the cap is off, so the limit goes first
-      commit_limit(l_hi, t0);
-      reg_write(REG_MODE, 32'h4);
-      reg_commit();
+      cap_on(l_hi);
       wait_cycles(12 * period);
 
       commit_limit(l_lo, t1);
@@ -359,6 +420,11 @@ package tq_pwr_test_pkg;
       wait_cycles(settle_limit + tail);
       analyze(1, "up", t2, l_up, 1);
 
+      finish_run(p0);
+    endtask
+
+    task finish_run(real p0);
+      bit met = 1'b1;
       $display("INFO %s telemetry samples=%0d corrupted=%0d (spike %0d, status %0d, stuck %0d)", name,
                pwr.telem.n_samples, pwr.telem.n_corrupt, pwr.telem.n_kind[SMP_SPIKE],
                pwr.telem.n_kind[SMP_STATUS], pwr.telem.n_kind[SMP_STUCK]);
@@ -367,18 +433,31 @@ package tq_pwr_test_pkg;
       check_mix();
       env.stop = 1'b1;
       wait_traffic();
-
-      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d uncapped_mw=%0.1f down_limit=%0d down_settling_cycles=%0d down_overshoot_pct=%0.2f down_worst_after_settling_pct=%0.2f up_limit=%0d up_settling_cycles=%0d up_overshoot_pct=%0.2f up_worst_after_settling_pct=%0.2f target=%s",
-               name, seed, mix, corrupt / 10, p0, step_limit[0], step_settling[0], 100.0 * step_overshoot[0],
-               100.0 * step_worst[0], step_limit[1], step_settling[1], 100.0 * step_overshoot[1],
-               100.0 * step_worst[1], step_met[0] && step_met[1] ? "met" : "missed");
+      check_model();
+      foreach (step_run[i]) if (step_run[i] && !step_met[i]) met = 1'b0;
+      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f down_limit=%0d down_settling_cycles=%0d down_overshoot_pct=%0.2f down_worst_after_settling_pct=%0.2f up_limit=%0d up_settling_cycles=%0d up_overshoot_pct=%0.2f up_worst_after_settling_pct=%0.2f target=%s",
+               name, seed, mix, corrupt / 10, period, sp_step, p0, step_limit[0], step_settling[0],
+               100.0 * step_overshoot[0], 100.0 * step_worst[0], step_limit[1], step_settling[1],
+               100.0 * step_overshoot[1], 100.0 * step_worst[1], met ? "met" : "missed");
     endtask
 
-    // Activates, reads and writes on the PHY lanes of each subchannel over the whole run
+    // Each mix must be the traffic it claims on every subchannel
     virtual function void check_mix();
-      for (int s = 0; s < NUM_SUBCH; s++)
-        $display("INFO %s subchannel %0d passed act=%0d rd=%0d wr=%0d", name, s, pwr.dram.sub_cmds[s][int'(CLS_ACT)],
-                 pwr.dram.sub_cmds[s][int'(CLS_RD)], pwr.dram.sub_cmds[s][int'(CLS_WR)]);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        longint act = pwr.dram.sub_cmds[s][int'(CLS_ACT)], rd = pwr.dram.sub_cmds[s][int'(CLS_RD)];
+        longint wr = pwr.dram.sub_cmds[s][int'(CLS_WR)];
+        longint total = act + rd + wr;
+        bit ok;
+        $display("INFO %s subchannel %0d passed act=%0d rd=%0d wr=%0d", name, s, act, rd, wr);
+        case (mix)
+          "mixed": ok = act * 10 >= total && rd * 10 >= total && wr * 10 >= total;
+          "acts": ok = act * 5 >= total * 2 && wr * 10 >= total && act * 10 >= (rd + wr) * 8;
+          default: ok = wr == 0 && act * 2 < rd;
+        endcase
+        if (total == 0 || !ok)
+          fail($sformatf("subchannel %0d is not the %s traffic of this test: act=%0d rd=%0d wr=%0d", s, mix, act,
+                         rd, wr));
+      end
     endfunction
 
     // Mean power per estimation period from the commit: settling to 3 %, worst error after it,
@@ -408,6 +487,7 @@ package tq_pwr_test_pkg;
         $display("INFO %s %s block %0d from cycle %0d mean=%0.1f mW limit=%0d", name, label, k, t0 + k * period,
                  avg[k], limit);
 
+      step_run[index] = 1'b1;
       step_limit[index] = limit;
       step_settling[index] = settled < 0 ? -1 : (settled + 1) * period;
       step_overshoot[index] = over;
@@ -426,34 +506,95 @@ package tq_pwr_test_pkg;
     endfunction
   endclass
 
-  // POWER CAP WITH MIXED TRAFFIC: reads, writes and activates on both subchannels
-  class test_pwr_cap_mixed extends test_pwr_cap;
+  // POWER CAP WITH A LULL IN EVERY PERIOD
+  // No offers for a stretch of every estimation period, so the credit fills to its depth and sits
+  // there, while it still withholds commands in the rest of the period. A step up must settle as
+  // without the lull. A loop that froze its integrator whenever the credit reached its depth would
+  // stay near the lower limit.
+  class test_pwr_cap_lull extends test_pwr_cap;
+    int lull_len = 1024;
+    bit lull_on;
+    longint lulls, lulls_at_depth, level_reads;
+    longint held_per_gap[$];
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
 
-    // Activates bind first in this mix, so the gain rule takes G = 9509 mW
     virtual function void configure();
-      kp = 'h06E4;
-      ki = 'h3723;
-      super.configure();
       mix = "mixed";
-      cfg.p_row_hit = 40;
-      cfg.p_ap = 40;
-      cfg.p_write = 40;
+      super.configure();
+      void'($value$plusargs("lull=%d", lull_len));
     endfunction
 
-    // Each kind must carry a real share of every subchannel, or the run is not the mix it claims
-    virtual function void check_mix();
-      super.check_mix();
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        longint act = pwr.dram.sub_cmds[s][int'(CLS_ACT)], rd = pwr.dram.sub_cmds[s][int'(CLS_RD)];
-        longint wr = pwr.dram.sub_cmds[s][int'(CLS_WR)];
-        longint total = act + rd + wr;
-        if (total == 0 || act * 10 < total || rd * 10 < total || wr * 10 < total)
-          fail($sformatf("subchannel %0d is not mixed traffic: act=%0d rd=%0d wr=%0d", s, act, rd, wr));
+    // Both schedulers pause together; commands in flight still get their responses
+    task lulls_every_period();
+      longint next_at = now() + period;
+      longint held_mark = env.model.credit_left_total();
+      while (lull_on) begin
+        bit at_depth = 1'b0;
+        longint end_at;
+        while (lull_on && now() < next_at) wait_cycles(1);
+        if (!lull_on) break;
+        held_per_gap.push_back(env.model.credit_left_total() - held_mark);
+        foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
+        end_at = now() + lull_len;
+        wait_cycles(lull_len / 2);
+        while (now() < end_at - 16) begin
+          bit [31:0] level;
+          reg_read(REG_CREDIT_LEVEL, level);
+          level_reads++;
+          if (int'(level) == credit_depth) at_depth = 1'b1;
+          wait_cycles(32);
+        end
+        while (now() < end_at) wait_cycles(1);
+        lulls++;
+        lulls_at_depth += at_depth;
+        held_mark = env.model.credit_left_total();
+        if (!env.stop) foreach (env.sched[s]) env.sched[s].enabled = 1'b1;
+        next_at += period;
       end
-    endfunction
+    endtask
+
+    virtual task body();
+      longint t2, from_lull;
+      real p0;
+      int l_hi, l_lo, l_up, first_gap;
+      longint fewest = -1;
+
+      start_pwr();
+      program_weights();
+      program_loop(20000);
+      reg_commit();
+      start_telemetry();
+      traffic(64'd10_000_000);
+      lull_on = 1'b1;
+      fork
+        lulls_every_period();
+      join_none
+      uncapped(p0, l_hi, l_lo, l_up);
+
+      cap_on(l_lo);
+      wait_cycles(12 * period);
+
+      first_gap = held_per_gap.size();
+      commit_limit(l_up, t2);
+      wait_cycles(settle_limit + tail);
+      analyze(1, "up", t2, l_up, 1);
+      lull_on = 1'b0;
+      wait_cycles(lull_len + 2);
+
+      // the credit must withhold something between every two lulls, or the rule freezes the step
+      for (int i = first_gap; i < held_per_gap.size(); i++)
+        if (fewest < 0 || held_per_gap[i] < fewest) fewest = held_per_gap[i];
+      $display("MEASURED pwr_cap_lull lull_cycles=%0d lulls=%0d lulls_with_credit_at_depth=%0d level_reads=%0d fewest_credit_leave_outs_between_lulls_after_step=%0d",
+               lull_len, lulls, lulls_at_depth, level_reads, fewest);
+      if (lulls_at_depth * 10 < lulls * 9)
+        fail($sformatf("CREDIT_LEVEL read %0d pJ (the depth) in only %0d of %0d lulls", credit_depth,
+                       lulls_at_depth, lulls));
+      if (fewest <= 0) fail("the credit withheld nothing between two lulls after the step, so the lull freezes the step");
+      finish_run(p0);
+    endtask
   endclass
 
   // FALLBACK: telemetry loss to the estimator, for a dropout and for a bad run
@@ -772,6 +913,7 @@ package tq_pwr_test_pkg;
 
     virtual function void configure();
       inexact();
+      credit_only = 1'b1;
       cfg.density = 4;
       cfg.p_full = 80;
       cfg.p_idle = 0;
@@ -819,6 +961,7 @@ package tq_pwr_test_pkg;
       $display("MEASURED corner_ref max_debt=%0d urgent_at_pin=%0d of %0d", env.dram.max_debt, urgent_seen, tried);
       if (urgent_seen == 0) fail("no emergency was raised while a rank was urgent");
       report();
+      check_model();
     endtask
 
     // Raise the pin while some rank is at its postponement limit
@@ -912,6 +1055,7 @@ package tq_pwr_test_pkg;
                        worst_at, 100.0 * worst, limit, 100.0 * overshoot_limit));
       env.stop = 1'b1;
       wait_traffic();
+      check_model();
     endtask
   endclass
 
@@ -1019,16 +1163,20 @@ package tq_pwr_test_pkg;
     test_pwr_corner_ref t5;
     test_pwr_corner_stuck t6;
     test_pwr_pd_hint t7;
-    test_pwr_cap_mixed t8;
+    test_pwr_cap_lull t8;
     case (name)
       "pwr_emergency": begin t1 = new(name, vif, avif, seed); return t1; end
-      "pwr_cap": begin t2 = new(name, vif, avif, seed); return t2; end
+      "pwr_cap_reads_clean", "pwr_cap_reads_corrupt", "pwr_cap_mixed_clean", "pwr_cap_mixed_corrupt",
+      "pwr_cap_acts_clean", "pwr_cap_acts_corrupt": begin
+        t2 = new(name, vif, avif, seed);
+        return t2;
+      end
+      "pwr_cap_lull": begin t8 = new(name, vif, avif, seed); return t8; end
       "pwr_fallback": begin t3 = new(name, vif, avif, seed); return t3; end
       "pwr_thermal": begin t4 = new(name, vif, avif, seed); return t4; end
       "pwr_corner_ref": begin t5 = new(name, vif, avif, seed); return t5; end
       "pwr_corner_stuck": begin t6 = new(name, vif, avif, seed); return t6; end
       "pwr_pd_hint": begin t7 = new(name, vif, avif, seed); return t7; end
-      "pwr_cap_mixed": begin t8 = new(name, vif, avif, seed); return t8; end
       default: return null;
     endcase
   endfunction

@@ -99,6 +99,16 @@ class tq_cmd_ref_model;
   // depend on throttle decisions stay on
   bit exact = 1'b1;
 
+  // With credit_only set (and exact off) the energy credit of the power cap is the one permit the
+  // model does not know. A candidate that the model finds eligible and the block leaves out was
+  // then left out by the credit, and the leave-outs the credit may not make are counted as errors,
+  // as are passes the model cannot explain.
+  bit credit_only;
+  longint credit_left[NUM_SUBCH][3];   // leave-outs put down to the credit, by kind
+  longint credit_errors, pass_errors;
+  longint expired_checked;             // throttled candidates to an expired bank, eligible otherwise
+  longint share_passes;                // activates passed with min_share_ok set
+
   tq_permits perm[NUM_SUBCH];
   tq_offer offers[longint];
 
@@ -129,7 +139,12 @@ class tq_cmd_ref_model;
 
   // starvation guard
   int age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  int new_age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  bit aged[NUM_SUBCH];
   longint epoch_count;
+
+  // reads and writes on the issue bus of the cycle
+  int cas_passes[NUM_SUBCH][2];
 
   // PASSES ON THE PHY LANES, BY DECISION CYCLE
   // Activates per bucket since reset and reads and writes per cycle, each with the passes of the
@@ -231,9 +246,12 @@ class tq_cmd_ref_model;
     return h;
   endfunction
 
-  // Outcomes of one subchannel's offer against the current state; changes nothing
+  // Outcomes of one subchannel's offer against the current state; changes nothing. With steer set
+  // the candidates that count as passed for the later ones (width, order, activates per rank and
+  // the n of the permits) are those the block accepted.
   function void decide(int s, tq_offer o, bit use_throttle, output outcome_e res[NUM_CAND],
-                       output bit renewed[NUM_CAND]);
+                       output bit renewed[NUM_CAND], input bit steer = 1'b0,
+                       input logic [NUM_CAND-1:0] accept = '0);
     int passed = 0;
     bit act_rank[NUM_RANKS];
     logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
@@ -280,7 +298,7 @@ class tq_cmd_ref_model;
       else out = OUT_PASS;
 
       res[j] = out;
-      if (out inside {OUT_PASS, OUT_PASS_FORCED}) begin
+      if (steer ? accept[j] === 1'b1 : out inside {OUT_PASS, OUT_PASS_FORCED}) begin
         passed++;
         if (cls == CLS_ACT) act_rank[rank] = 1'b1;
         if (!tq_exempt_class(cls)) n_kind[kind]++;
@@ -373,7 +391,8 @@ class tq_cmd_ref_model;
       for (int r = 0; r < NUM_RANKS; r++) begin
         bit u = refg.urgent(s, r), q = refg.pullin_req(s, r), f = refg.rfm_req(s, r);
         hint_checked++;
-        if (seen_urgent[d][s][r] !== u || seen_rfm[d][s][r] !== f || (exact && seen_pullin[d][s][r] !== q)) begin
+        if (seen_urgent[d][s][r] !== u || seen_rfm[d][s][r] !== f ||
+            ((exact || credit_only) && seen_pullin[d][s][r] !== q)) begin
           hint_errors++;
           if (hint_errors <= max_report)
             $display("HINT MISMATCH cycle=%0d sub=%0d rank=%0d expected urgent=%b pullin=%b rfm=%b seen %b/%b/%b",
@@ -389,15 +408,9 @@ class tq_cmd_ref_model;
       outcome_e res[NUM_CAND], free[NUM_CAND];
       bit ren[NUM_CAND], ren_free[NUM_CAND];
       int lane = 0;
-      decide(s, o, 1'b1, res, ren);
+      decide(s, o, 1'b1, res, ren, !exact && got != null, got != null ? got.accept[s] : '0);
       decide(s, o, 1'b0, free, ren_free);
-      if (!exact && got != null) begin
-        for (int j = 0; j < NUM_CAND; j++) begin
-          if (res[j] == OUT_NONE) continue;
-          if (got.accept[s][j] === 1'b1 && !(res[j] inside {OUT_PASS, OUT_PASS_FORCED})) res[j] = OUT_PASS;
-          else if (got.accept[s][j] !== 1'b1 && res[j] inside {OUT_PASS, OUT_PASS_FORCED}) res[j] = OUT_THROTTLE;
-        end
-      end
+      if (!exact && got != null) steer(s, o, got.accept[s], res);
       for (int j = 0; j < NUM_CAND; j++) begin
         p.outcome[s][j] = res[j];
         p.hold_renewed[s][j] = ren[j];
@@ -432,6 +445,60 @@ class tq_cmd_ref_model;
       end
       update(s, o, res);
     end
+  endfunction
+
+  // INEXACT RUNS: THE BLOCK'S ACCEPTS OVER THE MODEL'S OUTCOMES
+  // A leave-out where the model passes becomes THROTTLE, the outcome of a closed energy credit,
+  // and a pass where the model leaves out becomes PASS.
+  function void steer(int s, tq_offer o, logic [NUM_CAND-1:0] accept, ref outcome_e res[NUM_CAND]);
+    for (int j = 0; j < NUM_CAND; j++) begin
+      cmd_class_e cls;
+      int rank, bank, kind;
+      string why;
+      if (res[j] == OUT_NONE) continue;
+      cls = tq_decode(o.ca0[s][j]);
+      rank = int'(o.cs[s][j]);
+      bank = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
+      kind = cls == CLS_ACT ? 0 : cls == CLS_RD ? 1 : 2;
+      if (res[j] == OUT_PASS && cls == CLS_ACT && perm[s].min_share_ok[rank] && accept[j] === 1'b1) share_passes++;
+      if (res[j] inside {OUT_PASS, OUT_PASS_FORCED} && !tq_exempt_class(cls) && age[s][rank][bank] >= 4 &&
+          !(cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]))
+        expired_checked++;
+      if (accept[j] === 1'b1) begin
+        if (!(res[j] inside {OUT_PASS, OUT_PASS_FORCED})) begin
+          model_error(pass_errors, "PASS ERROR", s, o, j, $sformatf("passed, the model gives %s", tq_out_name(res[j])));
+          res[j] = OUT_PASS;
+        end
+        continue;
+      end
+      if (!(res[j] inside {OUT_PASS, OUT_PASS_FORCED})) continue;
+
+      // left out where the model passes: only the energy credit may do that
+      why = "";
+      if (res[j] == OUT_PASS_FORCED) why = "a pass the starvation guard forces";
+      else if (tq_exempt_class(cls)) why = "an exempt class";
+      else if (cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]) why = "a read or write of an urgent rank";
+      else if (cls == CLS_ACT && perm[s].min_share_ok[rank]) why = "an activate under the minimum share";
+      else if (age[s][rank][bank] >= 4) why = "a candidate to an expired bank";
+      if (why != "") model_error(credit_errors, "CREDIT ERROR", s, o, j, {"left out, but it is ", why});
+      else if (credit_only) credit_left[s][kind]++;
+      res[j] = OUT_THROTTLE;
+    end
+  endfunction
+
+  function void model_error(ref longint count, input string tag, int s, tq_offer o, int j, string what);
+    if (!credit_only) return;
+    count++;
+    if (count <= max_report)
+      $display("%s cycle=%0d sub=%0d cand=%0d rank=%0d class=%s bank=%0d age=%0d: %s", tag, cur_cycle, s, j,
+               o.cs[s][j], tq_decode(o.ca0[s][j]).name(), o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W],
+               age[s][int'(o.cs[s][j])][int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W])], what);
+  endfunction
+
+  function longint credit_left_total();
+    longint n = 0;
+    foreach (credit_left[s, k]) n += credit_left[s][k];
+    return n;
   endfunction
 
   // Holds, tracker, starvation ages and the issue bus as the state units see it
@@ -494,10 +561,6 @@ class tq_cmd_ref_model;
     foreach (next_age[r, b]) new_age[s][r][b] = next_age[r][b];
     aged[s] = 1'b1;
   endfunction
-
-  int cas_passes[NUM_SUBCH][2];
-  int new_age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
-  bit aged[NUM_SUBCH];
 
   // END OF CYCLE d
   function void end_cycle(longint d);

@@ -2,21 +2,18 @@
 // Limits are kept flat: the rank limits first (subchannel*NUM_RANKS+rank), then the subchannel
 // limits, the channel limit, the read rates and the write rates.
 //
-// Inputs are kept per environment cycle and hold from that cycle on. A test can set the applied
-// loop fraction, the thermal steps or the qualified emergency level. With none set the fraction
-// follows the safe level of a loop with no power source, the steps follow SAFE_STEP (no temperature
-// source) and the emergency level is qualified from the pin.
+// Inputs are kept per environment cycle and hold from that cycle on. A test can set the thermal
+// steps or the qualified emergency level. With none set the steps follow SAFE_STEP (no temperature
+// source) and the emergency level is qualified from the pin. The power cap sets no limit, so MODE
+// bit 2 does not enter here.
 class tq_limit_model;
   localparam int LIM_SUBCH = NUM_RANKS_TOTAL;
   localparam int LIM_CHAN = LIM_SUBCH + NUM_SUBCH;
   localparam int LIM_RD = LIM_CHAN + 1;
   localparam int LIM_WR = LIM_RD + NUM_SUBCH;
   localparam int NUM_LIMITS = LIM_WR + NUM_SUBCH;
-  localparam int FULL = 'hFFFF000;
-  localparam int NO_LIMIT = 32'h7FFF_FFFF;
 
   // inputs set by a test
-  int frac_at[longint];
   int step_at[NUM_DIMMS][longint];
   bit emer_at[longint];
   bit pin_at[longint];
@@ -32,14 +29,6 @@ class tq_limit_model;
   int rd_rate[NUM_SUBCH], wr_rate[NUM_SUBCH];
   int lim[NUM_LIMITS];
   int target[NUM_LIMITS];
-  int target_pc[NUM_LIMITS];   // power-cap value that went into the target, NO_LIMIT for none
-
-  // applied fraction with 12 extra bits, and the scale buffer
-  int applied;
-  int scale[4];                // rank, subchannel, channel, rate
-  int scale_next[longint][4];  // values that reach the buffer in the keyed cycle
-  int last_f, last_len;
-  bit multiplied;
 
   // thermal and emergency state in the current cycle
   int step[NUM_DIMMS];
@@ -53,29 +42,19 @@ class tq_limit_model;
   endfunction
 
   function void reset(tq_active_cfg cfg);
-    int w = 16 * 64;
     foreach (step[d]) step[d] = 0;
     emergency = 1'b0;
     sync = '{0, 0};
     history = '{0, 0, 0, 0};
     high_cycles = 0;
-    applied = FULL;
-    scale = '{w, 2 * w, 4 * w, 512};
-    scale_next.delete();
-    multiplied = 1'b0;
     for (int i = 0; i < NUM_LIMITS; i++) begin
       lim[i] = ceiling(i, 64);
       target[i] = lim[i];
-      target_pc[i] = NO_LIMIT;
     end
     if (cfg != null) publish(cfg);
   endfunction
 
   // INPUTS
-  function void set_frac(longint cycle, int frac);
-    frac_at[cycle] = frac;
-  endfunction
-
   function void set_step(longint cycle, int dimm, int value);
     step_at[dimm][cycle] = value;
   endfunction
@@ -127,20 +106,6 @@ class tq_limit_model;
     return cfg.emer_wr_rate;
   endfunction
 
-  static function int ceil_div(longint a, longint b);
-    return int'((a + b - 1) / b);
-  endfunction
-
-  // Power-cap values of one multiply
-  static function void scaled(int bucket_len, int f, output int v[4]);
-    longint q = longint'(16 * bucket_len) * longint'(f);
-    v[0] = ceil_div(q, 1 << 16);
-    v[1] = ceil_div(q, 1 << 15);
-    v[2] = ceil_div(q, 1 << 14);
-    v[3] = ceil_div(longint'(f), 128);
-    foreach (v[k]) if (v[k] < 1) v[k] = 1;
-  endfunction
-
   // limit_if of the current cycle; an idle combiner passes the active registers through
   function void publish(tq_active_cfg cfg);
     for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -153,10 +118,9 @@ class tq_limit_model;
     chan_limit = combiner_idle ? cfg.chan_limit : lim[LIM_CHAN];
   endfunction
 
-  // Enabled sources of limit i in the current cycle; pc is the power-cap part
-  function int source(int i, tq_active_cfg cfg, output int pc);
+  // Enabled sources of limit i in the current cycle
+  function int source(int i, tq_active_cfg cfg);
     int v = ceiling(i, cfg.bucket_len);
-    pc = NO_LIMIT;
     if (cfg.mode[MODE_BUDGET]) begin
       if (i < LIM_SUBCH) v = min2(v, cfg.rank_limit[i/NUM_RANKS][i%NUM_RANKS]);
       else if (i < LIM_CHAN) v = min2(v, cfg.subch_limit[i-LIM_SUBCH]);
@@ -165,10 +129,6 @@ class tq_limit_model;
     if (cfg.mode[MODE_BWCAP]) begin
       if (i >= LIM_RD && i < LIM_WR) v = min2(v, cfg.rd_rate[i-LIM_RD]);
       else if (i >= LIM_WR) v = min2(v, cfg.wr_rate[i-LIM_WR]);
-    end
-    if (cfg.mode[MODE_PWRCAP]) begin
-      pc = i < LIM_SUBCH ? scale[0] : i < LIM_CHAN ? scale[1] : i == LIM_CHAN ? scale[2] : scale[3];
-      v = min2(v, pc);
     end
     if (cfg.mode[MODE_THERMAL]) begin
       if (i < LIM_SUBCH) begin
@@ -186,18 +146,11 @@ class tq_limit_model;
 
   // END OF CYCLE n (environment cycle), with the configuration, bucket end and cycle number of n
   function void end_cycle(longint cycle, tq_active_cfg cfg, bit bucket_end);
-    int next_target[NUM_LIMITS], next_pc[NUM_LIMITS];
-    int f, request;
-    bit hold_up;
+    int next_target[NUM_LIMITS];
     int step_act = cfg.ramp_act, step_rate = cfg.ramp_rate;
 
-    // scale buffer of this cycle, then the targets from the sources of this cycle
-    if (scale_next.exists(cycle)) begin
-      scale = scale_next[cycle];
-      scale_next.delete(cycle);
-    end
-    for (int i = 0; i < NUM_LIMITS; i++) next_target[i] = source(i, cfg, next_pc[i]);
-    if (!latest_int(frac_at, cycle, f)) f = applied >>> 12;
+    // targets from the sources of this cycle
+    for (int i = 0; i < NUM_LIMITS; i++) next_target[i] = source(i, cfg);
 
     // ramp up only at a bucket end, clamp to the ceiling and under emergency
     for (int i = 0; i < NUM_LIMITS; i++) begin
@@ -210,27 +163,7 @@ class tq_limit_model;
       lim[i] = v;
     end
 
-    // applied fraction; H holds when the power cap holds some limit
-    hold_up = !cfg.mode[MODE_PWRCAP];
-    for (int i = 0; i < NUM_LIMITS; i++)
-      if (target_pc[i] != NO_LIMIT && target[i] == target_pc[i] &&
-          (!emergency || target_pc[i] <= emer_value(i, cfg)))
-        hold_up = 1;
-    request = !cfg.mode[MODE_PWRCAP] ? FULL : cfg.safe_frac << 12;
-    if (request <= applied) applied = request;
-    else if (bucket_end && hold_up) applied = min2(request, applied + (step_rate << 19));
-
-    // scale multiply of f(n) when the fraction or the window changed, buffer three cycles later
-    if (!multiplied || f != last_f || cfg.bucket_len != last_len) begin
-      int v[4];
-      scaled(cfg.bucket_len, f, v);
-      scale_next[cycle + 3] = v;
-      last_f = f;
-      last_len = cfg.bucket_len;
-      multiplied = 1'b1;
-    end
     target = next_target;
-    target_pc = next_pc;
     emergency_and_steps(cycle, cfg);
   endfunction
 
