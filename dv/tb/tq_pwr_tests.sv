@@ -435,11 +435,17 @@ package tq_pwr_test_pkg;
       wait_traffic();
       check_model();
       foreach (step_run[i]) if (step_run[i] && !step_met[i]) met = 1'b0;
-      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f down_limit=%0d down_settling_cycles=%0d down_overshoot_pct=%0.2f down_worst_after_settling_pct=%0.2f up_limit=%0d up_settling_cycles=%0d up_overshoot_pct=%0.2f up_worst_after_settling_pct=%0.2f target=%s",
-               name, seed, mix, corrupt / 10, period, sp_step, p0, step_limit[0], step_settling[0],
-               100.0 * step_overshoot[0], 100.0 * step_worst[0], step_limit[1], step_settling[1],
-               100.0 * step_overshoot[1], 100.0 * step_worst[1], met ? "met" : "missed");
+      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f%s%s target=%s",
+               name, seed, mix, corrupt / 10, period, sp_step, p0, figures(0, "down"), figures(1, "up"),
+               met ? "met" : "missed");
     endtask
+
+    function string figures(int index, string label);
+      if (!step_run[index]) return "";
+      return $sformatf(" %s_limit=%0d %s_settling_cycles=%0d %s_overshoot_pct=%0.2f %s_worst_after_settling_pct=%0.2f",
+                       label, step_limit[index], label, step_settling[index], label, 100.0 * step_overshoot[index],
+                       label, 100.0 * step_worst[index]);
+    endfunction
 
     // Each mix must be the traffic it claims on every subchannel
     virtual function void check_mix();
@@ -513,7 +519,8 @@ package tq_pwr_test_pkg;
   // stay near the lower limit.
   class test_pwr_cap_lull extends test_pwr_cap;
     int lull_len = 1024;
-    bit lull_on;
+    bit lull_on, measuring;
+    bit main_apb, lull_apb;  // the two threads take turns on the APB
     longint lulls, lulls_at_depth, level_reads;
     longint held_per_gap[$];
 
@@ -526,6 +533,11 @@ package tq_pwr_test_pkg;
       super.configure();
       void'($value$plusargs("lull=%d", lull_len));
     endfunction
+
+    task take_apb();
+      while (lull_apb) wait_cycles(1);
+      main_apb = 1'b1;
+    endtask
 
     // Both schedulers pause together; commands in flight still get their responses
     task lulls_every_period();
@@ -542,14 +554,20 @@ package tq_pwr_test_pkg;
         wait_cycles(lull_len / 2);
         while (now() < end_at - 16) begin
           bit [31:0] level;
-          reg_read(REG_CREDIT_LEVEL, level);
-          level_reads++;
-          if (int'(level) == credit_depth) at_depth = 1'b1;
+          if (!main_apb && !env.stop) begin
+            lull_apb = 1'b1;
+            reg_read(REG_CREDIT_LEVEL, level);
+            lull_apb = 1'b0;
+            level_reads++;
+            if (int'(level) == credit_depth) at_depth = 1'b1;
+          end
           wait_cycles(32);
         end
         while (now() < end_at) wait_cycles(1);
-        lulls++;
-        lulls_at_depth += at_depth;
+        if (measuring) begin
+          lulls++;
+          lulls_at_depth += at_depth;
+        end
         held_mark = env.model.credit_left_total();
         if (!env.stop) foreach (env.sched[s]) env.sched[s].enabled = 1'b1;
         next_at += period;
@@ -557,7 +575,7 @@ package tq_pwr_test_pkg;
     endtask
 
     virtual task body();
-      longint t2, from_lull;
+      longint t2;
       real p0;
       int l_hi, l_lo, l_up, first_gap;
       longint fewest = -1;
@@ -574,11 +592,16 @@ package tq_pwr_test_pkg;
       join_none
       uncapped(p0, l_hi, l_lo, l_up);
 
+      take_apb();
       cap_on(l_lo);
+      main_apb = 1'b0;
       wait_cycles(12 * period);
 
       first_gap = held_per_gap.size();
+      measuring = 1'b1;
+      take_apb();
       commit_limit(l_up, t2);
+      main_apb = 1'b0;
       wait_cycles(settle_limit + tail);
       analyze(1, "up", t2, l_up, 1);
       lull_on = 1'b0;
@@ -589,7 +612,7 @@ package tq_pwr_test_pkg;
         if (fewest < 0 || held_per_gap[i] < fewest) fewest = held_per_gap[i];
       $display("MEASURED pwr_cap_lull lull_cycles=%0d lulls=%0d lulls_with_credit_at_depth=%0d level_reads=%0d fewest_credit_leave_outs_between_lulls_after_step=%0d",
                lull_len, lulls, lulls_at_depth, level_reads, fewest);
-      if (lulls_at_depth * 10 < lulls * 9)
+      if (lulls == 0 || lulls_at_depth * 10 < lulls * 9)
         fail($sformatf("CREDIT_LEVEL read %0d pJ (the depth) in only %0d of %0d lulls", credit_depth,
                        lulls_at_depth, lulls));
       if (fewest <= 0) fail("the credit withheld nothing between two lulls after the step, so the lull freezes the step");
