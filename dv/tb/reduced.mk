@@ -16,8 +16,7 @@ red_seed = $(firstword $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)))
 RED_NAMES := path_random decode_classes transparency act_limits min_share split_r4 zero_budget \
              bw_cap mode_change starve transparency_modes throttle_caps \
              $(REF_NAMES) \
-             pwr_emergency pwr_cap pwr_cap_mixed pwr_fallback pwr_thermal pwr_corner_ref \
-             pwr_corner_stuck pwr_pd_hint \
+             $(PWR_NAMES) \
              $(STATS_NAMES) $(THERM_NAMES)
 
 RED_TARGETS := $(addprefix test_reduced_,$(RED_NAMES))
@@ -40,4 +39,5 @@ $(RED_TARGETS): test_reduced_%: $(RED_SIM) $(TOP_DIR)/cases.txt
 	  +verilator+seed+$(call red_seed,$*) $(TOP_RUN_ARGS) \
 	  +verilator+coverage+file+$(RED_DIR)/cov/$*_$(call red_seed,$*).dat)
 
+# dv/tb_reg/reg.mk adds the register tests at the same sizes
 test_top_reduced: $(RED_TARGETS)
