@@ -412,6 +412,10 @@ package tq_top_test_pkg;
     virtual task body();
       if (mode != 0) begin
         $display("INFO %s MODE=%h", name, mode);
+        // The power cap's budget is pinned at full scale, where its credit never binds, so the
+        // run stays cycle exact. The power tests cover the credit.
+        reg_write(REG_PI_LIMITS, 32'hFFFF_FFFF);
+        reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
         program_mode(mode);
       end
       env.run_traffic(cfg.traffic_cycles);
@@ -1236,6 +1240,13 @@ package tq_top_test_pkg;
           env.max_wait[k] = 0;
           env.max_throttle_wait[k] = 0;
         end
+        // The model does not know the energy credit, which stays in force after the power cap
+        // while its refill ramps up, so from the power-cap phase on the block's accepts steer it
+        // and only the leave-outs the credit may not make are errors
+        if (phase == MODE_PWRCAP) begin
+          cfg.exact = 1'b0;
+          env.model.credit_only = 1'b1;
+        end
         if (phase == 4) pwr_vif.emergency = 1'b1;
         else begin
           reg_write(REG_MODE, 1 << phase);
@@ -1258,6 +1269,12 @@ package tq_top_test_pkg;
       end
       traffic_stop();
       check_activity();
+      $display("MEASURED %s seed=%0d credit_leave_outs=%0d credit_errors=%0d pass_errors=%0d share_checked=%0d share_errors=%0d",
+               name, seed, env.model.credit_left_total(), env.model.credit_errors, env.model.pass_errors,
+               env.model.share_checked, env.model.share_errors);
+      if (env.model.credit_left_total() == 0) fail("the energy credit withheld nothing at a budget of 256 mW");
+      if (env.model.credit_errors + env.model.pass_errors + env.model.share_errors != 0)
+        fail("leave-outs or passes under the power cap that the model cannot explain by the energy credit");
     endtask
   endclass
 
