@@ -240,3 +240,66 @@ These were found by reading the first complete RTL and its measured results.
        timeout or a bad run, so the first smoothed value equals that sample.
      - ``test_fir`` (SciPy ``lfilter`` with seeded initial conditions, 0 LSB);
        ``test_top_therm_reset_step``, ``test_top_therm_lost_step``
+
+Review of the energy credit
+---------------------------
+
+One reviewer read the requirements and the change of the power cap to a channel energy credit. Each
+case below has a test that fails on the plan as first written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Reads of 100 pJ and a refill of 25 pJ per cycle, with the charge one cycle late: the permit
+       is open 2 cycles in 8. A read first left out in phase 2 is replayed in phases 2 and 6 only,
+       while younger reads to other banks of its rank pass in phases 0 and 1 and clear a per-rank
+       age, so the read never passes.
+     - high
+     - A leave-out for a closed credit is an ordinary throttle leave-out and starts its bank's age.
+       Ages are kept per bank and cleared only by a pass to that bank, so the read is forced within
+       the starvation bound.
+     - ``test_top_credit_e1``
+   * - E2
+     - Demand of 20 W held to 12 W by the credit with the queues full. A commit to monitor only takes
+       the credit out of force at once and nothing ramps, so every held command passes in the next
+       cycles. The loss of every power source, which raises the request to SAFE_BUDGET, releases
+       the backlog in the same way.
+     - medium
+     - The refill follows the applied budget, which falls at once and rises by BUDGET_STEP per
+       bucket. After the power cap is left the credit stays in force until the ramped refill reaches
+       the peak command energy.
+     - ``test_top_credit_e2``; ``test_top_credit_burst`` (exit phase)
+   * - E3
+     - Anti-windup on "the credit reached its cap" freezes the integrator in any period with a lull.
+       Depth 4,000 pJ, budget 400 pJ per cycle and a 100-cycle lull every 1,000 cycles: on a step
+       up only the proportional term acts and power settles 11 % under the limit.
+     - medium
+     - The loop counts credit withholds and other-source withholds over each period and freezes the
+       rise of the integrator only when the credit withheld nothing or the others withheld more.
+     - ``test_top_pwr_cap_lull``
+
+How the tests fail on the plan as first written:
+
+- ``test_top_credit_e1`` drives reads of rank 0 on one subchannel, one per offer, so the permit
+  rhythm of E1 forms and reads replayed every 4 cycles fall into fixed phases. With a per-rank age
+  the younger passes clear the age every 8 cycles, and a read stuck in the closed phases waits until
+  its rank turns urgent, hundreds of cycles later. The test follows every read from its first
+  throttle leave-out and fails when one waits longer than STARVE_BOUND plus 8 cycles. It also fails
+  when no read was left out at least twice, every time with the permit 0, while a younger read to
+  another bank of its rank passed, or when none of those reads was forced.
+- ``test_top_credit_e2`` holds the queues full under a budget of 300 mW, then loses the telemetry
+  with no estimate (SAFE_BUDGET 1000 mW), then leaves the power cap. With the refill following the
+  request at once, the first bucket after the loss of the source carries about 140 nJ above the
+  ramped refill, and with the credit leaving force at the exit the backlog passes at up to four
+  commands per cycle. Both are far above the depth of 16 nJ, and the test holds every bucket and
+  every interval to the energy bound of the specification.
+- ``test_top_credit_burst`` leaves the power cap twice and fails in the same way in the cycles after
+  each exit, since its monitor keeps the credit in force until the ramped refill reaches the peak.
+  Its emergency phase checks the depth term, which the first plan already had.

@@ -1,0 +1,26 @@
+# SEEDS OF THE ENERGY CREDIT TESTS
+# credit_burst pins 1000 mW with a depth of 16384 pJ on odd seeds and 1400 mW with 8000 pJ on even
+# seeds; credit_e1 runs STARVE_BOUND 128 on odd seeds and 64 on even seeds
+TOP_SEEDS_credit_burst := 1 2
+TOP_SEEDS_credit_e1    := 1 2
+TOP_SEEDS_credit_e2    := 1
+
+CREDIT_NAMES   := credit_burst credit_e1 credit_e2
+CREDIT_TARGETS := $(addprefix test_top_,$(CREDIT_NAMES))
+TOP_TESTS      += $(CREDIT_TARGETS)
+
+# tb_top.sv names this package, so it stays last. TOP_DEPS is read by reduced.mk after this file,
+# while the prerequisites of TOP_SIM were expanded in top.mk.
+TOP_TB_SRCS := $(filter-out dv/tb/tb_top.sv,$(TOP_TB_SRCS)) dv/tb/tq_credit_tests.sv dv/tb/tb_top.sv
+TOP_DEPS    += dv/tb/tq_credit_tests.sv
+$(TOP_SIM): dv/tb/tq_credit_tests.sv
+
+.PHONY: $(CREDIT_TARGETS)
+
+$(CREDIT_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
+	@mkdir -p $(TOP_LOGS) $(TOP_DIR)/cov
+	@fail=0; for s in $(TOP_SEEDS_$*); do \
+	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
+	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
+	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
+	done; exit $$fail
