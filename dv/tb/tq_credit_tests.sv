@@ -118,7 +118,7 @@ package tq_credit_test_pkg;
     endfunction
 
     function longint peak();
-      return 64 * longint'(weight_max());
+      return min2(refill_of(FULL_BUDGET), 64 * longint'(weight_max()));
     endfunction
 
     function int weight(cmd_class_e cls);
