@@ -294,12 +294,14 @@ How the tests fail on the plan as first written:
   throttle leave-out and fails when one waits longer than STARVE_BOUND plus 8 cycles. It also fails
   when no read was left out at least twice, every time with the permit 0, while a younger read to
   another bank of its rank passed, or when none of those reads was forced.
-- ``test_top_credit_e2`` holds the queues full under a budget of 300 mW, then loses the telemetry
-  with no estimate (SAFE_BUDGET 1000 mW), then leaves the power cap. With the refill following the
-  request at once, the first bucket after the loss of the source carries about 140 nJ above the
-  ramped refill, and with the credit leaving force at the exit the backlog passes at up to four
-  commands per cycle. Both are far above the depth of 16 nJ, and the test holds every bucket and
-  every interval to the energy bound of the specification.
+- ``test_top_credit_e2`` measures the uncapped command power (about 1,100 mW), then holds the
+  queues full under a BUDGET_MIN of a quarter of it, loses the telemetry with no estimate
+  (SAFE_BUDGET at 60 %), and leaves the power cap. With the refill following the request at once,
+  the budget jumps by about 390 mW at the loss of the source, which over the 24 buckets the ramp
+  takes is about 1 uJ above the ramped refill. With the credit leaving force at the exit, the
+  backlog and the demand pass at once, again about 1 uJ above the ramp before it reaches the
+  demand. Both are far above D + 8W of 32 nJ, and the test holds every bucket and every interval to
+  the energy bound of the specification.
 - ``test_top_credit_burst`` leaves the power cap twice and fails in the same way in the cycles after
   each exit, since its monitor keeps the credit in force until the ramped refill reaches the peak.
   Its emergency phase checks the depth term, which the first plan already had.

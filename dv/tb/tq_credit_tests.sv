@@ -14,6 +14,8 @@ package tq_credit_test_pkg;
   localparam int REFILL_LAG_MIN = 3;
   localparam int REFILL_LAG_MAX = 8;
 
+  localparam int STATUS_IN_FORCE = 16;  // STATUS.CREDIT_IN_FORCE
+
   typedef enum int {PERMIT_CLOSED, PERMIT_OPEN, PERMIT_UNKNOWN} permit_e;
 
   typedef class tq_credit_starve;
@@ -155,6 +157,13 @@ package tq_credit_test_pkg;
 
     function permit_e permit_at(longint c);
       return known(c) ? permit[ix(c)] : PERMIT_UNKNOWN;
+    endfunction
+
+    // Mean command power of decisions from..to in mW, from the weights
+    function real mean_mw(longint from, longint to);
+      longint sum = 0;
+      for (longint d = from; d <= to; d++) sum += e_all[ix(d)];
+      return real'(sum) / real'(to - from + 1) * MW_PER_PJ_CYCLE;
     endfunction
 
     // Applied budget range of the last cycle modelled, in 2^-12 mW
@@ -531,6 +540,7 @@ package tq_credit_test_pkg;
   class tq_credit_test extends tq_pwr_test;
     tq_credit_monitor mon;
     bit [31:0] forced_start, throttled_start;
+    int in_force_reads;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -628,6 +638,33 @@ package tq_credit_test_pkg;
                        min2(lo0, lo1) >>> 12, max2(hi0, hi1) >>> 12));
     endtask
 
+    // STATUS.CREDIT_IN_FORCE against the in-force range of the cycles the read can have sampled
+    task check_in_force();
+      bit [31:0] st;
+      longint t0 = now(), t1;
+      bit sure_on = 1'b1, sure_off = 1'b1;
+      read_status(st);
+      t1 = now();
+      wait_cycles(2);
+      for (longint c = t0; c <= t1 + 1; c++) begin
+        if (!mon.known(c)) continue;
+        if (!mon.in_lo[mon.ix(c)]) sure_on = 1'b0;
+        if (mon.in_hi[mon.ix(c)]) sure_off = 1'b0;
+      end
+      in_force_reads++;
+      if (sure_on && !st[STATUS_IN_FORCE]) fail($sformatf("STATUS.CREDIT_IN_FORCE reads 0 in cycles %0d..%0d, the credit is in force", t0, t1));
+      if (sure_off && st[STATUS_IN_FORCE]) fail($sformatf("STATUS.CREDIT_IN_FORCE reads 1 in cycles %0d..%0d, the credit is out of force", t0, t1));
+    endtask
+
+    // Budget in mW as a share of the uncapped command power of the last span cycles
+    function int budget_share(longint span, real share);
+      real p = mon.mean_mw(now() - span, now() - 4);
+      int b = int'(share * p);
+      $display("INFO %s uncapped command power %0.1f mW over %0d cycles, budget %0d mW (%0.2f of it)", name, p, span,
+               b, share);
+      return b < 1 ? 1 : b;
+    endfunction
+
     task counters_start();
       reg_read(REG_FORCED_PASSES, forced_start);
       reg_read(REG_THROTTLED_CYCLES, throttled_start);
@@ -699,6 +736,7 @@ package tq_credit_test_pkg;
   // released, and the cap is left for good.
   class test_credit_burst extends tq_credit_test;
     int budget, depth, step = 32;
+    real share;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -706,7 +744,7 @@ package tq_credit_test_pkg;
 
     virtual function void configure();
       super.configure();
-      budget = seed % 2 == 1 ? 1000 : 1400;
+      share = seed % 2 == 1 ? 0.5 : 0.65;
       depth = seed % 2 == 1 ? 16384 : 8000;
     endfunction
 
@@ -720,20 +758,25 @@ package tq_credit_test_pkg;
 
       // exempt, urgent and minimum-share passes stay small against the credit, and the starvation
       // guard is out of reach, so every term of the bound is measured
-      program_credit(2000, 1200, 1400, 40000, 6000, depth, step, budget, budget, budget);
-      mon.u_value = longint'(budget) << 12;
-      mon.entry_lo = longint'(budget) << 12;
-      mon.entry_hi = longint'(budget) << 12;
+      program_credit(2000, 1200, 1400, 40000, 6000, depth, step, 1, 65535, 1);
       reg_write(REG_STARVE_BOUND, 32'hFFFF);
       reg_write(REG_EMER_ACT_LIMIT, 32'd1);
       reg_write(REG_EMER_COL_RATE, {16'd1, 16'd1});
       reg_write(REG_RAMP, {6'd0, 10'd512, 16'd4096});
       reg_commit();
       check_credit_cfg();
-      $display("INFO %s budget=%0d mW (refill %0d per cycle) depth=%0d pJ step=%0d mW per bucket peak=%0d",
-               name, budget, refill_of(longint'(budget) << 12), mon.depth, mon.budget_step, mon.peak());
       traffic(64'd10_000_000);
       wait_cycles(4000);
+
+      // the budget pinned well below the demand
+      budget = budget_share(2048, share);
+      program_credit(2000, 1200, 1400, 40000, 6000, depth, step, budget, budget, budget);
+      mon.u_value = longint'(budget) << 12;
+      mon.entry_lo = longint'(budget) << 12;
+      mon.entry_hi = longint'(budget) << 12;
+      reg_commit();
+      $display("INFO %s budget=%0d mW (refill %0d per cycle) depth=%0d pJ step=%0d mW per bucket peak=%0d",
+               name, budget, refill_of(longint'(budget) << 12), mon.depth, mon.budget_step, mon.peak());
       counters_start();
 
       // entered
@@ -741,6 +784,7 @@ package tq_credit_test_pkg;
       commit_mode(4'h4, entry0);
       wait_cycles(6000);
       check_level(lvl);
+      check_in_force();
       expect_throttled(phase_start, "power cap");
 
       // left, with the credit still in force while the refill ramps
@@ -748,6 +792,7 @@ package tq_credit_test_pkg;
       for (int k = 0; k < 6; k++) begin
         wait_cycles(250);
         check_level(lvl);
+        check_in_force();
       end
 
       // entered again while in force: the credit keeps its level
@@ -774,9 +819,14 @@ package tq_credit_test_pkg;
       // left for good: in force until the ramped refill reaches the peak
       commit_mode(4'h0, exit1);
       at = now();
-      while (now() - at < 20000 && mon.in_hi[mon.ix(now())]) wait_cycles(64);
+      while (now() - at < 20000 && mon.in_hi[mon.ix(now())]) begin
+        wait_cycles(200);
+        check_in_force();
+      end
       if (mon.in_hi[mon.ix(now())]) fail("the credit model never left force after the exit");
       wait_cycles(500);
+      check_in_force();
+      $display("MEASURED %s credit_in_force_reads=%0d", name, in_force_reads);
 
       closed = mon.n_closed_pass;
       reg_read(REG_FORCED_PASSES, forced_end);
@@ -798,23 +848,29 @@ package tq_credit_test_pkg;
                        now_count - throttled_start, now() - from));
     endtask
 
-    // The burst after the release must use the depth, or the depth term was never exercised
+    // The burst after the release must use the depth, or the depth term was never exercised. Every
+    // interval within 400 decisions of the pin edge is searched.
     function void report_burst(longint released_at);
-      tq_energy_terms t;
-      longint best = -(64'sd1 <<< 60), best_b = -1;
+      longint best = -(64'sd1 <<< 60), best_a = -1, best_b = -1;
       longint w = mon.weight_max();
-      for (longint b = released_at; b < released_at + 400; b++) begin
+      longint low = 0, low_at = released_at, run = 0;
+      for (longint b = released_at; b < released_at + 400 && mon.known(b + 1); b++) begin
+        int j = mon.ix(b);
         longint over;
-        if (!mon.known(b + 1)) break;
-        t = mon.terms(released_at, b);
-        over = 16 * (t.energy - t.urgent - t.share - t.exempt) - t.refill;
+        if (run < low) begin
+          low = run;
+          low_at = b;
+        end
+        run += 16 * (mon.e_all[j] - mon.e_urgent[j] - mon.e_share[j] - mon.e_exempt[j]) - mon.r_hi[j];
+        over = run - low + mon.r_hi[j];
         if (over > best) begin
           best = over;
+          best_a = low_at;
           best_b = b;
         end
       end
-      $display("MEASURED %s release_burst overrun=%0.1f pJ over decisions %0d..%0d (D=%0d pJ, 8W=%0d pJ)", name,
-               real'(best) / 16.0, released_at, best_b, mon.depth, 8 * w);
+      $display("MEASURED %s release_burst overrun=%0.1f pJ over decisions %0d..%0d after the pin edge in %0d (D=%0d pJ, 8W=%0d pJ)",
+               name, real'(best) / 16.0, best_a, best_b, released_at, mon.depth, 8 * w);
       if (best < 8 * longint'(mon.depth))
         fail($sformatf("the burst after the emergency release overran the refills by %0.1f pJ only, under half the depth of %0d pJ",
                        real'(best) / 16.0, mon.depth));
@@ -936,7 +992,7 @@ package tq_credit_test_pkg;
   // SAFE_BUDGET, and leaving the power cap raises it to full scale. The energy of every bucket must
   // follow the ramped refill plus the depth.
   class test_credit_e2 extends tq_credit_test;
-    int bmin = 300, bmax = 4000, safe = 1000, step = 16, stale = 256;
+    int bmin, bmax = 4000, safe, step = 16, stale = 256;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -944,12 +1000,12 @@ package tq_credit_test_pkg;
 
     virtual task body();
       longint entry, none_from, none_seen, exit_at, end_safe, end_exit, seen, closed;
-      bit [31:0] est, forced_end, throttled_end;
+      bit [31:0] est, forced_end, throttled_safe, throttled_end;
       start_pwr();
       start_monitor();
 
       // no estimation period completes, so losing the telemetry leaves no source
-      program_credit(2000, 1200, 1400, 40000, 6000, 16384, step, bmin, bmax, safe);
+      program_credit(2000, 1200, 1400, 40000, 6000, 16384, step, 1, bmax, 1);
       reg_write(REG_EST_PERIOD, 32'hF_FFFF);
       reg_write(REG_PT_TIMING, {8'd0, 8'd16, 16'(stale)});
       reg_write(REG_STARVE_BOUND, 32'hFFFF);
@@ -959,17 +1015,24 @@ package tq_credit_test_pkg;
       wait_status("PWR_SRC telemetry", 32'hC, 32'h0, 6000, seen);
       reg_read(REG_EST_POWER, est);
       if (est[15:0] != 0) fail("an estimation period completed, so SRC_NONE cannot be reached");
+      traffic(64'd10_000_000);
+      wait_cycles(3000);
+
+      // BUDGET_MIN and SAFE_BUDGET well below the demand, so both ramps bind
+      bmin = budget_share(2048, 0.25);
+      safe = budget_share(2048, 0.6);
+      program_credit(2000, 1200, 1400, 40000, 6000, 16384, step, bmin, bmax, safe);
+      reg_commit();
 
       // entry from an estimate of 0: the budget starts at BUDGET_MIN
       mon.u_value = longint'(mon.budget_min) << 12;
       mon.entry_lo = longint'(mon.budget_min) << 12;
       mon.entry_hi = longint'(mon.budget_min) << 12;
-      traffic(64'd10_000_000);
-      wait_cycles(3000);
       counters_start();
       commit_mode(4'h4, entry);
       wait_cycles(3000);
       check_budget();
+      check_in_force();
 
       // telemetry lost: SAFE_BUDGET from STALE + 2 cycles after the last strobe
       pwr.telem.enabled = 1'b0;
@@ -986,16 +1049,19 @@ package tq_credit_test_pkg;
       end
       end_safe = now() - 2;
       wait_status("PWR_SRC still none", 32'hC, 32'h8, 100, seen);
+      reg_read(REG_THROTTLED_CYCLES, throttled_safe);
 
       // the power cap left under the same backlog
       commit_mode(4'h0, exit_at);
-      for (int k = 0; k < 60 && mon.in_hi[mon.ix(now())]; k++) begin
+      for (int k = 0; k < 200 && mon.in_hi[mon.ix(now())]; k++) begin
         wait_cycles(150);
         check_budget();
+        check_in_force();
       end
       if (mon.in_hi[mon.ix(now())]) fail("the credit model never left force after the exit");
       end_exit = now() - 2;
       wait_cycles(300);
+      check_in_force();
       reg_read(REG_EST_POWER, est);
       if (est[15:0] != 0) fail("an estimation period completed during the run, so the source was not SRC_NONE throughout");
 
@@ -1005,10 +1071,11 @@ package tq_credit_test_pkg;
       env.stop = 1'b1;
       wait_traffic();
 
-      $display("MEASURED %s forced_passes=%0d throttled_cycles=%0d of %0d", name, forced_end - forced_start,
-               throttled_end - throttled_start, end_exit - entry);
-      if ((throttled_end - throttled_start) * 4 < end_exit - entry)
-        fail("the credit throttled in under a quarter of the cycles, so the backlog was never full");
+      $display("MEASURED %s forced_passes=%0d throttled_cycles=%0d of %0d under the cap and the safe level, %0d after the exit, credit_in_force_reads=%0d",
+               name, forced_end - forced_start, throttled_safe - throttled_start, end_safe - entry,
+               throttled_end - throttled_safe, in_force_reads);
+      if ((throttled_safe - throttled_start) * 2 < end_safe - entry)
+        fail("the credit throttled in under half of the cycles before the exit, so the backlog was never full");
       bucket_table("safe_level", none_from, end_safe, longint'(forced_end - forced_start));
       bucket_table("exit", exit_at, end_exit, longint'(forced_end - forced_start));
       close_bound(longint'(forced_end - forced_start), closed);
