@@ -1,6 +1,7 @@
 # SEEDS OF THE ENERGY CREDIT TESTS
-# credit_burst pins 1000 mW with a depth of 16384 pJ on odd seeds and 1400 mW with 8000 pJ on even
-# seeds; credit_e1 runs STARVE_BOUND 128 on odd seeds and 64 on even seeds
+# credit_burst pins the budget at half the uncapped command power with a depth of 16384 pJ on odd
+# seeds, and at 65 % with 8000 pJ on even seeds. credit_e1 runs STARVE_BOUND 128 on odd seeds and
+# 64 on even seeds.
 TOP_SEEDS_credit_burst := 1 2
 TOP_SEEDS_credit_e1    := 1 2
 TOP_SEEDS_credit_e2    := 1

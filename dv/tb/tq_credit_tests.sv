@@ -10,7 +10,7 @@ package tq_credit_test_pkg;
   localparam longint REFILL_MAX = (64'd1 << EREFILL_W) - 1;
   localparam longint CREDIT_FLOOR = -(64'sd1 <<< (ECREDIT_W - 1));
 
-  // A budget change reaches the refill 3 to 7 cycles later; one more cycle is allowed as margin
+  // A budget change reaches the refill 3 to 7 cycles later, and one more cycle is allowed as margin
   localparam int REFILL_LAG_MIN = 3;
   localparam int REFILL_LAG_MAX = 8;
 
@@ -95,7 +95,7 @@ package tq_credit_test_pkg;
     // PERMIT AT THE PORTS
     longint n_decisions[3];
     longint n_closed_pass;           // throttled-class passes outside U and M with the permit 0
-    longint n_open_left;             // credit-only runs: reads left out with the permit 1
+    longint n_open_left;             // reads left out with the permit 1, in credit-only runs
     bit credit_only;                 // no throttle but the credit can refuse a read
     longint left_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
     bit floor_reached;
@@ -191,7 +191,7 @@ package tq_credit_test_pkg;
     endfunction
 
     // ONE CYCLE
-    // Called after the environment's step of cycle c: the PHY lanes of c carry the decisions of
+    // Called after the environment's step of cycle c. The PHY lanes of c carry the decisions of
     // c - 1, and the model's configuration, timebase and permits are those of cycle c.
     function void step(longint c);
       int i;
@@ -277,7 +277,7 @@ package tq_credit_test_pkg;
       if (i >= 1) bound(c - 1);
     endfunction
 
-    // Energy of the lanes of cycle c, sorted by class for decision c - 1; returns Q in pJ
+    // Energy of the lanes of cycle c, sorted by class for decision c - 1, returned as Q in pJ
     function longint charge(longint c, int i);
       longint total = 0, eu = 0, em = 0, ex = 0;
       longint d = c - 1;
@@ -353,7 +353,7 @@ package tq_credit_test_pkg;
       end
     endfunction
 
-    // Intervals a..b that end with decision b: every cycle from a to b - 1 in force
+    // Intervals a..b that end with decision b, with every cycle from a to b - 1 in force
     function void bound(longint b);
       int j = ix(b);
       longint w = weight_max();
@@ -410,7 +410,7 @@ package tq_credit_test_pkg;
       return margin >= 0;
     endfunction
 
-    // Decisions from a to b, bucket by bucket: the first bucket starts at a
+    // Decisions from a to b, bucket by bucket, the first bucket starting at a
     function void bucket_spans(longint a, longint b, ref longint first[$], ref longint last[$]);
       longint start = a;
       first.delete();
