@@ -548,6 +548,7 @@ package tq_credit_test_pkg;
 
     virtual function void configure();
       inexact();
+      credit_only = 1'b1;
       cfg.density = 4;
       cfg.p_full = 100;
       cfg.p_idle = 0;
@@ -838,6 +839,7 @@ package tq_credit_test_pkg;
                throttled_end - throttled_start);
       close_bound(longint'(forced_end - forced_start), closed);
       report_burst(released_at);
+      check_model();
     endtask
 
     task expect_throttled(longint from, string what);
@@ -961,6 +963,7 @@ package tq_credit_test_pkg;
 
       $display("INFO %s measured from cycle %0d to %0d", name, measure_from, now());
       report(longint'(forced_end - forced_start), closed);
+      check_model();
     endtask
 
     function void report(longint forced, longint closed);
@@ -1079,6 +1082,7 @@ package tq_credit_test_pkg;
       bucket_table("safe_level", none_from, end_safe, longint'(forced_end - forced_start));
       bucket_table("exit", exit_at, end_exit, longint'(forced_end - forced_start));
       close_bound(longint'(forced_end - forced_start), closed);
+      check_model();
     endtask
   endclass
 
