@@ -17,7 +17,7 @@ RED_NAMES := path_random decode_classes transparency act_limits min_share split_
              bw_cap mode_change starve transparency_modes throttle_caps \
              $(REF_NAMES) \
              $(PWR_NAMES) \
-             $(STATS_NAMES) $(THERM_NAMES)
+             $(STATS_NAMES) $(THERM_NAMES) $(CREDIT_NAMES)
 
 RED_TARGETS := $(addprefix test_reduced_,$(RED_NAMES))
 
