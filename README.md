@@ -14,9 +14,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
                  |   scope, stamp)       starvation guard)                        |
                  |                        |  issue bus   ^ permits (registered)   |
                  |                        v              |                        |
-                 |   tq_faw_track   tq_act_budget  tq_cas_limit  tq_ref_guard     |--> hints
-                 |                        ^ limits                                |
-  telemetry ---->|   tq_telem -> tq_cap_loop (PI, combiner) <- tq_energy_est      |
+                 |   tq_faw_track  tq_act_budget  tq_cas_limit  tq_energy_credit  |--> hints
+                 |   tq_ref_guard         ^ limits              ^ refill          |
+  telemetry ---->|   tq_telem -> tq_cap_loop (PI, budget, combiner) <- energy_est |
   emergency ---->|   tq_thermal (emergency qualifier, steps, power-down hints)    |
   APB4 <-------->|   tq_csr (shadow/active registers, sanitizer, timebase)        |
                  |   tq_stats (counters, event log, interrupt causes)            |--> irq
@@ -57,10 +57,19 @@ subchannel, in order, three cycles later. The contract at the ports and register
   accepted sample after reset, a stale timeout or a bad run.
 - Energy estimator from command energies and per-rank background residency, converted to
   milliwatts per estimation period on one shared multiplier.
+- The power cap acts through one energy credit for the channel. Every pass on either subchannel is
+  charged its EW weight, and activates, reads and writes pass only while the credit is not
+  negative (minimum-share activates, urgent, forced and exempt passes go through and are charged).
+  The credit is refilled every cycle by the loop's budget and capped at a programmed depth, so
+  command power follows the budget at one milliwatt per milliwatt whatever the traffic mix.
 - PI power controller once per estimation period on the period mean of the accepted power (held
-  between samples and converted with EST_RECIP on the shared multiplier), with a ramped setpoint,
-  output saturation, bumpless entry and back-calculation on the applied fraction, stepping at once
-  on a source switch. The specification gives the rule that sets KP and KI.
+  between samples and converted with EST_RECIP on the shared multiplier). Its output is a
+  command-power budget between programmed bounds, which ramps up by a programmed step per bucket
+  and down at once, and whose refill keeps the credit in force after the cap is left until it
+  reaches the peak command energy, so no mode change releases the backlog. Entry starts from the
+  estimator's command power of the last period, and the integrator's rise is frozen in a period in
+  which the credit withheld nothing or other throttles withheld more. One gain rule serves every
+  mix, and the specification gives it.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
@@ -89,7 +98,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_ref`, `test_budget`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
