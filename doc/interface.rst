@@ -2765,8 +2765,8 @@ and rank limits in that order, MIN_SHARE, and then the rest. Every rule that cha
 field's clamp flag. Within the rest, a rule that names another field uses that field's sanitized
 value: BUDGET_MAX is taken before BUDGET_MIN and SAFE_BUDGET, RAAIMT before RAAMMT and REF_DEC, and
 each THERM_UP after the one below it. The energy weights have no rule, so the DEPTH rule of
-CREDIT_CFG takes them as written. MIN_SHARE is compared with the smallest of the eight rank limits.
-Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
+CREDIT_CFG takes them as written. MIN_SHARE is compared with the smallest rank limit of the ranks
+present (all eight at the full size). Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
 plus 1" of THERM_UP wraps in 16 bits, so software must keep the thresholds below 0x7FFF.
 
 Rank ``r`` of subchannel ``s`` has the index ``4s + r`` in every build: RANK_ACT_LIMIT\ *4s+r*, clamp
