@@ -2571,7 +2571,9 @@ count from 0. PD_IDLE and MODE are taken from cycle ``n``.
 Reset
 ~~~~~
 
-While ``rst_n`` is low every output is 0. The flops reset to no emergency, every filter history
+While ``rst_n`` is low every output but ``emergency`` is 0. The emergency level comes straight
+from its qualifier flop, so in the first cycle of a reset it can still show the level from before,
+and it reads 0 from the second. Every unit that reads it is in reset in that cycle. The flops reset to no emergency, every filter history
 bit 0, every step 0, no sleep flag and every idle count 0. STATUS.STEP0 and STEP1 read 0 in cycle 1.
 Telemetry reports every DIMM lost after reset, so both steps read SAFE_STEP from cycle 2 until the
 first good sample, and ``step_change`` pulses in cycle 2 for a DIMM whose SAFE_STEP is not 0. An

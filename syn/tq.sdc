@@ -41,19 +41,19 @@ set_input_delay -clock clk -max $reset_max -reference_pin $clock_leaf [get_ports
 # make pnr lays the block out in partitions. A port named through an interface (cfg_if.cfg and
 # the like) joins two partitions. The sending side must deliver by a split point and the
 # receiving side has the rest of the period, so a path across the boundary still fits in one
-# cycle once the partitions join. Unit outputs are registered and split early. The thermal
-# outputs split earliest, because the emergency level enters the gate decision directly and
-# leaves tq_thermal straight from its qualifier flop. The issue bus and the refresh guard's
+# cycle once the partitions join. Unit outputs are registered and split early. The emergency
+# level splits earliest, because it enters the gate decision directly and leaves tq_thermal
+# straight from its qualifier flop. The issue bus and the refresh guard's
 # outputs are decided in the cycle they are used, and the statistics bus carries the APB
 # address, so they split late. A boundary input may change as soon as the clock reaches the
 # reference register, and a boundary output no earlier than that.
 set split_late {issue_out issue_if ref_out ref_if stats_bus}
-set split_earliest {therm_if}
+set split_earliest {therm_if.emergency}
 foreach port [get_ports -quiet *.*] {
   set group [lindex [split [get_full_name $port] .] 0]
   if {$group in $split_late} {
     set split [expr {$split_late_fraction * $clk_period}]
-  } elseif {$group in $split_earliest} {
+  } elseif {[get_full_name $port] in $split_earliest} {
     set split [expr {$split_earliest_fraction * $clk_period}]
   } else {
     set split [expr {$split_fraction * $clk_period}]

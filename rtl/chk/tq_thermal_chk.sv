@@ -134,12 +134,20 @@ module tq_thermal_chk
   end
 
   // RESET
+  // The emergency level is its flop, so it can keep its old value in the first reset cycle.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !emergency && !emergency_rise && step == '0 && step_change == '0 && pd_req == '0)
+    !rst_n |-> !emergency_rise && step == '0 && step_change == '0 && pd_req == '0)
   else begin
     failures++;
     $error("thermal output not 0 in reset");
+  end
+
+  a_reset_emergency :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !emergency)
+  else begin
+    failures++;
+    $error("emergency level still high in the second reset cycle");
   end
 
 endmodule

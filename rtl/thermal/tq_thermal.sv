@@ -60,8 +60,10 @@ module tq_thermal
   );
 
   // OUTPUTS
-  // rst_n also forces them to 0 in the first reset cycle, before the flops have cleared.
-  assign therm_if.emergency      = rst_n && emergency;
+  // rst_n also forces them to 0 in the first reset cycle, before the flops have cleared. The
+  // emergency level is left out and comes straight from its qualifier flop, because it enters the
+  // gate decision early in the cycle and every unit that reads it is in reset then.
+  assign therm_if.emergency      = emergency;
   assign therm_if.emergency_rise = rst_n && emergency_rise;
   assign therm_if.step           = rst_n ? step : '0;
   assign therm_if.step_change    = rst_n ? step_change : '0;

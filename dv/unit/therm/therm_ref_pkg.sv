@@ -140,7 +140,7 @@ package therm_ref_pkg;
     // Outputs of the coming cycle, all 0 while rst_n is low
     function expect_t outputs(bit in_reset);
       expect_t e;
-      e.emergency      = !in_reset && level;
+      e.emergency      = level;  // the qualifier flop, not gated in reset
       e.emergency_rise = !in_reset && rise;
       foreach (step[d]) begin
         e.step[d]        = in_reset ? 0 : step[d];
