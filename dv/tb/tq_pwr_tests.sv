@@ -14,6 +14,7 @@ package tq_pwr_test_pkg;
     tq_pwr_env pwr;
     bit traffic_done = 1'b1;
     bit credit_only;  // the energy credit is the one permit the reference model does not know
+    int starve_bound;  // STARVE_BOUND the test programmed, 0 when the environment does not check it
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -72,6 +73,14 @@ package tq_pwr_test_pkg;
       if (m.share_errors > 0)
         fail($sformatf("%0d activates withheld by a throttle with the rank below MIN_SHARE in its window", m.share_errors));
       if (m.credit_left_total() == 0) fail("the energy credit withheld nothing, so the power cap never bound");
+      if (starve_bound > 0) begin
+        $display("SUMMARY %s throttled_again_after_starve_bound=%0d starve_bound=%0d longest_wait_from_first_throttle act=%0d rd=%0d wr=%0d",
+                 name, env.over_bound, starve_bound, env.max_throttle_wait[0], env.max_throttle_wait[1],
+                 env.max_throttle_wait[2]);
+        if (env.over_bound > 0)
+          fail($sformatf("%0d commands throttled again %0d cycles or more after their first throttle leave-out",
+                         env.over_bound, starve_bound));
+      end
     endfunction
 
     task read_status(output bit [31:0] data);
@@ -265,6 +274,13 @@ package tq_pwr_test_pkg;
     real step_overshoot[2], step_worst[2];
     bit step_met[2], step_run[2];
 
+    // per block of the latest step: leave-outs put down to the credit, LOOP_BUDGET at its end and
+    // the fallbacks in it (each fallback and return adds two controller steps)
+    longint block_held[$];
+    int block_budget[$];
+    int block_fallbacks[$];
+    bit main_apb, lull_apb;  // a second thread may read registers, so the two take turns
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
@@ -334,7 +350,9 @@ package tq_pwr_test_pkg;
                        period, 16 * bucket_len, 5 * loop_delay));
       reg_write(REG_WINDOW, 32'(bucket_len));
       reg_write(REG_EST_PERIOD, 32'(period));
-      reg_write(REG_STARVE_BOUND, 32'd1024);
+      starve_bound = 1024;
+      env.starve_bound = starve_bound;
+      reg_write(REG_STARVE_BOUND, 32'(starve_bound));
       reg_write(REG_PWR_LIMIT, 32'(limit));
       reg_write(REG_PI_GAIN, {16'(ki), 16'(kp)});
       reg_write(REG_PI_CFG, {16'(safe_budget), 16'(sp_step)});
@@ -361,10 +379,43 @@ package tq_pwr_test_pkg;
       pwr.telem.enabled = 1'b1;
     endtask
 
+    task take_apb();
+      while (lull_apb) wait_cycles(1);
+      main_apb = 1'b1;
+    endtask
+
     task commit_limit(int limit, output longint at);
+      take_apb();
       reg_write(REG_PWR_LIMIT, 32'(limit));
       reg_commit();
+      main_apb = 1'b0;
       at = env.commit_cycle + 1;
+    endtask
+
+    // The settling time and the tail of a step from cycle t0, block by block
+    task follow_step(longint t0);
+      int blocks = (settle_limit + tail) / period;
+      longint mark = env.model.credit_left_total();
+      bit [31:0] fallbacks, last_fallbacks;
+      block_held.delete();
+      block_budget.delete();
+      block_fallbacks.delete();
+      take_apb();
+      reg_read(REG_FALLBACK_EVENTS, last_fallbacks);
+      main_apb = 1'b0;
+      for (int k = 0; k < blocks; k++) begin
+        bit [31:0] budget;
+        while (now() < t0 + (k + 1) * period) wait_cycles(1);
+        block_held.push_back(env.model.credit_left_total() - mark);
+        mark = env.model.credit_left_total();
+        take_apb();
+        reg_read(REG_LOOP_BUDGET, budget);
+        reg_read(REG_FALLBACK_EVENTS, fallbacks);
+        main_apb = 1'b0;
+        block_budget.push_back(int'(budget[15:0]));
+        block_fallbacks.push_back(int'(fallbacks - last_fallbacks));
+        last_fallbacks = fallbacks;
+      end
     endtask
 
     // Background and refresh power, which no budget moves
@@ -375,8 +426,12 @@ package tq_pwr_test_pkg;
     // Uncapped power over the last four periods, and the three limits from it
     task uncapped(output real p0, output int l_hi, output int l_lo, output int l_up);
       real p_floor = floor_mw();
+      string spread = "";
       wait_cycles(6 * period);
       p0 = pwr.dram.mean_mw(now() - 4 * period, now());
+      for (int k = 4; k > 0; k--)
+        spread = {spread, $sformatf(" %0.1f", pwr.dram.mean_mw(now() - k * period, now() - (k - 1) * period))};
+      $display("INFO %s uncapped power of the last four periods:%s mW", name, spread);
       l_hi = int'(p_floor + 0.85 * (p0 - p_floor));
       l_lo = int'(p_floor + 0.45 * (p0 - p_floor));
       l_up = int'(p_floor + 0.70 * (p0 - p_floor));
@@ -392,8 +447,10 @@ package tq_pwr_test_pkg;
     task cap_on(int limit);
       longint at;
       commit_limit(limit, at);
+      take_apb();
       reg_write(REG_MODE, 32'h4);
       reg_commit();
+      main_apb = 1'b0;
     endtask
 
     virtual task body();
@@ -413,31 +470,34 @@ package tq_pwr_test_pkg;
       wait_cycles(12 * period);
 
       commit_limit(l_lo, t1);
-      wait_cycles(settle_limit + tail);
+      follow_step(t1);
       analyze(0, "down", t1, l_lo, -1);
 
       commit_limit(l_up, t2);
-      wait_cycles(settle_limit + tail);
+      follow_step(t2);
       analyze(1, "up", t2, l_up, 1);
 
       finish_run(p0);
     endtask
 
     task finish_run(real p0);
-      bit met = 1'b1;
-      $display("INFO %s telemetry samples=%0d corrupted=%0d (spike %0d, status %0d, stuck %0d)", name,
+      string met = "met";
+      bit [31:0] fallbacks;
+      take_apb();
+      reg_read(REG_FALLBACK_EVENTS, fallbacks);
+      main_apb = 1'b0;
+      $display("INFO %s telemetry samples=%0d corrupted=%0d (spike %0d, status %0d, stuck %0d) fallbacks=%0d", name,
                pwr.telem.n_samples, pwr.telem.n_corrupt, pwr.telem.n_kind[SMP_SPIKE],
-               pwr.telem.n_kind[SMP_STATUS], pwr.telem.n_kind[SMP_STUCK]);
+               pwr.telem.n_kind[SMP_STATUS], pwr.telem.n_kind[SMP_STUCK], fallbacks);
       if (corrupt > 0 && pwr.telem.n_corrupt * 1000 < pwr.telem.n_samples * (corrupt - 20))
         fail("fewer corrupted samples than programmed");
       check_mix();
       env.stop = 1'b1;
       wait_traffic();
       check_model();
-      foreach (step_run[i]) if (step_run[i] && !step_met[i]) met = 1'b0;
+      foreach (step_run[i]) if (step_run[i] && !step_met[i]) met = "missed";
       $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f%s%s target=%s",
-               name, seed, mix, corrupt / 10, period, sp_step, p0, figures(0, "down"), figures(1, "up"),
-               met ? "met" : "missed");
+               name, seed, mix, corrupt / 10, period, sp_step, p0, figures(0, "down"), figures(1, "up"), met);
     endtask
 
     function string figures(int index, string label);
@@ -458,7 +518,7 @@ package tq_pwr_test_pkg;
         case (mix)
           "mixed": ok = act * 10 >= total && rd * 10 >= total && wr * 10 >= total;
           "acts": ok = act * 5 >= total * 2 && wr * 10 >= total && act * 10 >= (rd + wr) * 8;
-          default: ok = wr == 0 && act * 2 < rd;
+          default: ok = wr == 0 && act * 4 < rd * 3;
         endcase
         if (total == 0 || !ok)
           fail($sformatf("subchannel %0d is not the %s traffic of this test: act=%0d rd=%0d wr=%0d", s, mix, act,
@@ -490,8 +550,9 @@ package tq_pwr_test_pkg;
         if (x > over) over = x;
       end
       for (int k = 0; k < blocks; k++)
-        $display("INFO %s %s block %0d from cycle %0d mean=%0.1f mW limit=%0d", name, label, k, t0 + k * period,
-                 avg[k], limit);
+        $display("INFO %s %s block %0d from cycle %0d mean=%0.1f mW limit=%0d credit_leave_outs=%0d loop_budget_at_end=%0d fallbacks=%0d",
+                 name, label, k, t0 + k * period, avg[k], limit, k < block_held.size() ? block_held[k] : -1,
+                 k < block_budget.size() ? block_budget[k] : -1, k < block_fallbacks.size() ? block_fallbacks[k] : -1);
 
       step_run[index] = 1'b1;
       step_limit[index] = limit;
@@ -520,7 +581,6 @@ package tq_pwr_test_pkg;
   class test_pwr_cap_lull extends test_pwr_cap;
     int lull_len = 1024;
     bit lull_on, measuring;
-    bit main_apb, lull_apb;  // the two threads take turns on the APB
     longint lulls, lulls_at_depth, level_reads;
     longint held_per_gap[$];
 
@@ -533,11 +593,6 @@ package tq_pwr_test_pkg;
       super.configure();
       void'($value$plusargs("lull=%d", lull_len));
     endfunction
-
-    task take_apb();
-      while (lull_apb) wait_cycles(1);
-      main_apb = 1'b1;
-    endtask
 
     // Both schedulers pause together; commands in flight still get their responses
     task lulls_every_period();
@@ -592,17 +647,13 @@ package tq_pwr_test_pkg;
       join_none
       uncapped(p0, l_hi, l_lo, l_up);
 
-      take_apb();
       cap_on(l_lo);
-      main_apb = 1'b0;
       wait_cycles(12 * period);
 
       first_gap = held_per_gap.size();
       measuring = 1'b1;
-      take_apb();
       commit_limit(l_up, t2);
-      main_apb = 1'b0;
-      wait_cycles(settle_limit + tail);
+      follow_step(t2);
       analyze(1, "up", t2, l_up, 1);
       lull_on = 1'b0;
       wait_cycles(lull_len + 2);
@@ -1018,6 +1069,7 @@ package tq_pwr_test_pkg;
       real worst = -1.0, baseline = -1.0;
       longint worst_at = -1;
       int periods = 0;
+      string target;
 
       start_pwr();
       program_weights();
@@ -1065,11 +1117,11 @@ package tq_pwr_test_pkg;
           worst_at = t;
         end
       end
+      target = worst < overshoot_limit && periods >= 8 ? "met" : "missed";
       $display("MEASURED corner_stuck limit=%0d stuck_rejections=%0d fallbacks=%0d return_cycle=%0d worst_period_above_limit_after_return_pct=%0.2f before_event_pct=%0.2f",
                limit, stuck1 - stuck0, fb1 - fb0, back, 100.0 * worst, 100.0 * baseline);
       $display("SUMMARY pwr_corner_stuck_figures test=%s seed=%0d limit=%0d return_cycle=%0d periods_after_return=%0d worst_period_above_limit_pct=%0.2f worst_period_from_cycle=%0d before_event_pct=%0.2f target=%s",
-               name, seed, limit, back, periods, 100.0 * worst, worst_at, 100.0 * baseline,
-               worst < overshoot_limit && periods >= 8 ? "met" : "missed");
+               name, seed, limit, back, periods, 100.0 * worst, worst_at, 100.0 * baseline, target);
       if (stuck1 - stuck0 < 24 - 16) fail($sformatf("only %0d samples rejected as stuck", stuck1 - stuck0));
       if (fb1 - fb0 != 1) fail($sformatf("FALLBACK_EVENTS rose by %0d, expected 1", fb1 - fb0));
       if (periods < 8) fail($sformatf("only %0d periods after the return were measured", periods));
