@@ -14,9 +14,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
                  |   scope, stamp)       starvation guard)                        |
                  |                        |  issue bus   ^ permits (registered)   |
                  |                        v              |                        |
-                 |   tq_faw_track   tq_act_budget  tq_cas_limit  tq_ref_guard     |--> hints
-                 |                        ^ limits                                |
-  telemetry ---->|   tq_telem -> tq_cap_loop (PI, combiner) <- tq_energy_est      |
+                 |   tq_faw_track  tq_act_budget  tq_cas_limit  tq_energy_credit  |--> hints
+                 |   tq_ref_guard         ^ limits              ^ refill          |
+  telemetry ---->|   tq_telem -> tq_cap_loop (PI, budget, combiner) <- energy_est |
   emergency ---->|   tq_thermal (emergency qualifier, steps, power-down hints)    |
   APB4 <-------->|   tq_csr (shadow/active registers, sanitizer, timebase)        |
                  |   tq_stats (counters, event log, interrupt causes)            |--> irq
@@ -57,10 +57,19 @@ subchannel, in order, three cycles later. The contract at the ports and register
   accepted sample after reset, a stale timeout or a bad run.
 - Energy estimator from command energies and per-rank background residency, converted to
   milliwatts per estimation period on one shared multiplier.
+- The power cap acts through one energy credit for the channel. Every pass on either subchannel is
+  charged its EW weight, and activates, reads and writes pass only while the credit is not
+  negative (minimum-share activates, urgent, forced and exempt passes go through and are charged).
+  The credit is refilled every cycle by the loop's budget and capped at a programmed depth, so
+  command power follows the budget at one milliwatt per milliwatt whatever the traffic mix.
 - PI power controller once per estimation period on the period mean of the accepted power (held
-  between samples and converted with EST_RECIP on the shared multiplier), with a ramped setpoint,
-  output saturation, bumpless entry and back-calculation on the applied fraction, stepping at once
-  on a source switch. The specification gives the rule that sets KP and KI.
+  between samples and converted with EST_RECIP on the shared multiplier). Its output is a
+  command-power budget between programmed bounds, which ramps up by a programmed step per bucket
+  and down at once, and whose refill keeps the credit in force after the cap is left until it
+  reaches the peak command energy, so no mode change releases the backlog. Entry starts from the
+  estimator's command power of the last period, and the integrator's rise is frozen in a period in
+  which the credit withheld nothing or other throttles withheld more. One gain rule serves every
+  mix, and the specification gives it.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
@@ -89,7 +98,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_ref`, `test_budget`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
@@ -98,7 +107,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make model` | rumur model check of the offer and replay rule | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
-| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; one top-level test (`path_random`, seed 1) on the netlist at the reduced sizes | no |
+| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; two top-level tests on the netlist at the reduced sizes, `path_random` (nothing throttled) and `throttle_caps` (static budget and bandwidth cap binding), seed 1 each; `make gate_top_rtl` runs the same two on the RTL | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
 bitwuzla, OpenSTA, Icarus Verilog for `gate_x`, Python 3 with NumPy, SciPy 1.18.1 from PyPI
@@ -123,17 +132,13 @@ if it starts to pass.
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
-| One top-level test on the netlist | passes | `path_random` seed 1 passed on the same netlist, 12,695 cycles compared. That run throttled nothing, so the netlist test covers the pass-through and hint paths only | `make gate_top` |
+| Top-level tests on the netlist | pass | on the same netlist `path_random` seed 1 passed with 12,695 cycles compared and nothing throttled, and `throttle_caps` seed 1 passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes, the same counts as on the RTL | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, all 648 test-plan bins, from the 82 passing top-level runs | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 1 to 2), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks; 129 s on two cores (faw 60 s, order 31 s, refresh guard 7 s, refresh gate 25 s) | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 36 rows: 33 killed, 1 survivor proved equivalent by eqy (M019), 2 waived with their reasons (M030, M036) | `make mutants-ci` |
