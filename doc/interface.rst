@@ -385,7 +385,8 @@ fails gives the outcome. A candidate is eligible when it passes all of them.
      - An activate to a bank at RAAMMT.
    * - ``THROTTLE``
      - A throttled candidate (see below) that a throttle does not permit, unless the starvation guard
-       forces it.
+       forces it. The throttles are the activate budget, the read and write credits, the energy
+       credit and, while the qualified emergency level is high, the emergency permits.
    * - ``PASS``, ``PASS_FORCED``
      - Passed. ``PASS_FORCED`` marks a pass that only the starvation guard allowed.
 
@@ -399,26 +400,54 @@ management, precharge of every kind, ``MODE``, ``PDE``, ``SRE``, ``EXIT`` and ``
 While a rank is urgent (``ref_if.col_exempt``, the same flop as ``hint_urgent_o``), its reads and
 writes are exempt too. The pull-in request exempts nothing. Exempt, forced and minimum-share
 commands are still charged to the budgets and credits. A credit goes into debt for them and repays
-it at its rate, and an activate window keeps every activate until its bucket drops out.
+it at its rate, and an activate window keeps every activate until its bucket drops out. The energy
+credit is charged with the weight of every pass, whatever its class (see `Energy credit
+(tq_energy_credit)`_).
 
 The throttle permits are registered in the cycle before the decision. ``n`` below counts the
 activates (or reads, or writes) of the subchannel that passed earlier in the same offer, exempt and
 forced ones included, plus one for the candidate itself.
 
 - An activate is permitted when ``min_share_ok`` of its rank is set, or when ``rank_ok`` of its
-  rank is set, ``subch_allow >= n`` and ``chan_allow >= n``.
-- A read is permitted when ``rd_allow >= n``, and a write when ``wr_allow >= n``.
+  rank is set, ``subch_allow >= n``, ``chan_allow >= n`` and the energy credit permit
+  ``ecredit_if.permit`` is 1.
+- A read is permitted when ``rd_allow >= n`` and the energy credit permit is 1, and a write when
+  ``wr_allow >= n`` and the energy credit permit is 1.
 - While the qualified emergency level is high, the emergency permits must also hold:
   ``emer_rank_ok`` for an activate (even under the minimum share), ``emer_rd_allow >= n`` for a read
   and ``emer_wr_allow >= n`` for a write. Emergency therefore only tightens, and it acts from the
   first decision after qualification.
 
+The energy credit permit is one bit for the whole channel. An activate under its minimum share
+ignores it, as it ignores the subchannel and channel headroom, and exempt and forced candidates pass
+over it as over any other throttle. A leave-out for a closed energy credit is an ordinary throttle
+leave-out: it gets ``THROTTLE``, is counted in WITHHELD and in the throttled cycles, stalls its rank
+for the refresh guard, starts the starvation age of its bank and is logged like any other.
+
+For the anti-windup of the power loop the gate sorts its throttle leave-outs on ``issue_if``. Both
+bits can be set for one candidate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Output
+     - Set for candidate ``c`` of subchannel ``s`` when
+   * - ``credit_out[s][c]``
+     - The outcome is ``THROTTLE``, the energy credit permit is 0 and the credit applies to the
+       candidate (a read, a write, or an activate whose rank has ``min_share_ok`` clear).
+   * - ``other_out[s][c]``
+     - The outcome is ``THROTTLE`` and the candidate would still be refused with the energy credit
+       permit at 1. That is, the activate budget, the read or write credit or, in emergency, an
+       emergency permit refuses it on its own, with the same ``n``.
+
 Passes beyond the caps
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A throttle holds its kind of pass to its limit except for three classes of pass, which the
-testbench can tell apart at the ports. A pass leaves the decision in cycle ``u`` and is on the PHY
-lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
+testbench can tell apart at the ports. The energy credit also charges the exempt classes, which no
+throttle holds back, so its bound has a fourth class. A pass leaves the decision in cycle ``u`` and
+is on the PHY lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +468,10 @@ lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
    * - Minimum share ``M``
      - An activate of rank ``r`` that is one of the first MIN_SHARE activates of ``r`` in the window.
      - At most MIN_SHARE per rank per window (the largest MIN_SHARE in force during it).
+   * - Exempt class ``X``
+     - A pass of any class other than ``ACT``, ``RD`` and ``WR``. Of these only ``REF_AB`` and
+       ``REF_SB`` have an energy weight.
+     - Set by the scheduler and the refresh guard, not by a throttle.
 
 Every other pass of a throttled class is one the throttle permitted, and no charge is ever dropped.
 The following then holds for every interval and every throttle. An interval ends after cycle ``b``,
@@ -454,9 +487,35 @@ and its count includes the passes of cycles ``a`` to ``b``.
   it) are at most ``L + M + F``. ``L`` is the largest limit of that scope in force during the
   window, ``M`` and ``F`` count the activates of the scope in the window, and ``M`` is the sum over
   its ranks. A rank's own count also obeys ``max(L, MIN_SHARE) + F``.
+- The energy of the passes of cycles ``a`` to ``b``, when ``ecredit_if.in_force`` is 1 in every
+  cycle from ``a`` to ``b - 1``, is at most
+
+  .. math::
+
+     E \le D + \frac{1}{16} \sum_{t=a}^{b-1} \mathrm{refill}(t) + 8 W + E_U + E_F + E_M + E_X
+
+  in pJ. The energy of a pass is the weight of its class (see `Energy credit
+  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is CREDIT_CFG.DEPTH in force
+  in cycle ``a - 1``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
+  of tq_cap_loop), ``W`` is the largest of EW_CMD0.ACT, EW_CMD0.RD and EW_CMD1.WR in force from
+  ``a`` to ``b``, and ``E_U``, ``E_F``, ``E_M`` and ``E_X`` are the energies of the passes of each
+  class in the interval, all four subchannel lanes together.
+
+The energy bound follows from the update of the credit. Let ``v`` be the last cycle of the interval
+in which the permit is 1. The credit is at most ``16 D`` in cycle ``a``, every update from ``a`` to
+``v - 1`` adds the refill and takes 16 times the energy of the cycle before it, and the permit of
+cycle ``v`` is 1 only if the credit is not negative in cycle ``v``. So the energy of cycles ``a - 1``
+to ``v - 2`` is at most ``D`` plus the refills of cycles ``a`` to ``v - 1`` over 16. Cycles
+``v - 1`` and ``v`` add at most four passes each of a throttled class outside ``U``, ``F`` and ``M``,
+which is the ``8 W`` term (the charge arrives one cycle late and the permit is registered). Every pass
+after ``v`` went through a closed permit, so it belongs to ``U``, ``F``, ``M`` or ``X``. When no
+cycle of the interval has the permit at 1, every pass belongs to one of them.
 
 The credit bound assumes that no credit reached its saturation value (see `Read and write
 credits (tq_cas_limit)`_), which takes a debt of 32,768 commands and is flagged by the bound checker.
+In the same way the energy bound assumes that the energy credit is not at its saturation value
+``-2^27`` in any cycle from ``a + 1`` to ``b`` (a debt of 8,388,608 pJ, also flagged by the bound
+checker).
 The first three offers after reset are left out whole, so the reset value of a credit never lets a
 command through before the first update.
 
@@ -1208,24 +1267,199 @@ registered credit, the rate, the depth and the lower limit. The lower limit is s
 registered emergency level ahead of the compare. The issue bus only selects one of the three, so
 neither the wider credit nor the emergency floor adds to the decision loop.
 
-Power loop and limit combiner (tq_cap_loop)
--------------------------------------------
+Energy credit (tq_energy_credit)
+--------------------------------
 
-tq_cap_loop turns the enabled limit sources into the activate limits and column rates that
-tq_act_budget and tq_cas_limit enforce. It contains three parts:
+tq_energy_credit keeps one energy credit for the channel. Every pass is charged with the energy
+weight of its class, the power loop refills the credit every cycle by its applied budget, and the
+gate may pass activates, reads and writes over a throttle only while the credit is not negative.
+The unit is placed in tq_decide next to the other permit units.
+
+Energies are in pJ. The credit and its refill are in units of 1/16 pJ (4 fraction bits). One cycle
+is 3.125 ns, so a refill of 50 per cycle (3.125 pJ) is 1 mW.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``issue_if.lane``
+     - in
+     - Passes of the cycle (``valid`` and ``cls`` of the four lanes)
+   * - ``issue_if.credit_out``, ``issue_if.other_out``
+     - in
+     - Throttle leave-outs of the cycle, sorted by the gate (see `Exempt and throttled classes`_)
+   * - ``ecredit_if.in_force``
+     - in
+     - 1 while the credit applies, from a flop of tq_cap_loop (see `Credit in force`_).
+       STATUS.CREDIT_IN_FORCE.
+   * - ``ecredit_if.refill``
+     - in
+     - Refill per cycle, 22 bits unsigned, 1/16 pJ, from a flop of tq_cap_loop (see `Refill
+       conversion`_)
+   * - ``ecredit_if.permit``
+     - out
+     - Credit permit of the gate, a flop
+   * - ``ecredit_if.level``
+     - out
+     - The credit ``C``, 28 bits signed, 1/16 pJ, a flop. CREDIT_LEVEL reads ``level >>> 4``.
+   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+     - out
+     - Numbers of ``credit_out`` and ``other_out`` bits set in the cycle before, 0 to 8, flops
+
+The unit reads CREDIT_CFG.DEPTH and the weights from the active registers in the cycle they are
+used. MODE is not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Class on a lane
+     - Weight in pJ
+   * - ``ACT``
+     - EW_CMD0.ACT
+   * - ``RD``
+     - EW_CMD0.RD
+   * - ``WR``
+     - EW_CMD1.WR
+   * - ``REF_AB``
+     - EW_REF.AB
+   * - ``REF_SB``
+     - EW_REF.SB
+   * - any other class
+     - 0
+
+These are the command weights of the energy estimator.
+
+Credit
+~~~~~~
+
+At the end of cycle ``t`` the unit registers the weight of each of the four lanes of the issue bus
+in cycle ``t``, 0 for a lane that is not valid. ``Q`` in cycle ``t + 1`` is the sum of the four, the
+energy of the passes of cycle ``t``. Every pass counts, exempt, forced, urgent and minimum-share
+passes included, and no charge is ever dropped.
+
+The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
+``in_force``, all as they are in cycle ``t``:
+
+.. math::
+
+   C(t+1) = \begin{cases}
+     0 & \text{if } \mathrm{in\_force}(t) = 0 \\
+     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
+       & \text{otherwise}
+   \end{cases}
+
+The charge of the passes of cycle ``t`` thus enters the credit at the end of cycle ``t + 1``. A debt
+is kept in full. A lowered depth brings the credit down to the new cap in the first update that
+sees it, and a raised depth lets it fill at the refill, with nothing added at once. While the
+credit is not in force it is held at zero, so the first update after ``in_force`` rises starts from
+zero.
+
+The lower limit ``-2^27`` (a debt of 8,388,608 pJ) is a saturation value, not a floor the bound of
+`Passes beyond the caps`_ relies on. It is reached only when exempt, forced, urgent and
+minimum-share passes outrun the refill by that much. Charges beyond it are lost, and the bound
+checker flags a credit at the limit.
+
+Permit
+~~~~~~
+
+The permit is registered at the end of cycle ``t`` and used by the gate in cycle ``t + 1``:
+
+.. math::
+
+   \mathrm{permit}(t+1) = \lnot\,\mathrm{in\_force}(t) \lor C(t+1) \ge 0
+
+The passes of cycle ``t`` are first seen by the permit of cycle ``t + 2``. One permit of 1 lets the
+gate pass up to four throttled commands, so the credit can fall below zero by up to two cycles of
+the heaviest passes beyond what the exempt and forced passes take.
+
+Withhold counts
+~~~~~~~~~~~~~~~
+
+``credit_held`` in cycle ``t + 1`` is the number of ``issue_if.credit_out`` bits set in cycle ``t``
+over both subchannels, and ``other_held`` the same for ``issue_if.other_out``. The power loop sums
+them over each estimation period.
+
+Reset
+~~~~~
+
+Reset is synchronous. The credit, the lane weight registers and both counts reset to 0. The permit
+flop resets to 0 too, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves
+out offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in
+the loop, so the permit is 1 from the second cycle until the credit is put in force.
+
+Ranges
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Value
+     - Width
+     - Range
+   * - Lane weight
+     - 16 bits, pJ
+     - 0 to 65,535
+   * - ``Q``
+     - 18 bits, pJ
+     - 0 to 262,140
+   * - ``refill``
+     - 22 bits, 1/16 pJ
+     - 0 to 4,194,303
+   * - ``C``
+     - 28 bits signed, 1/16 pJ
+     - ``-2^27`` to ``16 D``, at most 16,777,200
+   * - ``credit_held``, ``other_held``
+     - 4 bits
+     - 0 to 8
+
+The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 Q(t)`` never wraps before it is
+limited.
+
+Timing
+~~~~~~
+
+Only the weight select of each lane follows the issue bus before the lane weight flops, so the
+energy credit adds no adder to the decision-to-permit loop. The four weights are added in the next
+cycle, where they start from flops and the refill arrives later from the loop partition. The update
+reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The sum and
+the same sum less the cap are formed side by side, so the cap compare needs no second carry chain
+after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
+covers.
+
+Power loop and limit combiner (tq_cap_loop)
+--------------------------------------------
+
+tq_cap_loop holds the power cap and the limits of the other sources. The power cap is a budget of
+command power in milliwatts, which the unit converts into the refill of the channel energy credit
+in tq_decide. Every activate, read and write is charged to that credit, so command power follows
+the budget at about one milliwatt per milliwatt whatever the traffic mix.
+The unit contains these parts:
 
 - the PI controller (tq_cap_pi), which steps once per estimation period on the mean power of the
-  period and produces a requested loop fraction;
+  period and produces the requested budget;
 - the period mean (tq_cap_mean), which adds up the accepted telemetry power over each estimation
   period and converts the total into milliwatts;
-- the limit combiner (tq_cap_combine), which ramps the requested fraction into the applied fraction,
-  scales the ceilings by it, takes the minimum over the enabled sources and ramps every limit;
-- one shared tq_mult, used by both.
+- the applied budget (tq_cap_budget), which ramps the request into the applied budget, converts
+  it into the credit refill and decides whether the credit is in force;
+- the limit combiner (tq_cap_combine), which takes the minimum over the static, bandwidth and
+  thermal sources, ramps every limit and applies the emergency clamp;
+- one shared tq_mult, used by the controller, the period mean and the refill conversion.
 
 Cycles are numbered as in the rest of the specification. A value "in cycle ``t``" is the value a
 flop holds during cycle ``t``, and ``X(t+1) = f(...(t))`` means the flop is loaded at the end of
-cycle ``t``. Fractions are unsigned 16-bit numbers where 65536 would be 1.0, so 0xFFFF is full
-scale.
+cycle ``t``. The budget is kept with 12 extra fraction bits, in units of 2^-12 mW, so 0xFFFF000 is
+65535 mW. ``MODE2`` below is MODE bit 2 of the active set. ``clip(x, lo, hi)`` is ``lo`` when
+``x < lo``, otherwise ``hi`` when ``x > hi``, otherwise ``x``.
+
+Every output of the unit comes straight from a flop.
 
 Interfaces
 ~~~~~~~~~~
@@ -1248,16 +1482,32 @@ Interfaces
    * - ``energy_if.est_valid``, ``energy_if.est_mw``
      - in
      - Period estimate pulse and the estimated power of the last completed period.
+   * - ``energy_if.est_cmd_mw``
+     - in
+     - Command part of the estimate, used at entry only.
    * - ``therm_if.emergency``, ``therm_if.step``
      - in
      - Qualified emergency level and the thermal step of each DIMM.
+   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+     - in
+     - Throttle leave-outs of one cycle with the credit closed, and those that another throttle
+       refused, as counted by the credit (0 to 8 each).
    * - ``limit_if.*``
      - out
      - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
-       and 2 write rates. Each comes straight from a flop.
-   * - ``loop_if.frac``
+       and 2 write rates.
+   * - ``ecredit_if.refill``
      - out
-     - Applied fraction, ``A >> 12`` (see below). LOOP_FRAC.
+     - Credit refill per cycle in 1/16 pJ, 22 bits (see `Refill conversion`_).
+   * - ``ecredit_if.in_force``
+     - out
+     - The credit applies (see `Credit in force`_).
+   * - ``loop_if.budget``
+     - out
+     - Applied budget in mW, ``A >> 12``. LOOP_BUDGET.
+   * - ``loop_if.in_force``
+     - out
+     - The same flop as ``ecredit_if.in_force``. STATUS.CREDIT_IN_FORCE.
    * - ``loop_if.safe``
      - out
      - 1 while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE``. STATUS.LOOP_SAFE.
@@ -1267,8 +1517,9 @@ Interfaces
 
 Register fields read by the unit are MODE, BUCKET_LEN, the rank, subchannel and channel activate
 limits, RD_CAP and WR_CAP rates, RAMP, EMER_ACT_LIMIT, EMER_COL_RATE, THERM_ACT_LIMIT,
-THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG, PI_LIMITS and EST_RECIP. All of them are taken from the active
-set in the cycle they are used.
+THERM_COL_RATE, PWR_LIMIT, PI_GAIN, PI_CFG, PI_LIMITS, CREDIT_CFG.BUDGET_STEP, EW_CMD0.ACT,
+EW_CMD0.RD, EW_CMD1.WR and EST_RECIP. All of them are taken from the active set in the cycle they
+are used.
 
 Ceilings
 ~~~~~~~~
@@ -1282,7 +1533,8 @@ Limit sources
 ~~~~~~~~~~~~~
 
 Every limit is the minimum of its ceiling and the values of the enabled sources. A source that is
-not enabled contributes nothing, so with MODE at 0 every target equals its ceiling.
+not enabled contributes nothing, so with MODE at 0 every target equals its ceiling. The power cap
+(MODE bit 2) sets no limit. It acts only through the energy credit.
 
 .. list-table::
    :header-rows: 1
@@ -1300,10 +1552,6 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
      - none
      - none
      - ``rd_rate[s]``, ``wr_rate[s]``
-   * - 2 power cap
-     - ``S_rank``
-     - ``S_subch``, ``S_chan``
-     - ``S_rate``, for both kinds
    * - 3 thermal
      - ``TA(d)`` with ``d = r / 2``
      - none
@@ -1312,10 +1560,7 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
 ``TA(d)`` is THERM_ACT_LIMIT[k-1] when the step ``k`` of DIMM ``d`` is 1 or more, and no limit when
 it is 0. A step above 4 is taken as 4. ``TR(d)`` is the read (or write) rate of THERM_COL_RATE[k-1]
 under the same rule. The rate of a subchannel takes both DIMMs because a subchannel holds ranks of
-both.
-
-Power-cap values come from the scale buffer described under `Scaling`_. The target of cycle ``t``
-is registered:
+both. The target of cycle ``t`` is registered:
 
 .. math::
 
@@ -1354,7 +1599,7 @@ after a commit) is in ``T`` in cycle ``t+1`` and on ``limit_if`` in cycle ``t+2`
 cycle ``c`` makes the new active values visible in ``c+1``, so its tightening reaches ``limit_if``
 in cycle ``c+3``. The emergency clamp acts one cycle after the level, so a release ramps up from the
 emergency values. The gate's own emergency permits act on the level directly and are not delayed by
-this.
+this. The budget has no emergency value.
 
 Note that a commit that raises BUCKET_LEN raises the ceilings, and limits sitting at the old ceiling
 then ramp to the new one like any other loosening limit.
@@ -1362,64 +1607,73 @@ then ramp to the new one like any other loosening limit.
 After reset every limit is at its ceiling for the reset BUCKET_LEN (1024, 2048 and 4096 activates,
 and 512 for the rates).
 
-Applied fraction
-~~~~~~~~~~~~~~~~
+Applied budget
+~~~~~~~~~~~~~~
 
-The applied fraction ``A`` is kept with 12 extra fraction bits (a 28-bit value, ``A = 0xFFFF000`` at
-full scale), and ``loop_if.frac = A >> 12``. It follows the request ``R`` of the controller:
+The applied budget ``A`` is a 28-bit flop in units of 2^-12 mW, and ``loop_if.budget = A >> 12``.
+It follows the request ``R`` of cycle ``t``:
 
-- ``R = 0xFFFF << 12`` while MODE bit 2 is clear;
-- ``R = SAFE_FRAC << 12`` while MODE bit 2 is set and ``pwr_src`` is ``SRC_NONE`` (both in the
-  current cycle);
+- ``R = 0xFFFF000`` (full scale) while ``MODE2`` is 0;
+- ``R = SAFE_BUDGET << 12`` while ``MODE2`` is 1 and ``pwr_src`` is ``SRC_NONE``;
 - otherwise ``R`` is the controller output ``U`` (see `PI controller`_).
 
 In cycle ``t``:
 
-- if ``R(t) <= A(t)``, then ``A(t+1) = R(t)``;
-- otherwise, in a ``bucket_end`` cycle in which ``H(t)`` is 1,
-  ``A(t+1) = min(R(t), A(t) + (RATE_STEP << 19))``;
+- in an entry cycle (see `Entry, safe level and reset`_), ``A(t+1) = min(A(t), B_E(t) << 12)``;
+- otherwise, if ``R(t) <= A(t)``, then ``A(t+1) = R(t)``;
+- otherwise, in a ``bucket_end`` cycle, ``A(t+1) = min(R(t), A(t) + (BUDGET_STEP << 12))``, with
+  CREDIT_CFG.BUDGET_STEP of cycle ``t``;
 - otherwise ``A`` holds.
 
-The step ``RATE_STEP << 19`` is RAMP.RATE_STEP in fraction units, so the scaled rates rise by
-exactly RATE_STEP per fraction step. ``H(t)`` is 1 while MODE bit 2 is clear. While it is set,
-``H(t)`` is 1 when the power cap holds at least one limit, that is when MODE bit 2 was also set in
-cycle ``t-1`` and for some limit ``i``
+So the budget falls at once and rises by at most BUDGET_STEP mW per bucket. ``A`` never exceeds
+0xFFFF000. It resets to 0xFFFF000.
 
-- ``T_i(t)`` equals the power-cap value that went into it (ties with another source count), and
-- ``therm_if.emergency`` is 0 in cycle ``t``, or that power-cap value is at most the limit's
-  emergency value.
+Refill conversion
+~~~~~~~~~~~~~~~~~
 
-So while every limit is held below the power cap by another source or by the emergency clamp, the
-applied fraction does not rise, and the controller, which works on ``A``, cannot wind up. With MODE
-bit 2 the only bit set and no emergency, ``H`` is 1 in every cycle after the first with the bit set.
-
-``A`` resets to 0xFFFF000.
-
-Scaling
-~~~~~~~
-
-The power-cap values come from one multiply of the window length by the 16-bit applied fraction
-``f = A >> 12``, on the shared multiplier:
+The credit is refilled in every cycle by the budget's energy per cycle. One milliwatt is 3.125 pJ
+per controller cycle, and the refill is counted in 1/16 pJ, so
 
 .. math::
 
-   Q = W \cdot f,\quad S_{rank} = \max(1, \lceil Q / 2^{16} \rceil),\quad
-   S_{subch} = \max(1, \lceil Q / 2^{15} \rceil),\quad S_{chan} = \max(1, \lceil Q / 2^{14} \rceil)
+   \mathit{refill} = \min(2^{22} - 1,\ \lfloor A \cdot 25 / 2^{11} \rfloor)
 
-and ``S_rate = max(1, ceil(f / 128))`` from the same ``f``. At ``f = 0xFFFF`` every value equals its
-ceiling exactly.
+which is at most 3,276,750 for ``A = 0xFFFF000``, so the saturation never acts. The product is
+formed on the shared multiplier. The unit remembers ``AC``, the ``A`` of its last conversion. A
+conversion is issued in cycle ``t`` when ``A(t)`` differs from ``AC(t)`` and the controller issues
+no gain pass and no mean pass in cycle ``t`` (the controller has priority). Then ``AC(t+1) = A(t)``
+and the refill register takes the conversion of ``A(t)`` at the end of cycle ``t+2``, so
+``ecredit_if.refill`` shows it from ``t+3``. The refill register changes in no other cycle.
 
-The combiner remembers the ``f`` and BUCKET_LEN of its last multiply. A scale multiply is issued in
-cycle ``t`` when either differs from ``f(t)`` or BUCKET_LEN in cycle ``t`` and the controller does
-not issue in that cycle (the controller has priority, for its gain passes and its mean passes
-alike). Its product is back in ``t+2`` and the buffer holds the four new values (with ``f`` for
-``S_rate``) from ``t+3``. A fraction change visible in cycle ``a`` therefore reaches ``T`` in
-``a+4`` and, when it tightens, ``limit_if`` in ``a+5``, or up to four cycles later when the
-controller holds the multiplier (two mean passes followed by the two gain passes of a step that a
-source switch started). Multiplies run only when the fraction
-or the window changes, at most once per loop update plus once per bucket while ``A`` ramps. After
-reset the buffer holds the full-scale values of the reset BUCKET_LEN and the remembered values match
-them, so no multiply is issued until ``A`` or BUCKET_LEN changes.
+A budget change visible in cycle ``a`` therefore reaches ``ecredit_if.refill`` in ``a+3``, or up to
+four cycles later when the controller holds the multiplier (two mean passes followed by the two
+gain passes of a step that a source switch started). Conversions run only when ``A`` changes, that
+is at a loop update, at entry, at the safe level and once per bucket while ``A`` ramps. After reset ``AC`` is 0xFFFF000
+and the refill is 3,276,750, so no conversion is issued until ``A`` changes.
+
+Credit in force
+~~~~~~~~~~~~~~~
+
+The credit applies while the power cap is on, and after the cap is left until the ramped refill
+reaches the physical peak of command energy. With
+
+.. math::
+
+   \mathit{PEAK}(t) = \min(3276750,\ 64 \cdot \max(\mathrm{EW\_CMD0.ACT}, \mathrm{EW\_CMD0.RD},
+   \mathrm{EW\_CMD1.WR}))
+
+in 1/16 pJ (four passes of the heaviest throttled class per cycle, at most the full-scale refill),
+the flop is
+
+.. math::
+
+   \mathit{in\_force}(t+1) = \mathit{MODE2}(t) \lor (\mathit{in\_force}(t) \land
+   \mathit{refill}(t) < \mathit{PEAK}(t))
+
+and it resets to 0. It drives ``ecredit_if.in_force`` and ``loop_if.in_force``. After an exit the
+backlog of withheld commands is therefore released at the budget ramp, never at once. With a
+weight of 51,200 pJ or more the credit leaves force only when the applied budget reaches full
+scale.
 
 Period mean
 ~~~~~~~~~~~
@@ -1476,36 +1730,50 @@ A flag ``V`` says that ``MP`` may be used:
 ``V`` resets to 0. With the estimator's ``est_valid`` in ``m+11``, the step of a whole period with
 no switch after it finds ``MP`` and ``V = 1`` five cycles before it starts.
 
+Withhold counts
+~~~~~~~~~~~~~~~
+
+Over every estimation period the unit adds up the two counts of ``ecredit_if``, in the same
+periods as the mean. With ``CH`` and ``OH`` 24-bit sums that saturate at 2^24 - 1, in cycle ``t``:
+
+- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))``, ``WO(t+1)`` the
+  same with ``OH`` and ``other_held``, and ``CH(t+1) = OH(t+1) = 0``;
+- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and the same for ``OH``, and ``WC``
+  and ``WO`` hold.
+
+All four reset to 0. ``WC`` and ``WO`` are the counts of the last completed period. They run in
+every mode and are not cleared by a source switch or a commit.
+
 PI controller
 ~~~~~~~~~~~~~
 
 The controller keeps a setpoint ``SP`` (16 bits, milliwatts), an output ``U`` (28 bits, the same
 units as ``A``) and the last proportional term ``P'``. All arithmetic is exact integer arithmetic in
-units of 2^-12 fraction LSB, so no rounding takes place before ``loop_if.frac`` takes ``A >> 12``.
+units of 2^-12 mW, so no rounding takes place before ``loop_if.budget`` takes ``A >> 12``.
 
 Trigger
 ^^^^^^^
 
-A step starts in cycle ``s`` when MODE bit 2 is set and one of these holds:
+A step starts in cycle ``s`` when ``MODE2`` is 1 and one of these holds:
 
 - ``telem_if.src_switch`` is 1. Any step in progress is dropped, its products are ignored and it
   gives no update pulse.
 - ``energy_if.est_valid`` is 1, or an earlier ``est_valid`` is pending, and no step is in progress.
   An ``est_valid`` that arrives during a step is kept pending until a step starts, and a pulse in
   the cycle a step starts is taken by that step. Several pending pulses give one step, and pulses
-  while MODE bit 2 is clear are dropped.
+  while ``MODE2`` is 0 are dropped.
 
 A step is in progress in cycles ``s+1`` to ``s+6``, so the next step can start in ``s+7``. A step
-in progress is also dropped, with no update pulse, in a cycle in which MODE bit 2 is clear.
+in progress is also dropped, with no update pulse, in a cycle in which ``MODE2`` is 0.
 
 Step
 ^^^^
 
-The source ``pwr_src`` and the measurement ``M`` are sampled in cycle ``s``. ``M`` is the period
-mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is 0, all in cycle
-``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last completed period.
-Then, with ``L``
-PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
+The source ``pwr_src``, the measurement ``M`` and the freeze flag ``F`` are sampled in cycle ``s``.
+``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
+0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
+completed period. ``F`` is 1 when ``WC(s) = 0`` or ``WO(s) > WC(s)``. Then, with ``L`` PWR_LIMIT
+and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
    :header-rows: 1
@@ -1516,54 +1784,84 @@ PWR_LIMIT and ``D`` SETPOINT_STEP in cycle ``s``:
    * - ``s``
      - ``SP1 = min(L, SP + D)`` when ``SP < L``, ``max(L, SP - D)`` when ``SP > L``, else ``SP``.
    * - ``s+1``
-     - ``E = SP1 - M``, a signed number from -65534 to 65535.
+     - ``E = SP1 - M``, a signed number from -65535 to 65535.
    * - ``s+2``, ``s+3``
      - Multiplies ``KP * |E|`` and ``KI * |E|`` issued, with PI_GAIN of the issue cycle. No issue
        takes place in a cycle in which the step is dropped.
    * - ``s+4``
      - ``P = sign(E) * KP * |E|``.
    * - ``s+5``
-     - ``I = A(s+5) - P' + sign(E) * KI * |E|``.
+     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``F`` is 1 and ``K > 0``.
+       ``I = A(s+5) - P' + K``.
    * - ``s+6``
-     - ``U = min(FRAC_MAX << 12, max(FRAC_MIN << 12, I + P))``, ``P' = P`` and ``SP = SP1``.
+     - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``.
    * - ``s+8``
-     - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a tightening step shows in
-       ``loop_if.frac`` in this cycle.
+     - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a step that lowers the budget shows in
+       ``loop_if.budget`` in this cycle.
 
 For a step whose source is ``SRC_NONE`` nothing is multiplied and only ``SP = SP1`` is written
-in ``s+6``. Every intermediate fits without saturation: ``|P|`` and the integral term are below
-2^32, and ``I + P`` below 2^34. FRAC_MIN and FRAC_MAX are the values in cycle ``s+6``.
+in ``s+6``. Every intermediate fits without saturation: ``|P|`` and ``|K|`` are below 2^32, and
+``I + P`` below 2^34. BUDGET_MIN and BUDGET_MAX are the values in cycle ``s+6``.
 
-In real numbers the step is a positional PI whose integrator is rebased on the applied fraction
-(back-calculation with unit tracking gain). With ``a`` the applied fraction and ``e`` the error,
+In real numbers, with ``a`` the applied budget and ``e`` the error in mW, the step is a positional
+PI whose integrator is rebased on the applied budget (back-calculation with unit tracking gain):
 
 .. math::
 
-   I_n = a_n - p_{n-1} + \frac{K_I}{4096} e_n,\qquad
-   p_n = \frac{K_P}{4096} e_n,\qquad
-   u_n = \mathrm{clip}(I_n + p_n,\ \mathrm{FRAC\_MIN},\ \mathrm{FRAC\_MAX})
+   I_n = a_n - p_{n-1} + k_I e_n,\qquad
+   p_n = k_P e_n,\qquad
+   u_n = \mathrm{clip}(I_n + p_n,\ \mathrm{BUDGET\_MIN},\ \mathrm{BUDGET\_MAX}),\qquad
+   k_I = \frac{K_I}{4096},\ k_P = \frac{K_P}{4096}
 
-When the previous output was applied in full (``a_n = u_{n-1}``, not limited by the clip, the ramp
-or ``H``), this is ``I_n = I_{n-1} + K_I e_n / 4096``, the plain integrator. Otherwise the
-integrator is corrected by ``a_n - u_{n-1}`` and neither the ramp, the saturation nor a tighter
-source winds it up.
+When the previous output was applied in full (``a_n = u_{n-1}``, not limited by the clip or the
+ramp), this is ``I_n = I_{n-1} + k_I e_n``, the plain integrator. Otherwise the integrator is
+corrected by ``a_n - u_{n-1}``, so neither the ramp nor the saturation winds it up.
+
+Freeze
+^^^^^^
+
+The integrator must not rise while the credit is not what holds the power down. ``F`` says so for
+the period that the step's counts come from: the credit withheld nothing in it (``WC = 0``, so the
+traffic stayed below the budget), or other throttles withheld more than the credit (``WO > WC``, a
+tighter limit, the emergency permits or the thermal steps hold the traffic). A frozen step keeps a
+falling integral term and drops a rising one. A lull that fills the credit does not freeze the step
+as long as the credit withheld something elsewhere in the period.
+
+A step takes ``WC`` and ``WO`` as they are in its start cycle ``s``, that is the counts of the last
+period that ended before ``s``. A step that a source switch starts therefore uses the counts of the
+last completed period, like the one that ``est_valid`` starts, and the counts are not cleared by
+the switch. A step that starts in a ``period_end`` cycle uses the period before it.
 
 Entry, safe level and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-While MODE bit 2 is clear, or while ``pwr_src`` is ``SRC_NONE``, the controller tracks: ``U`` takes
-the value that ``A`` takes in the next cycle and ``P'`` is 0. While MODE bit 2 is clear ``SP`` also
-takes PWR_LIMIT in every cycle and no step runs (a step in progress is dropped). So at entry, and on
-leaving the safe level, the output equals the applied fraction and the integrator starts from it
-(``I = A``, ``P' = 0``). Entry therefore gives no bump, and from the safe level the loop starts at
-SAFE_FRAC.
+Cycle ``t`` is an entry cycle when ``MODE2`` is 1 in ``t`` and 0 in ``t-1``. The unit keeps
+``MODE2`` of the previous cycle in a flop that resets to 0, so a ``MODE2`` of 1 in cycle 1 is an
+entry too. In an entry cycle, with
 
-``loop_if.safe`` in cycle ``t+1`` is MODE bit 2 and ``pwr_src == SRC_NONE`` of cycle ``t``. The safe
-level itself enters ``R`` in cycle ``t``, so with a lower SAFE_FRAC ``loop_if.frac`` shows it in
+.. math::
+
+   B_E(t) = \mathrm{clip}(\mathit{est\_cmd\_mw}(t),\ \mathrm{BUDGET\_MIN},\ \mathrm{BUDGET\_MAX})
+
+the budget takes ``A(t+1) = min(A(t), B_E(t) << 12)`` (see `Applied budget`_), so the loop starts
+from the command power of the last completed period, or from where the ramp of an earlier exit has
+got to if that is lower. ``SP`` keeps its tracking of PWR_LIMIT. The credit starts at zero, because
+it is held at zero while it is not in force. If it is still in force from an earlier exit it keeps
+its level.
+
+While ``MODE2`` is 0, or ``pwr_src`` is ``SRC_NONE``, and in an entry cycle, the controller tracks:
+``U(t+1) = A(t+1)`` and ``P'(t+1) = 0``. While ``MODE2`` is 0 ``SP`` also takes PWR_LIMIT in every
+cycle and no step runs (a step in progress is dropped). So at entry, and on leaving the safe level,
+the output equals the applied budget and the integrator starts from it (``I = A``, ``P' = 0``).
+Entry therefore gives no bump, and from the safe level the loop starts at SAFE_BUDGET.
+
+``loop_if.safe`` in cycle ``t+1`` is ``MODE2`` and ``pwr_src == SRC_NONE`` of cycle ``t``. The safe
+level itself enters ``R`` in cycle ``t``, so with a lower SAFE_BUDGET ``loop_if.budget`` shows it in
 cycle ``t+1`` too.
 
-After reset ``A`` and ``U`` are 0xFFFF000, ``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), and
-no step is pending or in progress.
+After reset ``A``, ``U`` and ``AC`` are 0xFFFF000, the refill is 3,276,750, ``in_force`` is 0,
+``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), the withhold counts are 0 and no step is
+pending or in progress.
 
 Source switch
 ^^^^^^^^^^^^^
@@ -1571,10 +1869,11 @@ Source switch
 A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
 to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The mean
 restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
-also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that. When that step tightens the fraction, the scale multiply is issued in ``s+8`` (the
-controller does not issue then) and the limits change on ``limit_if`` in ``s+13``. With the
-telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the estimator is in control of
-the limits within STALE + 15 cycles.
+also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that.
+When the switch step lowers the budget, ``loop_if.budget`` changes in ``s+8``, the conversion is
+issued in ``s+8`` (the controller does not issue then) and ``ecredit_if.refill`` changes in
+``s+11``. With the telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the
+estimator is in control of the refill within STALE + 13 cycles.
 
 The mean passes and the gain passes never meet on the multiplier. A gain pass in ``m+1`` or ``m+2``
 needs a step start in ``m-2`` to ``m``. With period ends at least 64 cycles apart only a source
@@ -1585,20 +1884,21 @@ asserts it.
 Gain rule
 ^^^^^^^^^
 
-Near its operating point we treat the DRAM power as linear in the applied fraction, with slope
-``G`` in milliwatts per unit fraction (the change of the period mean when ``f`` would go from 0 to
-65536). ``U`` is counted in units of 2^-28 of full scale, so an error of ``e`` mW moves the
-integral by ``KI * e`` of those units and the power by ``KI * G * e / 2^28``. The loop gains per
-period are therefore
+While the credit binds, command power over a period equals the budget, and the rest of the DRAM
+power (background, refresh within the budget, power-down) does not depend on it. The plant gain is
+therefore 1 mW of measured power per mW of budget, whatever the traffic mix. ``U`` is counted in
+units of 2^-12 mW, so an error of ``e`` mW moves the integral by ``KI * e`` of those units, and the
+loop gains per period are
 
 .. math::
 
-   k_I = \frac{K_I \, G}{2^{28}},\qquad k_P = \frac{K_P \, G}{2^{28}}
+   k_I = \frac{K_I}{4096},\qquad k_P = \frac{K_P}{4096}
 
-A step measures the period that ended 11 cycles earlier, and its fraction reaches ``limit_if``
-24 cycles after that period end. The activate sums then need about half a window to follow. With
-``N`` the estimation period and ``W`` the window, a share ``a = 1 - (24 + W/2) / N`` of the next
-period runs at the new fraction, and the error of the period means follows
+A step measures the period that ended 11 cycles earlier, and its budget reaches
+``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to DEPTH of
+stored energy beyond the new budget, which is small against the energy of a period. With ``N``
+the estimation period, a share ``a = 1 - 22 / N`` of the next period runs at the new budget, and the
+error of the period means follows
 
 .. math::
 
@@ -1606,55 +1906,64 @@ period runs at the new fraction, and the error of the period means follows
              - (1 - a)\,(k_I e_{n-1} + k_P (e_{n-1} - e_{n-2}))
 
 With ``a`` near 1 and ``k_P = 0`` the error falls by ``1 - k_I`` per period, without overshoot up to
-``k_I = 1``. The proportional term only adds a root near ``-k_P`` in this plant, so it rings and
-does not speed anything up. Noise in the period mean reaches the power scaled by about
-``sqrt(k_I / (2 - k_I))``. We therefore set the gains as follows:
+``k_I = 1``. The proportional term only adds a root near ``-k_P``, so it rings and does not speed
+anything up. Noise in the period mean reaches the power scaled by about ``sqrt(k_I / (2 - k_I))``.
+We set the gains as follows, for every traffic mix:
 
-- ``N`` is at least ``5 * (24 + W/2)``, so ``a`` is at least 0.8;
-- ``KI = 2^27 / G_max``, which gives ``k_I = 0.5`` at the steepest slope expected and keeps
-  ``k_I`` at or below 1 while the real slope is within twice the estimate;
-- ``KP = KI / 8``, so the ring stays below 2 % of the error;
+- ``N`` is at least five times the loop delay (about 110 cycles) and a whole number of windows;
+- ``KI = 0x0800``, so ``k_I = 0.5``;
+- ``KP = KI / 8 = 0x0100``, so ``k_P = 0.0625`` and the ring stays below 2 % of the error;
 - after the setpoint ramp (``ceil(|ΔL| / SETPOINT_STEP)`` steps) an error ``e_0`` falls below 3 %
   of the limit ``L`` within ``log(0.03 L / e_0) / log(1 - k_I)`` periods.
 
-``G`` comes from the energy weights and the traffic. When the read rate binds, as with read
-traffic at a high row-hit rate, the fraction ``x`` lets ``4x`` reads and about ``4x * ACT/RD`` activates
-per cycle through the channel, so ``G = 0.32 * 4 * (EW_CMD0.RD + (ACT/RD) * EW_CMD0.ACT)`` mW. With
-RD at 3000 pJ, ACT at 4000 pJ and 0.57 activates per read this gives ``G = 6758`` mW, ``KI =
-0x4D95`` and ``KP = 0x09B3``. With the reset weights and reads, writes and activates all at their
-scaled rates, ``G`` is at most ``0.32 * 4 * (1200 + 1400 + 2000) = 5888`` mW, which gives
-``KI = 0x5900`` and ``KP = 0x0B20``. Note that ``G`` falls toward 0 where no scaled limit binds,
-so the loop is slowest just below the uncapped power.
+These are the reset values of PI_GAIN. While the credit does not bind the plant gain is 0, and the
+freeze keeps the integrator from rising meanwhile.
 
 Checking against a model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A floating-point model in double precision that applies the step equations above with the same
-gains, clip limits, setpoint ramp and measured powers, and models ``A`` with the ramp rule (fed the
-same ``bucket_end`` cycles and the same ``H``), computes every value on the same 2^-12 grid without
-rounding. At every ``loop_if.update`` it then matches exactly:
-``model_A - 1 < loop_if.frac <= model_A``. We state the tolerance as 1 LSB of ``loop_if.frac``.
+Every value of the unit is an integer, and a model written from the rules above in integer
+arithmetic matches ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``loop_if.safe``,
+``loop_if.update`` and ``limit_if`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
+sources, estimates, withhold counts and register values, and it places the refill conversions in
+the cycles in which the controller leaves the multiplier free.
+
+A model in double precision that works in milliwatts (``A / 4096``) also computes every value
+without rounding, since every product is below 2^32 units of 2^-12 mW. We state the model check
+tolerance as 1 LSB of ``loop_if.budget`` at every ``loop_if.update``:
+``model_A - 1 < loop_if.budget <= model_A``, which a model without rounding meets with
+``loop_if.budget = floor(model_A)``. The refill is checked exactly against
+``floor(A_c * 25 / 2^11)``, with ``A_c`` the budget of the last conversion.
 
 The period mean model is integer and cycle exact from the rules for ``S``, ``T``, ``Q``, ``MP``,
 ``W`` and ``V``, and it gives the ``M`` that the controller model takes. The combiner model is
-integer and cycle exact from the equations for ``T``, ``L``, ``A`` and the scale buffer, with the
-multiplier taken by the controller in the cycles of its mean and gain passes.
+integer and cycle exact from the equations for ``T`` and ``L``.
 
 Bound checker
 ~~~~~~~~~~~~~
 
-tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset:
+tq_cap_loop_chk asserts, with ``t`` any cycle after the first after reset unless said otherwise:
 
 - every limit is at least 1 and at most its ceiling of cycle ``t-1``;
 - a limit that rises from ``t-1`` to ``t`` does so in a ``bucket_end`` cycle ``t-1``, by at most
   its step of cycle ``t-1``;
 - while the emergency level was 1 in ``t-1`` no limit is above its emergency value of ``t-1``;
-- at an update with no commit or source switch in the 8 cycles before it, while MODE bit 2 is set
-  and ``pwr_src`` is usable, the output ``U`` is within FRAC_MIN to FRAC_MAX. From then until the
-  next commit, source switch, safe level or clear MODE bit 2, ``loop_if.frac`` is not above
-  FRAC_MAX and does not fall while it is below FRAC_MIN;
+- at an update with no commit or source switch in the 8 cycles before it, while ``MODE2`` is 1 and
+  ``pwr_src`` is usable, the output ``U`` is within BUDGET_MIN to BUDGET_MAX;
+- in every cycle ``A`` is at most 0xFFFF000 and ``loop_if.budget`` is ``A >> 12``;
+- after an entry cycle ``t-1``, ``A(t) = min(A(t-1), B_E(t-1) << 12)``;
+- ``A`` rises from ``t-1`` to ``t`` only after a ``bucket_end`` cycle ``t-1`` that is not an entry
+  cycle, by at most BUDGET_STEP of ``t-1`` and to at most ``R(t-1)``, and it falls only after an
+  entry cycle or to ``R(t-1)``;
+- a refill conversion is issued in exactly the cycles in which ``A`` differs from ``AC`` and the
+  controller issues nothing, with ``AC`` kept by the checker on its own;
+- the refill is 3,276,750 in the first cycle after reset, and from the fourth cycle on it is the
+  conversion of ``A(t-3)`` when a conversion was issued in ``t-3``, and ``refill(t-1)`` otherwise.
+  Every refill product fits the refill after the shift (its bits 33 and up are 0);
+- ``in_force`` is 0 in the first cycle after reset and then follows its equation, with ``PEAK`` of
+  cycle ``t-1``;
 - the multiplier answers every issue two cycles later with the same tag and the exact product, and
-  no two of the gain passes, the mean passes and the combiner issue in the same cycle;
+  no two of the gain passes, the mean passes and the refill conversion issue in the same cycle;
 - a new ``MP`` of a period that ran exactly EST_PERIOD cycles with no commit in it lies between the
   smallest ``pwr_raw`` of the period less 16 and the largest.
 
@@ -2019,7 +2328,9 @@ Energy estimator
 
 tq_energy_est estimates DIMM power from the commands on the issue bus and the power state of every
 rank. It adds up energy over each estimation period and converts the total into milliwatts once per
-period. The power loop uses the estimate when telemetry is lost, and EST_POWER shows it.
+period, together with its command part. The power loop uses the estimate when telemetry is lost, and
+EST_POWER shows it. The loop takes the command part as the starting budget when the power cap is
+entered.
 
 .. list-table::
    :header-rows: 1
@@ -2035,6 +2346,10 @@ period. The power loop uses the estimate when telemetry is lost, and EST_POWER s
      - 16
      - Estimated power of the last completed period in milliwatts, EST_POWER. It changes only in
        the cycle ``est_valid`` is 1.
+   * - ``est_cmd_mw``
+     - 16
+     - Command part of the same estimate in milliwatts. It changes only two cycles after
+       ``est_valid``.
 
 Energy per cycle
 ~~~~~~~~~~~~~~~~
@@ -2085,26 +2400,30 @@ previous ``period_end``, or from cycle 1, up to and including the next ``period_
 with ``rst_n`` low add nothing. For the period ending in cycle ``m``:
 
 - ``E`` is the sum of the energies of its cycles, saturating at 2^40 − 1. The largest period,
-  0xFFFFF cycles, stays below that.
+  0xFFFFF cycles, stays below that. ``E_cmd`` is the sum of the command parts alone, saturating the
+  same way.
 - ``R`` is EST_RECIP in cycle ``m``, which is ``floor(2^32 / EST_PERIOD)``.
 - The mean energy per cycle is ``A = floor(E * R / 2^32)`` picojoules.
 - The power is ``P = floor(A * 20972 / 2^16)`` milliwatts. One cycle is 3.125 ns, so 1 pJ per cycle is
   0.32 mW, and 20972 is 0.32 x 2^16 rounded up. The factor reads 0.0023% high before the
   truncations.
 - ``est_mw`` is ``P``, or 0xFFFF when ``P`` is larger.
+- ``est_cmd_mw`` is computed from ``E_cmd`` with the same ``R`` and the same two steps, so it is
+  never above ``est_mw`` of its period.
 
 When a commit changes EST_PERIOD within a period, that period can be longer or shorter than the
 period ``R`` belongs to, and its estimate is off in proportion for that one period.
 
-The conversion runs three passes through one two-stage tq_mult of 40 by 16 bits. The first two
-multiply ``E`` by the low and the high half of ``R``, and ``A`` is formed from them as
-``(high + (low >> 16)) >> 16``, which equals the formula above exactly. The third pass multiplies
-``A`` by 20972. ``est_valid`` is 1 in cycle ``m + 11`` and only then, and ``est_mw`` takes the new
-value in the same cycle.
+The conversion runs six passes through one two-stage tq_mult of 40 by 16 bits. Two multiply ``E``
+by the low and the high half of ``R``, and ``A`` is formed from them as
+``(high + (low >> 16)) >> 16``, which equals the formula above exactly. A third multiplies ``A`` by
+20972. ``E_cmd`` takes the same three passes. ``est_valid`` is 1 in cycle ``m + 11`` and only then,
+and ``est_mw`` takes the new value in the same cycle. ``est_cmd_mw`` takes its new value in cycle
+``m + 13``.
 
-The timebase ends periods at least 64 cycles apart. The unit needs period ends at least 5 cycles
-apart, because closer ones would overwrite the held EST_RECIP before its second pass or need the
-multiplier twice in one cycle. The bound checker flags them.
+The timebase ends periods at least 64 cycles apart. The unit needs period ends at least 7 cycles
+apart, because closer ones would overwrite the held EST_RECIP before the last pass that reads it or
+need the multiplier twice in one cycle. The bound checker flags them.
 
 Pipeline
 ~~~~~~~~
@@ -2123,21 +2442,23 @@ with a 40-bit add, so we register it in steps:
    * - ``n+1``
      - The command sum and the background sum.
    * - ``n+2``
-     - The energy of cycle ``n``, with the ``period_end`` flag of cycle ``n``.
+     - The energy of cycle ``n`` and its command part, with the ``period_end`` flag of cycle ``n``.
    * - ``n+3``
-     - The accumulator. When the flag is set, the period total is held and the accumulator restarts
-       from 0.
-   * - ``n+4`` to ``n+10``
-     - Only when cycle ``n`` ends a period. The passes on ``E`` with the low and high halves of ``R`` start in cycles ``n+4`` and
-       ``n+5``. ``A`` is registered at the end of cycle ``n+7``, and its pass starts in cycle
-       ``n+8``. The saturated result is registered at the end of cycle ``n+10``.
+     - The two accumulators. When the flag is set, the period totals are held and the accumulators
+       restart from 0.
+   * - ``n+4`` to ``n+12``
+     - Only when cycle ``n`` ends a period. The passes on ``E`` with the low and high halves of
+       ``R`` start in cycles ``n+4`` and ``n+5``, those on ``E_cmd`` in ``n+6`` and ``n+7``. ``A``
+       is registered at the end of cycle ``n+7`` and its pass starts in ``n+8``, and the mean
+       command energy is registered at the end of ``n+9`` and its pass starts in ``n+10``. The
+       saturated results are registered at the end of cycles ``n+10`` and ``n+12``.
 
 Reset
 ~~~~~
 
-While ``rst_n`` is low ``est_valid`` and ``est_mw`` are 0. The flops reset to every rank in active
-standby, an empty pipeline, an accumulator of 0 and ``est_mw`` of 0, so EST_POWER reads 0 until the
-first period completes. A reset drops the period in progress and any estimate still in the pipeline.
+While ``rst_n`` is low ``est_valid``, ``est_mw`` and ``est_cmd_mw`` are 0. The flops reset to every
+rank in active standby, an empty pipeline, accumulators of 0 and both estimates 0, so EST_POWER
+reads 0 until the first period completes. A reset drops the period in progress and any estimate still in the pipeline.
 
 Thermal unit
 ------------
@@ -2250,7 +2571,9 @@ count from 0. PD_IDLE and MODE are taken from cycle ``n``.
 Reset
 ~~~~~
 
-While ``rst_n`` is low every output is 0. The flops reset to no emergency, every filter history
+While ``rst_n`` is low every output but ``emergency`` is 0. The emergency level comes straight
+from its qualifier flop, so in the first cycle of a reset it can still show the level from before,
+and it reads 0 from the second. Every unit that reads it is in reset in that cycle. The flops reset to no emergency, every filter history
 bit 0, every step 0, no sleep flag and every idle count 0. STATUS.STEP0 and STEP1 read 0 in cycle 1.
 Telemetry reports every DIMM lost after reset, so both steps read SAFE_STEP from cycle 2 until the
 first good sample, and ``step_change`` pulses in cycle 2 for a DIMM whose SAFE_STEP is not 0. An
@@ -2341,11 +2664,13 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,STEP0,10:8,RO,0,Thermal step of DIMM 0
    0x008,STATUS,STEP1,14:12,RO,0,Thermal step of DIMM 1
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
+   0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,15:0,W1C,0,Clamp flags 32 to 47
+   0x010,CLAMP_FLAGS1,FLAGS,17:0,W1C,0,Clamp flags 32 to 49
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
    0x018,INT_STATUS,CAUSE,9:0,W1C,0,Interrupt causes (see the interrupt table)
    0x01C,INT_ENABLE,ENABLE,9:0,RW,0,Interrupt enables
+   0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
    0x100,MODE,MODE,3:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal. None set is monitor only
    0x104,WINDOW,BUCKET_LEN,8:0,RW,64,Bucket length in cycles. Below 4 becomes 4 and above 256 becomes 256
    0x108,EST_PERIOD,PERIOD,19:0,RW,16384,Estimation period in cycles. Rounded up to a multiple of W; zero becomes W; above 0xFFFFF the largest multiple of W that fits
@@ -2382,12 +2707,12 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x19C,THERM_COL_RATE0..3,RD_RATE,9:0,RW,384 256 128 64,Read credit per cycle at step k+1. Zero becomes 1; above 512 becomes 512
    0x19C,THERM_COL_RATE0..3,WR_RATE,25:16,RW,384 256 128 64,Write credit per cycle at step k+1. Same rule
    0x1AC,PWR_LIMIT,LIMIT,15:0,RW,20000,Power limit of the closed loop. Zero becomes 1
-   0x1B0,PI_GAIN,KP,15:0,RW,0x0400,Proportional gain (4 integer and 12 fraction bits)
-   0x1B0,PI_GAIN,KI,31:16,RW,0x0100,Integral gain (4 integer and 12 fraction bits)
+   0x1B0,PI_GAIN,KP,15:0,RW,0x0100,Proportional gain (4 integer and 12 fraction bits)
+   0x1B0,PI_GAIN,KI,31:16,RW,0x0800,Integral gain (4 integer and 12 fraction bits)
    0x1B4,PI_CFG,SETPOINT_STEP,15:0,RW,500,Setpoint change per loop update. Zero becomes 1
-   0x1B4,PI_CFG,SAFE_FRAC,31:16,RW,0x4000,Loop fraction with no usable power source (0xFFFF is full). Outside FRAC_MIN to FRAC_MAX is clamped into it
-   0x1B8,PI_LIMITS,FRAC_MIN,15:0,RW,0x0800,Lowest loop fraction. Above FRAC_MAX becomes FRAC_MAX
-   0x1B8,PI_LIMITS,FRAC_MAX,31:16,RW,0xFFFF,Highest loop fraction. Zero becomes 1
+   0x1B4,PI_CFG,SAFE_BUDGET,31:16,RW,4096,Command-power budget with no usable power source. Outside BUDGET_MIN to BUDGET_MAX is clamped into it
+   0x1B8,PI_LIMITS,BUDGET_MIN,15:0,RW,256,Lowest command-power budget of the loop. Above BUDGET_MAX becomes BUDGET_MAX
+   0x1B8,PI_LIMITS,BUDGET_MAX,31:16,RW,65535,Highest command-power budget of the loop. Zero becomes 1
    0x1BC,PT_STATUS_MASK,MASK,15:0,RW,0xFFFF,Power status bits that mark a sample bad
    0x1C0,PT_RANGE,MIN,15:0,RW,0,Lowest valid power sample. Above MAX becomes MAX
    0x1C0,PT_RANGE,MAX,31:16,RW,60000,Highest valid power sample
@@ -2413,7 +2738,8 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x1F0,EW_BG0,PD,31:16,RW,250,Background energy per cycle of a rank in power-down
    0x1F4,EW_BG1,SR,15:0,RW,60,Background energy per cycle of a rank in self-refresh
    0x1F8,PD_IDLE,CYCLES,15:0,RW,512,Idle cycles before a power-down request under a cap. Zero becomes 1
-   0x5FC,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
+   0x1FC,CREDIT_CFG,DEPTH,19:0,RW,16384,Depth of the energy credit in picojoules. Below 4 x the largest of EW_CMD0.ACT and EW_CMD0.RD and EW_CMD1.WR becomes that value
+   0x1FC,CREDIT_CFG,BUDGET_STEP,31:20,RW,16,Rise of a loosening budget per bucket in milliwatts. Zero becomes 1
    0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
    0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
    0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
@@ -2424,9 +2750,10 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x8A0,TT_REJECT0..4,COUNT,31:0,RW,0,Temperature samples rejected or clamped; same index
    0x8C0,EST_POWER,MW,15:0,RO,0,Estimated power of the last completed period
    0x8C4,TELEM_POWER,MW,15:0,RO,0,Smoothed telemetry power
-   0x8C8,LOOP_FRAC,FRAC,15:0,RO,0xFFFF,Applied loop fraction
+   0x8C8,LOOP_BUDGET,BUDGET,15:0,RO,65535,Applied command-power budget of the loop
    0x8CC,TEMP_FILT,DIMM0,15:0,RO,0,Smoothed temperature of DIMM 0
    0x8CC,TEMP_FILT,DIMM1,31:16,RO,0,Smoothed temperature of DIMM 1
+   0x8D0,CREDIT_LEVEL,LEVEL,31:0,RO,0,Energy credit in whole picojoules; two's complement; rounded toward minus infinity
    0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
    0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
    0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
@@ -2438,10 +2765,21 @@ a reset column with several values gives them in register order. The sanitizer a
 this order: BUCKET_LEN, TIMING (TRRD_S, then TRRD_L, then TFAW), EST_PERIOD, the channel, subchannel
 and rank limits in that order, MIN_SHARE, and then the rest. Every rule that changes a value sets the
 field's clamp flag. Within the rest, a rule that names another field uses that field's sanitized
-value: FRAC_MAX is taken before FRAC_MIN and SAFE_FRAC, RAAIMT before RAAMMT and REF_DEC, and each
-THERM_UP after the one below it. MIN_SHARE is compared with the smallest of the eight rank limits.
-Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
+value: BUDGET_MAX is taken before BUDGET_MIN and SAFE_BUDGET, RAAIMT before RAAMMT and REF_DEC, and
+each THERM_UP after the one below it. The energy weights have no rule, so the DEPTH rule of
+CREDIT_CFG takes them as written. MIN_SHARE is compared with the smallest rank limit of the ranks
+present (all eight at the full size). Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
 plus 1" of THERM_UP wraps in 16 bits, so software must keep the thresholds below 0x7FFF.
+
+Rank ``r`` of subchannel ``s`` has the index ``4s + r`` in every build: RANK_ACT_LIMIT\ *4s+r*, clamp
+flag ``5 + 4s + r``, WITHHELD\ *8k+4s+r* and the rank argument of the event log. A build with fewer
+ranks per subchannel (the define ``TQ_RANKS_PER_SUBCH`` below 4, as in the layout's reduced build)
+keeps the map and ``sw/tq_regs.h`` unchanged. The registers of an absent rank
+(``r >= TQ_RANKS_PER_SUBCH``), shadow, active and WITHHELD alike, read 0 and ignore writes without
+PSLVERR, and its clamp flag is never set. The rules that count ranks take only the ranks present:
+MIN_SHARE is compared with the smallest present rank limit, and with ``R`` ranks per subchannel the
+consistency rules below use ``floor(S / R)``, ``floor(CHAN_ACT_LIMIT / 2R)`` and
+``ceil(256 R / Rmin)``, which the table gives for ``R = 4``.
 
 Consistency rules
 ~~~~~~~~~~~~~~~~~
@@ -2535,7 +2873,7 @@ Clamp flags
    * - 38
      - SETPOINT_STEP
    * - 39
-     - SAFE_FRAC, FRAC_MIN or FRAC_MAX
+     - SAFE_BUDGET, BUDGET_MIN or BUDGET_MAX
    * - 40
      - PT_RANGE MIN or PT_SLEW
    * - 41
@@ -2550,6 +2888,10 @@ Clamp flags
      - MIN_SHARE against the subchannel and the channel limits
    * - 47
      - STARVE_BOUND against the read and write caps
+   * - 48
+     - CREDIT_CFG DEPTH
+   * - 49
+     - CREDIT_CFG BUDGET_STEP
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
@@ -2639,8 +2981,8 @@ three wait states. Call the first access cycle ``a``.
 
 - A read returns the counts of every decision cycle up to and including ``a``.
 - A write loads the counter at the end of cycle ``a + 1``, together with the events of that cycle.
-- A read of EST_POWER, TELEM_POWER, LOOP_FRAC or TEMP_FILT returns the unit's value in cycle
-  ``a + 1``.
+- A read of EST_POWER, TELEM_POWER, LOOP_BUDGET, TEMP_FILT or CREDIT_LEVEL returns the unit's
+  value in cycle ``a + 1``.
 - A write to a read-only register of the block, or any access to an address of the block that
   the register table does not list, gets PSLVERR and changes nothing. A read of such an address
   returns 0.

@@ -150,9 +150,11 @@ package tq_top_test_pkg;
         c.therm_rd[k] = field(set, REG_THERM_COL_RATE0 + 12'(4 * k), 0, 10);
         c.therm_wr[k] = field(set, REG_THERM_COL_RATE0 + 12'(4 * k), 16, 10);
       end
-      c.safe_frac = field(set, REG_PI_CFG, 16, 16);
-      c.frac_min = field(set, REG_PI_LIMITS, 0, 16);
-      c.frac_max = field(set, REG_PI_LIMITS, 16, 16);
+      c.safe_budget = field(set, REG_PI_CFG, 16, 16);
+      c.budget_min = field(set, REG_PI_LIMITS, 0, 16);
+      c.budget_max = field(set, REG_PI_LIMITS, 16, 16);
+      c.credit_depth = field(set, REG_CREDIT_CFG, 0, 20);
+      c.budget_step = field(set, REG_CREDIT_CFG, 20, 12);
       return c;
     endfunction
 
@@ -410,6 +412,10 @@ package tq_top_test_pkg;
     virtual task body();
       if (mode != 0) begin
         $display("INFO %s MODE=%h", name, mode);
+        // The power cap's budget is pinned at full scale, where its credit never binds, so the
+        // run stays cycle exact. The power tests cover the credit.
+        reg_write(REG_PI_LIMITS, 32'hFFFF_FFFF);
+        reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
         program_mode(mode);
       end
       env.run_traffic(cfg.traffic_cycles);
@@ -1091,7 +1097,9 @@ package tq_top_test_pkg;
       int c, share = 1;
       int rank_lim = $urandom_range(28, 20), subch_lim = $urandom_range(90, 70), chan_lim = $urandom_range(160, 130);
       int therm_lim = $urandom_range(18, 12), emer_lim = $urandom_range(10, 6);
-      int frac = 'h2000;
+      // The power cap runs at a safe budget above any charge, so its credit never binds and the
+      // model stays exact
+      int safe_budget = 'hFFFF;
       bit first_seen[NUM_STATES];
       base_setup();
       c = ceiling_c();
@@ -1101,7 +1109,8 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd96});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd64});
       end
-      reg_write(REG_PI_CFG, {16'(frac), 16'd500});
+      reg_write(REG_PI_LIMITS, {16'(safe_budget), 16'(safe_budget)});
+      reg_write(REG_PI_CFG, {16'(safe_budget), 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd2, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd4, therm_lim);
       reg_write(REG_THERM_COL_RATE0 + 12'd4, {6'h0, 10'd96, 6'h0, 10'd128});
@@ -1109,10 +1118,10 @@ package tq_top_test_pkg;
       reg_write(REG_EMER_ACT_LIMIT, emer_lim);
       reg_write(REG_EMER_COL_RATE, {6'h0, 10'd32, 6'h0, 10'd32});
 
-      // effective limits of each state; the power cap scales the window by the fraction
-      rank_eff = '{rank_lim, c, (window_len() * frac + 65535) / 65536, therm_lim, emer_lim};
-      subch_eff = '{subch_lim, 2 * c, (window_len() * frac + 32767) / 32768, 2 * c, 4 * emer_lim};
-      chan_eff = '{chan_lim, 4 * c, (window_len() * frac + 16383) / 16384, 4 * c, 8 * emer_lim};
+      // effective limits of each state; the power cap sets no activate limit
+      rank_eff = '{rank_lim, c, c, therm_lim, emer_lim};
+      subch_eff = '{subch_lim, 2 * c, 2 * c, 2 * c, 4 * emer_lim};
+      chan_eff = '{chan_lim, 4 * c, 4 * c, 4 * c, 8 * emer_lim};
 
       reg_write(REG_MODE, mode_of(order[0]));
       reg_commit();
@@ -1211,7 +1220,8 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd24});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd22});
       end
-      reg_write(REG_PI_LIMITS, {16'hFFFF, 16'h0100});
+      // The power cap's budget is pinned at 256 mW, so its credit withholds in every period
+      reg_write(REG_PI_LIMITS, {16'h0100, 16'h0100});
       reg_write(REG_PI_CFG, {16'h0100, 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd4, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd12, 2);
@@ -1229,6 +1239,13 @@ package tq_top_test_pkg;
           forced_before[k] = forced(k);
           env.max_wait[k] = 0;
           env.max_throttle_wait[k] = 0;
+        end
+        // The model does not know the energy credit, which stays in force after the power cap
+        // while its refill ramps up, so from the power-cap phase on the block's accepts steer it
+        // and only the leave-outs the credit may not make are errors
+        if (phase == MODE_PWRCAP) begin
+          cfg.exact = 1'b0;
+          env.model.credit_only = 1'b1;
         end
         if (phase == 4) pwr_vif.emergency = 1'b1;
         else begin
@@ -1252,6 +1269,12 @@ package tq_top_test_pkg;
       end
       traffic_stop();
       check_activity();
+      $display("MEASURED %s seed=%0d credit_leave_outs=%0d credit_errors=%0d pass_errors=%0d share_checked=%0d share_errors=%0d",
+               name, seed, env.model.credit_left_total(), env.model.credit_errors, env.model.pass_errors,
+               env.model.share_checked, env.model.share_errors);
+      if (env.model.credit_left_total() == 0) fail("the energy credit withheld nothing at a budget of 256 mW");
+      if (env.model.credit_errors + env.model.pass_errors + env.model.share_errors != 0)
+        fail("leave-outs or passes under the power cap that the model cannot explain by the energy credit");
     endtask
   endclass
 
@@ -1274,6 +1297,8 @@ package tq_top_test_pkg;
     virtual task body();
       longint thr;
       base_setup(1024);
+      // A budget pinned at full scale refills more than any cycle can charge
+      reg_write(REG_PI_LIMITS, {16'hFFFF, 16'hFFFF});
       reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
       reg_write(REG_THERM_CFG, {13'h0, 3'd0, 16'h0020});
       reg_write(REG_MODE, 4'hF);
