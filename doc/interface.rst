@@ -3109,8 +3109,15 @@ Changes from the plan
 - The channel headroom split gives the last unit to the subchannel whose withheld flag is older when
   both hold one. With plain alternation under two flags, a subchannel that replays every four cycles
   met the same parity at every replay and lost each time (design-review case R4).
-- The power cap scales ceilings of W, 2W and 4W activates and two commands per cycle, which need no
-  divide. With no mode bit set every limit is its ceiling, so nothing is throttled.
+- With no mode bit set every limit is its ceiling (W, 2W and 4W activates and two commands per
+  cycle, which need no divide), so nothing is throttled.
+- The power cap acts through one energy credit for the channel, refilled by the loop's budget, and
+  no longer scales the activate and column ceilings. The credit's charge reaches its permit one
+  cycle late, and the specification bounds the overrun.
+- The estimator also gives the command part of its estimate, two cycles after the total, so entry
+  into the power cap starts from the command power just measured.
+- The emergency level leaves the thermal unit straight from its qualifier flop, without the reset
+  gate that the other outputs have, to keep the reset off its path into the gate decision.
 - The refresh guard takes the hot and lost state of a DIMM from the telemetry unit directly.
 - Statistics counters can be loaded by software, so a wrap can be tested, and a write to LOG_STATUS
   empties the event log.

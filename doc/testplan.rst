@@ -234,20 +234,58 @@ outcome.
        window. U stays within 2 per urgent cycle, forced passes to a bank are ``2E + 3`` cycles
        apart, and FORCED_PASSES agrees with the forced passes seen.
      -
-   * - pwr_cap, pwr_cap_mixed
-     - 1-2
-     - A step of PWR_LIMIT down and one up, with reads only (pwr_cap) or with reads, writes and
-       activates on both subchannels (pwr_cap_mixed, which also checks that each kind is at least
-       10 % of the activates, reads and writes of each subchannel). Seed 1 has clean telemetry and seed 2 corrupts 10 %
-       of the samples. The loop runs with EST_PERIOD 6,144, a 256-cycle window, SETPOINT_STEP
-       900 mW, PT_SLEW 1000 mW and a sample every 50 to 70 cycles. The gains follow the gain
-       rule: KP 0x09B3 and KI 0x4D95 for reads (G = 6758 mW), and KP 0x06E4 and KI 0x3723 for
-       the mix, in which the channel activate limit binds first (G = 9509 mW). Power is the
-       mean of the testbench's DRAM power model over period-long blocks from the commit. Each
-       step must settle within 3 % of the limit by the end of a block no later than 64,000
-       cycles and stay there to the end of the 13 blocks, and no block may pass the limit in
-       the direction of the step by 5 % or more. Each run prints one ``SUMMARY pwr_cap_figures``
-       line with the settling cycles and overshoot of both steps.
+   * - pwr_cap_reads_clean, pwr_cap_reads_corrupt, pwr_cap_mixed_clean, pwr_cap_mixed_corrupt,
+       pwr_cap_acts_clean, pwr_cap_acts_corrupt
+     - 1
+     - A step of PWR_LIMIT down and one up on the energy credit, with reads at a high row-hit rate,
+       the mixed stream (each kind at least 10 % of the activates, reads and writes of each
+       subchannel) or an activate-heavy stream with writes at a low row-hit rate, on both
+       subchannels. The clean runs have good telemetry and the corrupt runs corrupt 10 % of the
+       samples. The loop runs with EST_PERIOD 6,144 (24 windows of 256 cycles), SETPOINT_STEP
+       900 mW, PT_SLEW 1000 mW, a sample every 50 to 70 cycles and the rule's gains for every mix
+       (KI 0x0800, KP 0x0100). Power is the mean of the testbench's DRAM power model over
+       period-long blocks from the commit. Each step must settle within 3 % of the limit by the
+       end of a block no later than 64,000 cycles and stay there, and no block may pass the limit
+       in the direction of the step by 5 % or more. The reference model runs on the credit
+       (``credit_only``) and fails on a leave-out the credit may not make, a pass it cannot
+       explain, an activate withheld from a rank under its minimum share, and a command throttled
+       again 1,024 cycles or more after its first throttle leave-out. Each run prints one
+       ``SUMMARY pwr_cap_figures`` line.
+     -
+   * - pwr_cap_lull
+     - 1
+     - A step up with a 1,024-cycle lull (no offers) in every estimation period, otherwise as the
+       mixed clean run. It must settle as above (review finding E3), and CREDIT_LEVEL must read the
+       depth in the lulls.
+     -
+   * - credit_burst
+     - 1, 2
+     - Saturating demand with the budget pinned (BUDGET_MIN = BUDGET_MAX) at a known depth: the
+       power cap entered, left and entered again, and an emergency raised and released while the
+       credit is full. A monitor rebuilds the refill from the ports and checks every interval with
+       the credit in force against the specification's energy bound, term by term, and checks
+       CREDIT_LEVEL, LOOP_BUDGET and STATUS.CREDIT_IN_FORCE at every read.
+     -
+   * - credit_e1
+     - 1, 2
+     - Read weight 100 pJ and a refill of 25 pJ per cycle, so the permit opens two cycles in eight.
+       Reads left out in the phase that replays into closed cycles, while younger reads to other
+       banks of the rank pass, must be forced within STARVE_BOUND plus one replay (review finding
+       E1).
+     -
+   * - credit_e2
+     - 1
+     - Leaving the power cap under a full backlog, and losing the power source with SAFE_BUDGET
+       above the budget. The energy of the passes of every bucket must stay within the ramped
+       refill and the depth (review finding E2).
+     -
+   * - throttle_caps, throttle_credit
+     - 1, 2
+     - The static budget and the bandwidth cap binding at once under saturating traffic, at least
+       500 throttle leave-outs of each kind, cycle exact, and each candidate judged on the model's
+       permits. throttle_credit adds the power cap with the budget pinned at 200 mW, runs the model
+       on the credit and must see leave-outs beyond the model's throttles. ``gate_top`` runs both on
+       the netlist.
      -
    * - pwr_corner_stuck
      - 1
@@ -362,6 +400,12 @@ every target below except ``test_tap_wrap`` and ``test_reg_stats``.
        commit and cause-clear races, the timebase, interrupts.
      - seeds 1-3
      - yes
+   * - ``test_csr_reduced``
+     - dv/unit/csr/tb_csr.sv at the reduced sizes
+     - The same checks with two ranks per subchannel, with the registers of absent ranks read as
+       zero and the rank-count rules taken over the ranks present.
+     - seeds 1-3
+     - yes
    * - ``test_ref``
      - dv/unit/ref/tb_ref.sv (tq_ref_guard)
      - Every output against ref_guard_model_pkg: the reset state, same-bank set completion, the
@@ -378,12 +422,20 @@ every target below except ``test_tap_wrap`` and ``test_reg_stats``.
        when a listed event was not reached.
      - seeds 1-3
      - yes
+   * - ``test_credit``
+     - dv/unit/credit (tq_energy_credit)
+     - The credit, its permit and the withhold counts in every cycle against a cycle-exact
+       reference from the update equation: random lanes, refills, depths and in-force changes, a
+       short sequence worked out by hand, and a run to the saturation value.
+     - seeds 1-3
+     - yes
    * - ``test_loop``
      - dv/unit/loop/tb_cap_loop.sv (tq_cap_loop)
-     - Limits, fraction and update strobe at every edge against tb_cap_loop_pkg: reset and monitor
-       mode, a static budget tightened and released, the power cap on telemetry, then the
-       estimator, then no source, step sequencing around the shared multiplier, thermal steps and
-       emergency, a random mix.
+     - Limits, budget, refill, in-force flag and update strobe at every edge against
+       tb_cap_loop_pkg: reset and monitor mode, a static budget tightened and released, entry
+       clipped to the budget bounds, exit with the credit in force until the refill reaches the
+       peak, re-entry in force, the freeze rule, the safe level, source switch timing, conversions
+       that wait for the mean passes, thermal steps and emergency, a random mix.
      - seeds 1-3
      - yes
    * - ``test_loopchk``
@@ -435,10 +487,13 @@ a synthesized netlist and are outside CI.
 Power loop against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``test_loopchk`` (dv/unit/loopchk) drives tq_cap_loop alone, closed through a first-order plant
-whose power follows ``loop_if.frac``. The testbench logs the inputs and ``loop_if.frac`` of every
-cycle, and loopchk.py replays the log through a double-precision NumPy model of the period mean
-(``S``, ``T``, ``Q``, ``MP``, ``W`` and ``V``), the PI step and the ramp of ``A``.
+``test_loopchk`` (dv/unit/loopchk) drives tq_cap_loop alone through every interface, with the
+withhold counts on ``ecredit_if`` and the estimator's command power drawn by the bench. The
+testbench logs the inputs and outputs of every cycle, and loopchk.py replays the log through a
+NumPy model written from the specification: the PI step, the freeze, entry and the applied
+budget's ramp in double precision, and the period mean, the withhold counts, the refill
+conversion with the controller's priority on the multiplier, the in-force flag, the safe level and
+the limit combiner as exact integers.
 
 .. list-table::
    :header-rows: 1
@@ -446,21 +501,22 @@ cycle, and loopchk.py replays the log through a double-precision NumPy model of 
 
    * - Check
      - Passes when
-   * - Updates
-     - Every ``loop_if.update`` comes in the cycle the model expects, and there
-       ``model_A - 1 < loop_if.frac <= model_A``.
+   * - Budget
+     - In every cycle ``loop_if.budget`` is ``floor`` of the model's applied budget, which is the
+       specification's 1 LSB.
    * - Every cycle
-     - The same bound holds for ``loop_if.frac`` in every cycle of the run.
+     - The refill, both in-force outputs, ``safe``, the update pulses and all 15 limits equal the
+       model's.
    * - Reach
-     - At least 40 updates are checked and at least 20 of them stepped on a period mean.
+     - The stimulus reached each of 19 listed situations (a frozen rise, equal withhold counts, an
+       exit that drops a step, a deferred conversion, leaving force at full scale and the rest).
+   * - Variants
+     - Each of 11 deliberately wrong model variants (freeze rule, conversion, ramp, in-force peak,
+       emergency clamp) fails on the same log.
 
-Seeds 1 to 4 run 72,000 cycles each, with periods of 1,024, 1,280 or 1,536 cycles and EST_RECIP
-committed from its reset value. Telemetry samples come every 16 to 192 cycles. ``pwr_raw``
-changes with each sample, while ``pwr_mw`` carries a slower smoothed value, so a loop that reads
-the wrong one fails. ``est_valid`` comes 5 to 11 cycles after each period end, and 5 and 6 are
-drawn often because the mean can be used from the sixth cycle on. Source switches land clear of
-the period ends, except one three cycles after a period end and one in a period end cycle. The
-run also covers the safe level, gain changes and a FRAC_MIN that clips.
+Seeds 1 to 6 run 90,000 cycles each, with the rule's gains on odd seeds and others on even seeds,
+random limit steps, withhold patterns drawn per period, source switches, the safe level, a
+BUDGET_MIN set above BUDGET_MAX, and four entries, one with a weight above 51,200 pJ.
 
 Case files
 ----------
@@ -823,8 +879,8 @@ Runs
 - ``make coverage`` depends on every top-level test and merges exactly the data files of their
   runs, with the names taken from the seed lists. Inside ``make ci`` it uses the runs of
   ``make test``. Called on its own, it runs every top-level test first.
-- The runs listed in dv/known_issues.txt (pwr_cap_mixed, both seeds) fail, write no data file
-  and are left out. Every other run must have left its data file.
+- The runs listed in dv/known_issues.txt (pwr_cap_acts_clean and pwr_cap_lull) fail, write no
+  data file and are left out. Every other run must have left its data file.
 
 Checks
 ~~~~~~
@@ -921,7 +977,7 @@ In our run of ``make BUILD=build_flow coverage`` the points not hit fell into th
   missed all the same, because the figures are never corrected by hand.
 - Register paths that no top-level test uses: reads of CLAMP_FLAGS1, CLAMP_COUNT and the
   reciprocal word and writes of CLAMP_FLAGS1 and CLAMP_COUNT (tq_csr), and the telemetry power
-  and loop fraction readouts of tq_stats.
+  readout of tq_stats.
 - The ``level == 0`` arms of both level functions of tq_ref_guard.
 - Saturations and clamps that no test drives to the limit: the refresh debt at DEBT_MAX and the
   pull-in floor (tq_ref_rank), the energy accumulator and the mW clamp (tq_energy_conv), the

@@ -126,16 +126,20 @@ if it starts to pass.
 | Latency from offer to PHY and response | 3 cycles | 3 cycles, compared by the scoreboard in every cycle of the cycle-exact runs | `make test` (every exact `test_top_*` run) |
 | Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds). The test asserts that no forbidden activate passes from F + 2 cycles after the first clock edge that samples the pin high, for filters F of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
 | Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout, seen at `irq_o` (`test_top_pwr_fallback`), loop update 8 and limits 13 cycles after a switch (`test_loop`), so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
-| Power cap after a step in the limit (window 256, EST_PERIOD 6144, gains from the rule) | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | missed with mixed traffic, met with reads. Reads: settled in 49,152 cycles (step down) and 43,008 (step up) with overshoots of 1.25 % and 1.77 %; with corrupted samples 30,720 and 49,152 cycles, 1.70 % and 2.90 % | `make test` (`test_top_pwr_cap`) |
-| Power cap, mixed reads, writes and activates on both subchannels | the same | missed: the step down never settles within 3 % (overshoot 0.00 % and 1.15 %, it settles high, +7.4 % in the last half of seed 1); the step up settles in 30,720 cycles with 2.29 % (clean) and 67,584 with 2.85 % (corrupted) | `make test` (`test_top_pwr_cap_mixed`) |
-| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.44 % above | `make test` (`test_top_pwr_corner_stuck`) |
+| Power cap after a step in the limit, reads at a high row-hit rate (window 256, EST_PERIOD 6144, KI 0x0800, KP 0x0100 for every mix) | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | met: clean, step down settled in 49,152 cycles with 1.03 % overshoot and step up in 30,720 with 1.93 %; corrupted, 18,432 cycles with 4.99 % and 49,152 with 3.90 % | `make test` (`test_top_pwr_cap`) |
+| Power cap, the mixed stream (reads, writes and activates) | the same | met: clean 49,152 cycles with 0.00 % and 30,720 with 1.60 %; corrupted 12,288 with 0.34 % and 43,008 with 1.45 % | `make test` (`test_top_pwr_cap`) |
+| Power cap, activate-heavy stream with writes, low row-hit rate | the same | missed with clean telemetry: the step down settled in 49,152 cycles with 0.58 %, the step up was within 3 % from 30,720 to 67,584 cycles and then left the band by −4.8 % and +4.5 %; met with corrupted telemetry, 30,720 cycles with 0.29 % and 30,720 with 1.60 % | `make test` (`test_top_pwr_cap`) |
+| Power cap, step up with a 1,024-cycle lull in every period (review finding E3) | the same | missed: within 3 % from 43,008 cycles except one period 4.4 % low at 67,584, settled from 79,872 with 1.08 % overshoot | `make test` (`test_top_pwr_cap_lull`) |
+| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.98 % above (2.05 % at the reduced sizes) | `make test` (`test_top_pwr_corner_stuck`), `make test_top_reduced` |
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
-| Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB at every update and every cycle on the period mean (worst 0.999 LSB), 4 seeds | `make test` (`test_loopchk`) |
+| Energy of passes beyond the credit, counted by term | within the specification's bound | within it over every interval with the credit in force: the worst interval ran 28.7 nJ over the refills and the urgent, minimum-share and exempt terms against an allowance of 32.4 nJ (depth and two late cycles), and 20.5 nJ after an emergency release; leaving the cap (120 buckets) and losing the power source (73 buckets) stayed within the ramped refill and the depth | `make test` (`test_top_credit_burst`, `test_top_credit_e2`) |
+| A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
+| Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +341.6 ps (reduced build +316.6 ps) | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1184.6 ps (reduced build +1500.4 ps) | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +340.6 ps (reduced build +341.5 ps) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1152.3 ps into the activate tracker and +1273.3 ps into the energy credit's lane weights (reduced build +1342.4 ps and +1488.1 ps) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 196,540 (reduced build, two ranks per subchannel and two bank groups, 106,114); cells per unit in `doc/architecture.rst` | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 198,007 (reduced build, two ranks per subchannel and two bank groups, 107,157); cells per unit in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist `path_random` seed 1 passed with 12,695 cycles compared and nothing throttled, and `throttle_caps` seed 1 passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes, the same counts as on the RTL | `make gate_top` |
@@ -147,17 +151,21 @@ if it starts to pass.
 
 ## Known issues
 
-- The power-cap target is missed with mixed traffic (`test_top_pwr_cap_mixed`, both seeds listed in
-  `dv/known_issues.txt`). The controller now steps on the period mean, and one tuning round of 11
-  configurations (estimation period, PT_SLEW, sample interval and setpoint step, gains always from
-  the rule) met the target on reads but not on the mix. With the rule's gains the mixed loop
-  closes only about 0.75 of the error per period, so the real slope is about half the rule's
-  estimate; faster gains would be fitted rather than set by the rule. PT_SLEW is a trade-off: 1000
-  still clips some clean samples, and 2500 let a clamped spike push one corrupted run to 10.9 %
-  overshoot. Best figures (`test_top_pwr_cap_mixed`): the step down never settles within 3 % and
-  runs 7.4 % high in the last half of seed 1, and the step up settles in 30,720 cycles with 2.29 %
-  overshoot. The tuning round ran the same test with its period, slew, interval and setpoint-step
-  plusargs.
+- The power-cap target is missed in two of the seven power-cap runs, and the test stays listed in
+  `dv/known_issues.txt`. The power cap now acts through the channel energy credit with one gain
+  rule for every mix (KI 0x0800, KP 0x0100), and one tuning round of the test settings (estimation
+  period 4096, 6144 and 8192, sample interval 50 to 70 and 100 to 140) kept period 6144 and interval
+  50 to 70, which met 5 of 7. The activate-heavy stream with clean telemetry
+  (`top_pwr_cap_acts_clean_1`) left the 3 % band after 67,584 cycles (−4.8 % and +4.5 %), and the
+  step up with a lull in every period (`top_pwr_cap_lull_1`) had one period 4.4 % low at 67,584
+  cycles and settled from 79,872. In those periods the traffic falls below the budget for part of
+  the period, so the credit cannot hold the power up. With the interval at 100 to 140 both met, but
+  the corrupted runs then overshot by 6.6 % to 7.5 %, because every fallback and return adds two
+  controller steps on the estimate. Each case runs one seed. At the reduced sizes three more
+  power-cap runs settle late (79,872 cycles for two of them) and are listed.
+- The lull test cannot kill a mutant that freezes the integrator whenever the credit reached its
+  depth while it is itself a known failure. That the plan's first rule fails it is argued in
+  `doc/design_review.rst`, not run.
 - Release 1.0 is not tagged, because `make pnr` has not passed after two attempts, and this miss
   is recorded here. The first attempt laid out the whole reduced build (118,922 cells) and was
   stopped in detailed routing. The second lays out partitions and ran on a machine shared with
@@ -167,27 +175,28 @@ if it starts to pass.
   setup after the clock tree (+17.5 ps at the slow corner) but was stopped during hold repair with
   a worst hold slack of −209 ps on a path from a partition input. The figures per partition are in
   `doc/architecture.rst`.
-- The minimum delay of a partition input is 0 against the propagated clock, while the sending
-  partition's own clock tree delays its data by about as much as the receiver's. Hold repair in
-  `tq_decide` therefore found 2,201 endpoints to fix and could not fix the worst one. Giving the
-  boundary inputs the sender's clock latency as their minimum delay would describe them better.
 - `.ci/run` took 48 minutes on eight cores that four layout runs shared, against an aim of half an
   hour, and 67 minutes on two cores before this change set. The two-core time was not measured
   again.
-- The whole block is 196,540 cells, about twice the guide. `doc/architecture.rst` has the
+- The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
   outrun a slow rate, because STARVE_BOUND is sanitized per rank while the ages are per bank.
-  Only the bound checker flags a saturated credit, and no register shows it.
+  Only the bound checker flags a saturated credit, and no register shows it. The energy credit
+  saturates at a debt of 8,388,608 pJ (about 7,000 reads at the reset weight), which the same
+  forced passes could reach under a very low budget. Its bound checker flags that too, and
+  CREDIT_LEVEL shows the credit.
 - MIN_SHARE is clamped to at least 1, so with a subchannel limit below 4 the minimum share can
   still exceed that limit by up to 3 per window. Urgent passes are bounded only by the scheduler
   sending the refresh, and the specification gives no cycle figure for how long a rank may stay
   urgent.
-- In the power tests the reference model runs inexact (it takes the design's accept bits) and its
-  minimum-share check prints activates left out with the rank below MIN_SHARE. An inexact run
-  cannot tell a throttle from another leave-out, so these lines are not counted, and the minimum
-  share under the power cap is not checked. `test_top_min_share` checks it exactly.
+- Under the power cap the reference model takes the block's accepts, because it does not model the
+  energy credit. It puts every leave-out it cannot explain down to the credit and counts one as
+  an error when the credit may not make it (exempt, urgent, forced, minimum-share or an expired
+  bank), so the credit itself is checked against the specification's bound only by
+  `test_top_credit_burst` and `test_top_credit_e2`, and cycle by cycle only in the unit bench
+  `test_credit`.
 - Nothing passes during a reset of the block. A reset must be shorter than one tREFI less 8
   cycles (1,240 cycles at the reset TREFI), or the DRAM can miss refreshes, as the specification
   states.
@@ -204,12 +213,10 @@ if it starts to pass.
   refresh, RAA, TEMP_HIGH and STARVE_BOUND fields stay at their reset values, and the induction
   lemmas name unit internals, so a rename there breaks the proof build. An activate at exactly
   tFAW is about 38 steps from reset, and no bounded run shows it reachable.
-- At the reduced sizes the design packs the per-rank registers (RANK_ACT_LIMIT), the WITHHELD
-  counters and the event-log rank argument densely, while the specification gives index 4s + r,
-  which it states for the full-size block. The testbench keeps 4s + r, so 11 of the 39 runs of
-  `make test_top_reduced` fail on that alone and are listed in `dv/known_issues.txt`. Two more
-  fail on the power loop: the mixed-traffic miss, and one period 5.07 % above the limit after
-  stuck telemetry returns (`pwr_corner_stuck`, bound 5 %). The other 26 pass.
+- At the reduced sizes `reduced_act_limits_1` fails because seed 1 draws a rank limit of 17 that
+  the traffic, which peaks at 16 activates per window, never reaches, so the test's check that the
+  limit binds fails. The scoreboard matched every cycle of it. The register map is the same in
+  every build, and the reduced runs check that the registers of absent ranks read zero.
 - The emergency bound of F + 4 cycles with a metastable synchronizer is argued in the
   specification. The testbench drives the pin at random phases but models no metastability.
 - Most top-level tests let the scheduler model answer the refresh hints from its own copy of the
