@@ -8,10 +8,11 @@ VVP             ?= vvp
 ASAP7_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS    = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
 
-# Top-level runs on the netlist, as test:seed. path_random throttles nothing, and throttle_caps
-# keeps the static budget and the bandwidth cap binding. NETLIST_THROTTLE_ARGS goes to the
-# throttle_caps run only, for example +power_cap=<SAFE_BUDGET in mW> to add the power cap.
-NETLIST_RUNS          := path_random:1 throttle_caps:1
+# Top-level runs on the netlist, as test:seed. path_random throttles nothing, throttle_caps keeps
+# the static budget and the bandwidth cap binding, cycle exact, and throttle_credit adds the energy
+# credit of the power cap. NETLIST_THROTTLE_ARGS goes to the throttle_credit run only, for example
+# +power_cap=<budget in mW>.
+NETLIST_RUNS          := path_random:1 throttle_caps:1 throttle_credit:1
 NETLIST_THROTTLE_ARGS ?=
 
 .PHONY: gate_netlist gate_x gate_top gate_top_rtl netlist_present
@@ -58,10 +59,10 @@ $(NETLIST_DIR)/top/sim: $(NETLIST_DIR)/flat.v $(TOP_TB_SRCS)
 # $(call gate_runs,prefix,simulator) runs every test of NETLIST_RUNS, logs named <prefix>_<test>_<seed>
 gate_runs = fail=0; for run in $(NETLIST_RUNS); do \
 	  test=$${run%:*}; seed=$${run\#*:}; extra=; \
-	  if [ $$test = throttle_caps ]; then extra="$(NETLIST_THROTTLE_ARGS)"; fi; \
+	  if [ $$test = throttle_credit ]; then extra="$(NETLIST_THROTTLE_ARGS)"; fi; \
 	  scripts/run_test.sh $(TEST_LOGS) $(1)_$${test}_$$seed $(2) +test=$$test +seed=$$seed \
 	    +verilator+seed+$$seed $(TOP_RUN_ARGS) $$extra || fail=1; \
-	  grep -h -E "^SUMMARY $$test seed=|^MEASURED $$test seed=$$seed (throttle_leave_outs|candidates_judged)" \
+	  grep -h -E "^SUMMARY $$test seed=|^MEASURED $$test seed=$$seed (throttle_leave_outs|candidates_judged|credit_leave_outs)" \
 	    $(TEST_LOGS)/$(1)_$${test}_$$seed.log | sed 's/^/  /'; \
 	done; exit $$fail
 

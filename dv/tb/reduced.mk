@@ -14,7 +14,7 @@ red_seed = $(firstword $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)))
 # - throughput needs 75 % of the offers to carry four candidates, which two ranks of eight banks per
 #   subchannel cannot supply.
 RED_NAMES := path_random decode_classes transparency act_limits min_share split_r4 zero_budget \
-             bw_cap mode_change starve transparency_modes throttle_caps \
+             bw_cap mode_change starve transparency_modes throttle_caps throttle_credit \
              $(REF_NAMES) \
              $(PWR_NAMES) \
              $(STATS_NAMES) $(THERM_NAMES) $(CREDIT_NAMES)

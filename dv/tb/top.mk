@@ -27,10 +27,12 @@ TOP_SEEDS_mode_change       := 1
 TOP_SEEDS_starve            := 1 2
 TOP_SEEDS_transparency_modes := 1 2
 TOP_SEEDS_throttle_caps     := 1 2
+TOP_SEEDS_throttle_credit   := 1 2
 
 TOP_NAMES := path_random faw_boundary width_hold_replay reset_mid_traffic self_refresh_exit \
              decode_classes transparency throughput act_limits min_share split_r4 zero_budget \
-             bw_cap mode_change starve transparency_modes throttle_caps
+             bw_cap mode_change starve transparency_modes throttle_caps \
+             throttle_credit
 TOP_TARGETS := $(addprefix test_top_,$(TOP_NAMES))
 TOP_TESTS += $(TOP_TARGETS) test_top_delayed
 

@@ -1365,9 +1365,12 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'(rd_depth[s]), 6'h0, 10'(rd_rate[s])});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'(wr_depth[s]), 6'h0, 10'(wr_rate[s])});
       end
+      // The power cap's budget is pinned, and the model checks every leave-out it puts down to the
+      // credit against the classes the credit may not hold back
       if (power_cap >= 0) begin
         mode |= 1 << MODE_PWRCAP;
-        reg_write(REG_PI_LIMITS, {16'hFFFF, 16'(power_cap)});
+        env.model.credit_only = 1'b1;
+        reg_write(REG_PI_LIMITS, {16'(power_cap), 16'(power_cap)});
         reg_write(REG_PI_CFG, {16'(power_cap), 16'd500});
       end
       reg_write(REG_MODE, mode);
@@ -1422,8 +1425,13 @@ package tq_top_test_pkg;
         if (withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2] + passed_beyond + forced_left != 0)
           fail("the judgement against the model's permits disagrees with the cycle-exact comparison");
         if (env.over_bound != 0) fail($sformatf("%0d commands throttled past the starvation bound", env.over_bound));
-      end else if (withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2] == 0) begin
-        fail("the power cap withheld nothing beyond the static budget and the bandwidth cap");
+      end else begin
+        $display("MEASURED %s seed=%0d credit_leave_outs=%0d credit_errors=%0d pass_errors=%0d", name, seed,
+                 env.model.credit_left_total(), env.model.credit_errors, env.model.pass_errors);
+        if (withheld_beyond[0] + withheld_beyond[1] + withheld_beyond[2] == 0)
+          fail("the power cap withheld nothing beyond the static budget and the bandwidth cap");
+        if (env.model.credit_errors + env.model.pass_errors != 0)
+          fail("leave-outs or passes that the energy credit cannot explain");
       end
     endtask
 
@@ -1519,6 +1527,20 @@ package tq_top_test_pkg;
     endfunction
   endclass
 
+  // THROTTLE_CREDIT: throttle_caps with the energy credit of the power cap binding on top, at a
+  // budget pinned at 200 mW unless +power_cap=<mW> gives another
+  class test_throttle_credit extends test_throttle_caps;
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (power_cap < 0) power_cap = 200;
+      cfg.exact = 1'b0;
+    endfunction
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_path_random t1;
@@ -1538,6 +1560,7 @@ package tq_top_test_pkg;
     test_starve t15;
     test_transparency_modes t16;
     test_throttle_caps t17;
+    test_throttle_credit t18;
     case (name)
       "path_random": begin t1 = new(name, vif, avif, seed); return t1; end
       "faw_boundary": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -1556,6 +1579,7 @@ package tq_top_test_pkg;
       "starve": begin t15 = new(name, vif, avif, seed); return t15; end
       "transparency_modes": begin t16 = new(name, vif, avif, seed); return t16; end
       "throttle_caps": begin t17 = new(name, vif, avif, seed); return t17; end
+      "throttle_credit": begin t18 = new(name, vif, avif, seed); return t18; end
       default: return null;
     endcase
   endfunction
