@@ -107,7 +107,7 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make model` | rumur model check of the offer and replay rule | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
-| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; two top-level tests on the netlist at the reduced sizes, `path_random` (nothing throttled) and `throttle_caps` (static budget and bandwidth cap binding), seed 1 each; `make gate_top_rtl` runs the same two on the RTL | no |
+| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; three top-level tests on the netlist at the reduced sizes, seed 1 each: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding) and `throttle_credit` (the energy credit binding on top); `make gate_top_rtl` runs the same on the RTL | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
 bitwuzla, OpenSTA, Icarus Verilog for `gate_x`, Python 3 with NumPy, SciPy 1.18.1 from PyPI
@@ -141,8 +141,8 @@ if it starts to pass.
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 198,007 (reduced build, two ranks per subchannel and two bank groups, 107,157); cells per unit in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (121,801 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
-| Top-level tests on the netlist | pass | on the same netlist `path_random` seed 1 passed with 12,695 cycles compared and nothing throttled, and `throttle_caps` seed 1 passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes, the same counts as on the RTL | `make gate_top` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
+| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, all 648 test-plan bins, from the 82 passing top-level runs | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 1 to 2), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks; 129 s on two cores (faw 60 s, order 31 s, refresh guard 7 s, refresh gate 25 s) | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 36 rows: 33 killed, 1 survivor proved equivalent by eqy (M019), 2 waived with their reasons (M030, M036) | `make mutants-ci` |
