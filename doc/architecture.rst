@@ -170,7 +170,7 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (196,540 cells in the last run). The hierarchical total is higher because no logic is
+quote (197,872 cells in the last run). The hierarchical total is higher because no logic is
 merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the
@@ -286,21 +286,46 @@ synthesized partitions:
        after the clock before placement), the refresh hints are gated with ``rst_n``, and the
        statistics bus carries the APB address. The statistics counters need about 620 ps after
        the bus.
-   * - ``therm_if``
-     - 20 %
+   * - ``therm_if.emergency``
+     - 10 %
      - The qualified emergency level enters the gate decision, about 1,000 ps before the issue
-       bus.
+       bus. It leaves tq_thermal straight from its qualifier flop, with no reset gate.
    * - Every other interface
      - 30 %
      - Registered unit outputs, at most about 310 ps after the clock before placement.
 
-The minimum delay of a partition input is 0, so the receiving side is held against data that
-changes at the clock edge. The reset arrives within a tenth of the cycle. The routed partitions
-are timed at both corners against ``syn/tq.sdc`` as it is now (``syn/pnr_sta.tcl``).
+Every port delay is counted from the clock arrival at one register of the partition
+(``-reference_pin``), because the flops on both sides of a boundary sit on the same clock tree.
+With the delays counted from the bare clock edge, a propagated clock tree made every input path a
+hold violation of about the insertion delay: the second attempt left ``tq_decide`` at −209 ps
+after hold repair with 2,201 endpoints to fix. Referred to the tree, a boundary output must not
+change before the clock reaches the register, and an input is timed from that arrival, so setup and
+hold across a boundary are split as they will be once the partitions join. OpenSTA keeps one
+reference pin per port, so the maximum delays are counted from it too, which moves the clock
+latency from the receiving side's budget to the sending side's. The reset arrives within a tenth of
+the cycle. The routed partitions are timed at both corners against ``syn/tq.sdc`` as it is now
+(``syn/pnr_sta.tcl``).
 
-The second layout attempt ran every partition at once on a machine that the other builds and a
-full ``.ci/run`` shared, so the routers ran far slower than on an idle machine. The figures come
-from ``make pnr``'s report script on each finished partition:
+The third attempt ran on the RTL of the energy credit, at most two partitions at a time, with each
+flow's run time and the peak memory of its largest process in the report:
+
+- ``tq_decide`` (43,003 cells after synthesis) had 19 hold endpoints after the clock tree, which
+  18 buffers fixed, and after global routing a worst slack of +147.2 ps setup and +23.8 ps hold at
+  the slow corner. Its detailed router needed about 10.5 GB and brought the violations from 12,553
+  after the first pass to 1,301 in the fifth, after about two hours. The figures were taken there.
+- ``tq_energy_est`` passed every criterion: +312.5 ps and +36.5 ps at WC, +471.8 ps and +12.9 ps
+  at BC, 7,470 cells, 0.73 h, 3.5 GB.
+- ``tq_thermal`` first failed setup by −119.5 ps at WC, from ``rst_n`` through the reset gate of
+  its outputs to ``therm_if.pd_req``, when every thermal output split at a tenth of the cycle. The
+  emergency level now leaves without the reset gate and only that port splits early, so the unit
+  was queued to be laid out again.
+- ``tq_telem`` was in detailed routing, ``tq_cap_loop`` was queued, and ``tq_csr`` and ``tq_stats``
+  waited for a slot. A detailed router of ``tq_csr`` was stopped at 9.6 GB to keep memory for
+  ``tq_decide``.
+
+The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
+machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
+an idle machine. The figures come from ``make pnr``'s report script on each finished partition:
 
 .. list-table::
    :header-rows: 1

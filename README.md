@@ -136,18 +136,18 @@ if it starts to pass.
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +340.6 ps (reduced build +341.5 ps) | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1152.3 ps into the activate tracker and +1273.3 ps into the energy credit's lane weights (reduced build +1342.4 ps and +1488.1 ps) | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps (reduced build +73.8 ps) | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 198,007 (reduced build, two ranks per subchannel and two bank groups, 107,157); cells per unit in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: four of the seven partitions passed (`tq_energy_est`, `tq_thermal`, `tq_telem`, `tq_cap_loop`), two were still in detailed routing or had it stopped, and `tq_decide` reached the clock tree with +17.5 ps of setup slack and a hold violation of −209 ps left (see known issues and `doc/architecture.rst`) | `make pnr` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +302.7 ps | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1202.4 ps into the activate tracker and +1298.2 ps into the energy credit's lane weights | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 197,872; cells per unit in `doc/architecture.rst` | `make synth` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: on the release RTL `tq_energy_est` passed every criterion (+312.5 ps setup and +36.5 ps hold at WC, +471.8 ps and +12.9 ps at BC); `tq_decide` had no hold violation left after the clock tree and +147.2 ps setup and +23.8 ps hold after global routing, and was in detailed routing with 1,301 violations left; the other five partitions had not finished (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
-| Line and branch coverage of the RTL | 90 % each | 99.2 % lines, 96.4 % branches, all 648 test-plan bins, from the 82 passing top-level runs | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction (depth 1 to 2), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks; 129 s on two cores (faw 60 s, order 31 s, refresh guard 7 s, refresh gate 25 s) | `make formal` |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 36 rows: 33 killed, 1 survivor proved equivalent by eqy (M019), 2 waived with their reasons (M030, M036) | `make mutants-ci` |
+| Line and branch coverage of the RTL | 90 % each | not measured on the RTL of the energy credit yet (the two-core `.ci/run` had not reached it); 99.2 % lines, 96.4 % branches and all 648 test-plan bins before it | `make coverage` |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The four new rows of the energy credit (M038 to M041) were each killed by `test_credit`; M023 left the table with its line (the power-cap source of the combiner), and M013 follows its renamed line. The whole table was last run before the energy credit: 33 killed, 1 survivor proved equivalent by eqy (M019), 2 waived with their reasons (M030, M036) | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 48 minutes on eight cores shared with four layout runs (189 passed, 0 failed, 2 known failures; mutants 33 killed, 1 equivalent, 2 waived). Not measured on two cores after this change set, 67 minutes before it | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | not measured to its end on this change set: a clean clone pinned to two cores, with layouts on the other six, passed every test it had finished (115 checks, no failure) in its first 55 minutes and was running the mutant baselines when this table was written. 48 minutes on eight cores and 67 minutes on two cores for earlier change sets | `.ci/run` |
 
 ## Known issues
 
@@ -166,18 +166,22 @@ if it starts to pass.
 - The lull test cannot kill a mutant that freezes the integrator whenever the credit reached its
   depth while it is itself a known failure. That the plan's first rule fails it is argued in
   `doc/design_review.rst`, not run.
-- Release 1.0 is not tagged, because `make pnr` has not passed after two attempts, and this miss
-  is recorded here. The first attempt laid out the whole reduced build (118,922 cells) and was
-  stopped in detailed routing. The second lays out partitions and ran on a machine shared with
-  every other build: `tq_energy_est`, `tq_thermal`, `tq_telem` and `tq_cap_loop` passed every
-  criterion, the router of `tq_csr` was stopped when the machine ran out of memory, `tq_stats` was
-  still in detailed routing, and `tq_decide` (41,867 cells after synthesis) met
-  setup after the clock tree (+17.5 ps at the slow corner) but was stopped during hold repair with
-  a worst hold slack of −209 ps on a path from a partition input. The figures per partition are in
-  `doc/architecture.rst`.
-- `.ci/run` took 48 minutes on eight cores that four layout runs shared, against an aim of half an
-  hour, and 67 minutes on two cores before this change set. The two-core time was not measured
-  again.
+- Release 1.0 is not tagged, because `make pnr` has not passed on every partition of the release
+  RTL after the third attempt, and this miss is recorded here. The port delays of `syn/tq.sdc` are
+  now counted from the clock arrival at a register, which removed the hold failure of the second
+  attempt: `tq_decide` (43,003 cells after synthesis) needed 18 hold buffers after the clock tree
+  and had +147.2 ps setup and +23.8 ps hold after global routing. Its detailed router brought the
+  violations from 12,553 to 1,301 in five passes over about two hours and had not finished when
+  these figures were taken. `tq_energy_est` passed every criterion. `tq_telem` was in detailed
+  routing, `tq_thermal` was to be laid out again after its emergency output lost the reset gate
+  (its first layout failed setup by −119.5 ps from `rst_n` to its outputs), `tq_cap_loop` was
+  queued, and `tq_csr` and `tq_stats` waited for a slot, because each detailed router needs 9 to
+  11 GB and at most two ran at once.
+- `.ci/run` on two cores (a clean clone pinned to two cores with `taskset` while layouts ran on
+  the other six) had passed about 130 checks with no failure after 50 minutes and was still in the
+  top-level tests, so the two-core time of this change set was not measured to its end and may
+  approach the two-hour limit. The mutant runs and the new power and credit tests are the largest
+  additions.
 - The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
