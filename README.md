@@ -178,9 +178,10 @@ if it starts to pass.
   queued, and `tq_csr` and `tq_stats` waited for a slot, because each detailed router needs 9 to
   11 GB and at most two ran at once.
 - `.ci/run` on two cores (a clean clone pinned to two cores with `taskset` while layouts ran on
-  the other six) had passed about 130 checks with no failure after 50 minutes and was still in the
-  top-level tests, so the two-core time of this change set was not measured to its end and may
-  approach the two-hour limit. The mutant runs and the new power and credit tests are the largest
+  the other six) had passed 115 checks with no failure after 55 minutes and was running the
+  mutant baselines, so the two-core time of this change set was not measured to its end and may
+  approach the two-hour limit. That clone still held the table rows M013 and M023, which the
+  mutant runner could not apply. The mutant runs and the new power and credit tests are the largest
   additions.
 - The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
