@@ -188,49 +188,52 @@ guard.
      - Cells
      - Share
    * - ``tq_csr``
-     - 23,583
-     - 10.8 %
+     - 24,206
+     - 11.0 %
    * - ``tq_cmd_tap``
      - 2,797
      - 1.3 %
    * - ``tq_faw_track``
-     - 17,649
-     - 8.1 %
+     - 17,542
+     - 8.0 %
    * - ``tq_gate``
-     - 21,676
+     - 21,789
      - 9.9 %
    * - ``tq_ref_guard`` without the RAA counters
-     - 4,136
+     - 4,134
      - 1.9 %
    * - RAA counters (8 ``tq_ref_raa``)
      - 56,416
-     - 25.8 %
+     - 25.6 %
    * - ``tq_act_budget``
-     - 14,380
-     - 6.6 %
+     - 14,382
+     - 6.5 %
    * - ``tq_cas_limit``
      - 7,228
      - 3.3 %
+   * - ``tq_energy_credit``
+     - 881
+     - 0.4 %
    * - ``tq_cap_loop``
-     - 15,948
-     - 7.3 %
+     - 15,315
+     - 7.0 %
    * - ``tq_telem``
-     - 12,422
-     - 5.7 %
+     - 12,359
+     - 5.6 %
    * - ``tq_energy_est``
-     - 6,488
-     - 3.0 %
+     - 7,058
+     - 3.2 %
    * - ``tq_thermal``
-     - 2,382
+     - 2,375
      - 1.1 %
    * - ``tq_stats``
-     - 33,471
-     - 15.3 %
+     - 33,453
+     - 15.2 %
    * - Glue (``tq_top`` and ``tq_decide`` themselves)
      - 76
      - 0.0 %
    * - Total
-     - 218,652
+     - 220,011
      - 100 %
 
 We cut the RAA counters by applying each count's step one cycle late. A bank keeps a base count
