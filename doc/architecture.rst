@@ -313,18 +313,21 @@ The third attempt ran on the RTL of the energy credit, at most two partitions at
 flow's run time and the peak memory of its largest process in the report:
 
 - ``tq_decide`` (43,003 cells after synthesis) had 19 hold endpoints after the clock tree, which
-  18 buffers fixed, and after global routing a worst slack of +147.2 ps setup and +23.8 ps hold at
-  the slow corner. Its detailed router needed about 10.5 GB and brought the violations from 12,553
-  after the first pass to 1,301 in the fifth, after about two hours. The figures were taken there.
+  18 buffers fixed, and after global routing +147.2 ps setup and +23.8 ps hold at the slow corner.
+  Its detailed router needed up to 12.7 GB and brought the violations from 12,553 after the first
+  pass to 0. It passed every criterion: +198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and
+  +3.6 ps at BC, 41,393 cells, 3.3 h.
 - ``tq_energy_est`` passed every criterion: +312.5 ps and +36.5 ps at WC, +471.8 ps and +12.9 ps
   at BC, 7,470 cells, 0.73 h, 3.5 GB.
 - ``tq_thermal`` first failed setup by −119.5 ps at WC, from ``rst_n`` through the reset gate of
   its outputs to ``therm_if.pd_req``, when every thermal output split at a tenth of the cycle. The
   emergency level now leaves without the reset gate and only that port splits early, so the unit
   was queued to be laid out again.
-- ``tq_telem`` was in detailed routing, ``tq_cap_loop`` was queued, and ``tq_csr`` and ``tq_stats``
-  waited for a slot. A detailed router of ``tq_csr`` was stopped at 9.6 GB to keep memory for
-  ``tq_decide``.
+- ``tq_telem`` passed every criterion: +743.6 ps and +14.2 ps at WC, +852.5 ps and +6.1 ps at BC,
+  13,264 cells, 0.94 h, 5.0 GB.
+- ``tq_cap_loop``, ``tq_csr`` and ``tq_stats`` had not finished when these figures were taken. A
+  detailed router of ``tq_csr`` was stopped at 9.6 GB to keep memory for ``tq_decide`` and started
+  again once it finished.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on

@@ -140,7 +140,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1202.4 ps into the activate tracker and +1298.2 ps into the energy credit's lane weights | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 197,872; cells per unit in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: on the release RTL `tq_energy_est` passed every criterion (+312.5 ps setup and +36.5 ps hold at WC, +471.8 ps and +12.9 ps at BC); `tq_decide` had no hold violation left after the clock tree and +147.2 ps setup and +23.8 ps hold after global routing, and was in detailed routing with 1,301 violations left; the other five partitions had not finished (see known issues and `doc/architecture.rst`) | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: three of seven partitions passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps) and `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps); `tq_thermal`, `tq_cap_loop`, `tq_csr` and `tq_stats` had not finished (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | not measured on the RTL of the energy credit yet (the two-core `.ci/run` had not reached it); 99.2 % lines, 96.4 % branches and all 648 test-plan bins before it | `make coverage` |
@@ -169,14 +169,13 @@ if it starts to pass.
 - Release 1.0 is not tagged, because `make pnr` has not passed on every partition of the release
   RTL after the third attempt, and this miss is recorded here. The port delays of `syn/tq.sdc` are
   now counted from the clock arrival at a register, which removed the hold failure of the second
-  attempt: `tq_decide` (43,003 cells after synthesis) needed 18 hold buffers after the clock tree
-  and had +147.2 ps setup and +23.8 ps hold after global routing. Its detailed router brought the
-  violations from 12,553 to 1,301 in five passes over about two hours and had not finished when
-  these figures were taken. `tq_energy_est` passed every criterion. `tq_telem` was in detailed
-  routing, `tq_thermal` was to be laid out again after its emergency output lost the reset gate
-  (its first layout failed setup by −119.5 ps from `rst_n` to its outputs), `tq_cap_loop` was
-  queued, and `tq_csr` and `tq_stats` waited for a slot, because each detailed router needs 9 to
-  11 GB and at most two ran at once.
+  attempt. `tq_decide` (43,003 cells after synthesis) needed 18 hold buffers after the clock tree
+  and passed every criterion, as did `tq_telem` and `tq_energy_est`. `tq_thermal` failed setup by
+  −119.5 ps at WC in its first layout, from `rst_n` through the reset gate of its outputs to
+  `therm_if.pd_req`, when every thermal output split at a tenth of the cycle. The emergency level
+  now leaves without the reset gate and only that port splits early, and the unit was being laid
+  out again. `tq_cap_loop`, `tq_csr` and `tq_stats` had not finished, because each detailed router
+  of the larger partitions needs 9 to 13 GB and at most two ran at once.
 - `.ci/run` on two cores (a clean clone pinned to two cores with `taskset` while layouts ran on
   the other six) had passed 115 checks with no failure after 55 minutes and was running the
   mutant baselines, so the two-core time of this change set was not measured to its end and may
