@@ -145,7 +145,7 @@ if it starts to pass.
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | not measured on the RTL of the energy credit yet (the two-core `.ci/run` had not reached it); 99.2 % lines, 96.4 % branches and all 648 test-plan bins before it | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of the gate, loop and column and energy credit units, the ones this change set touched, were run again on the release RTL: 12 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M036 waived. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The other units' rows were last run before the energy credit: all killed but M030, waived | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | not measured to its end on this change set: a clean clone pinned to two cores, with layouts on the other six, passed every test it had finished (115 checks, no failure) in its first 55 minutes and was running the mutant baselines when this table was written. 48 minutes on eight cores and 67 minutes on two cores for earlier change sets | `.ci/run` |
 
