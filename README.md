@@ -147,7 +147,7 @@ if it starts to pass.
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | not measured to its end on this change set: a clean clone pinned to two cores, with layouts on the other six, passed every test it had finished (115 checks, no failure) in its first 55 minutes and was running the mutant baselines when this table was written. 48 minutes on eight cores and 67 minutes on two cores for earlier change sets | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | missed on two cores: a clean clone pinned to two cores, with layouts on the other six, passed 176 checks with 0 failures and 2 known failures in its first 95 minutes and was then still running the mutant table, so the whole run would pass the two-hour limit there. 48 minutes on eight cores for the previous change set | `.ci/run` |
 
 ## Known issues
 
@@ -176,12 +176,13 @@ if it starts to pass.
   now leaves without the reset gate and only that port splits early, and the unit was being laid
   out again. `tq_cap_loop`, `tq_csr` and `tq_stats` had not finished, because each detailed router
   of the larger partitions needs 9 to 13 GB and at most two ran at once.
-- `.ci/run` on two cores (a clean clone pinned to two cores with `taskset` while layouts ran on
-  the other six) had passed 115 checks with no failure after 55 minutes and was running the
-  mutant baselines, so the two-core time of this change set was not measured to its end and may
-  approach the two-hour limit. That clone still held the table rows M013 and M023, which the
-  mutant runner could not apply. The mutant runs and the new power and credit tests are the largest
-  additions.
+- `.ci/run` is too slow for a two-core machine. A clean clone pinned to two cores with `taskset`,
+  while layouts ran on the other six, passed 176 checks with no failure in its first 95 minutes
+  and was still running the mutant table, so the whole run would pass the two-hour limit there.
+  That clone still held the table rows M013 and M023, which the mutant runner could not apply and
+  which have since been mended. The seven power-cap runs, the credit tests, the six seeds of the
+  loop check and the reduced register test are the largest additions. The suite must be cut (fewer
+  seeds of the long runs, or the mutant table split across runs) before CI runs on two cores.
 - The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
