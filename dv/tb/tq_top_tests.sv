@@ -186,6 +186,12 @@ package tq_top_test_pkg;
       if (data !== {28'h0, mode}) fail($sformatf("active MODE reads %h, expected %h", data, mode));
     endtask
 
+    // The power cap's budget pinned at mw, the safe level included, so the loop cannot move it
+    task pin_budget(int mw);
+      reg_write(REG_PI_LIMITS, {16'(mw), 16'(mw)});
+      reg_write(REG_PI_CFG, {16'(mw), 16'd500});
+    endtask
+
     task play(string file);
       env.play({cases, "/", file});
     endtask
@@ -414,8 +420,7 @@ package tq_top_test_pkg;
         $display("INFO %s MODE=%h", name, mode);
         // The power cap's budget is pinned at full scale, where its credit never binds, so the
         // run stays cycle exact. The power tests cover the credit.
-        reg_write(REG_PI_LIMITS, 32'hFFFF_FFFF);
-        reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
+        pin_budget('hFFFF);
         program_mode(mode);
       end
       env.run_traffic(cfg.traffic_cycles);
@@ -1109,8 +1114,7 @@ package tq_top_test_pkg;
         reg_write(REG_RD_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd96});
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd8, 6'h0, 10'd64});
       end
-      reg_write(REG_PI_LIMITS, {16'(safe_budget), 16'(safe_budget)});
-      reg_write(REG_PI_CFG, {16'(safe_budget), 16'd500});
+      pin_budget(safe_budget);
       reg_write(REG_THERM_CFG, {13'h0, 3'd2, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd4, therm_lim);
       reg_write(REG_THERM_COL_RATE0 + 12'd4, {6'h0, 10'd96, 6'h0, 10'd128});
@@ -1221,8 +1225,7 @@ package tq_top_test_pkg;
         reg_write(REG_WR_CAP0 + 12'(4 * s), {6'h0, 10'd2, 6'h0, 10'd22});
       end
       // The power cap's budget is pinned at 256 mW, so its credit withholds in every period
-      reg_write(REG_PI_LIMITS, {16'h0100, 16'h0100});
-      reg_write(REG_PI_CFG, {16'h0100, 16'd500});
+      pin_budget('h0100);
       reg_write(REG_THERM_CFG, {13'h0, 3'd4, 16'h0020});
       reg_write(REG_THERM_ACT_LIMIT0 + 12'd12, 2);
       reg_write(REG_THERM_COL_RATE0 + 12'd12, {6'h0, 10'd4, 6'h0, 10'd4});
@@ -1298,8 +1301,7 @@ package tq_top_test_pkg;
       longint thr;
       base_setup(1024);
       // A budget pinned at full scale refills more than any cycle can charge
-      reg_write(REG_PI_LIMITS, {16'hFFFF, 16'hFFFF});
-      reg_write(REG_PI_CFG, {16'hFFFF, 16'd500});
+      pin_budget('hFFFF);
       reg_write(REG_THERM_CFG, {13'h0, 3'd0, 16'h0020});
       reg_write(REG_MODE, 4'hF);
       reg_commit();
@@ -1370,8 +1372,7 @@ package tq_top_test_pkg;
       if (power_cap >= 0) begin
         mode |= 1 << MODE_PWRCAP;
         env.model.credit_only = 1'b1;
-        reg_write(REG_PI_LIMITS, {16'(power_cap), 16'(power_cap)});
-        reg_write(REG_PI_CFG, {16'(power_cap), 16'd500});
+        pin_budget(power_cap);
       end
       reg_write(REG_MODE, mode);
       reg_commit();
