@@ -167,6 +167,14 @@ gated only with ``rst_n``.
      - out
      - 1
      - Level interrupt, the OR of INT_STATUS and INT_ENABLE.
+   * - ``pool_valid_i``, ``pool_data_i``
+     - in
+     - 1, 32
+     - Budget pooling ring input from the upstream instance (see `Budget pooling`_).
+   * - ``pool_valid_o``, ``pool_data_o``
+     - out
+     - 1, 32
+     - Budget pooling ring output to the downstream instance, registered.
 
 Command path timing
 -------------------
@@ -2613,6 +2621,325 @@ Concurrent events
    * - Budget written to zero
      - Clamped to 1 and flagged at commit. Counts already in the window are kept.
 
+Budget pooling
+--------------
+
+The twelve instances of one CPU can pool their power budgets over a one-way sideband ring. Software
+gives each instance a base limit (PWR_LIMIT), and the sum of the bases is the socket's memory power
+limit. An instance whose channel draws less than its limit lends the surplus to the ring, and a
+capped channel borrows it, so the socket's memory power can follow the load while every loop still
+holds its own limit. One token circulates and carries the free budget. Every change of budget is
+a move between the token and the one instance that holds it, so this sum holds in every cycle:
+
+.. math::
+
+   \sum_i E_i \;+\; \sum_{\text{tokens in flight}} F \;\le\; \sum_i \mathrm{PWR\_LIMIT}_i
+
+``E`` is an instance's effective limit and ``F`` the token's free budget. It holds with hop delays
+of any length, lost flits and resets of any instance, as long as POOL_ROUND bounds the time a flit
+takes to go round the ring once (the pipeline of every instance and every hop stage included),
+exactly one instance is the master, and the bases and pool registers do not change through a reset
+(see `Pool reset`_).
+
+The unit is ``tq_pool``, beside the power loop. Its effective limit is the limit of the loop, in
+place of PWR_LIMIT. With pooling never enabled and no reset in the last POOL_LEASE + 2 x POOL_ROUND
+cycles, the effective limit is PWR_LIMIT and the block behaves as it would without the unit.
+
+Ring ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 12 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``pool_valid_i``
+     - in
+     - 1
+     - A flit from the upstream instance is on ``pool_data_i`` in this cycle.
+   * - ``pool_data_i``
+     - in
+     - 32
+     - Flit from the upstream instance.
+   * - ``pool_valid_o``
+     - out
+     - 1
+     - A flit for the downstream instance is on ``pool_data_o``. Registered, 0 while ``rst_n`` is low.
+   * - ``pool_data_o``
+     - out
+     - 32
+     - Flit for the downstream instance. Registered.
+
+The ring carries at most one flit per cycle per hop and has no backpressure. The integration may
+put any number of register stages in a hop. An instance passes every flit it forwards or changes
+three cycles after it arrives: a flit on ``pool_data_i`` in cycle ``t`` leaves on ``pool_data_o``
+in cycle ``t+3``. While ``rst_n`` is low the instance drops every flit that arrives and drives none,
+and the flits inside its pipeline when reset begins are lost. A standalone channel ties
+``pool_valid_i`` to 0.
+
+Flit format
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:30
+     - TYPE
+     - ``01`` token. Every other value is a flit of another type, which every instance forwards
+       unchanged and counts in POOL_UNKNOWN.
+   * - 29:26
+     - EPOCH
+     - Epoch of the token, set by the master when it issues the token. Wraps.
+   * - 25:13
+     - FREE
+     - Free budget ``F`` in milliwatts, 0 to 8191.
+   * - 12:0
+     - RECALL
+     - Recall amount ``R`` in milliwatts, 0 to 8191. The part of ``F`` up to ``R`` is kept for the
+       instances that recall their loans. Only ``max(0, F - R)`` can be borrowed.
+
+Instance state
+~~~~~~~~~~~~~~
+
+Each instance keeps the budget it borrowed ``B`` (0 to 8191), the budget it lent ``Lt`` (0 to
+65535), the part of ``Lt`` it has asked back ``C`` (its claim on the token's recall amount,
+``C <= Lt``), the epoch of the last token it visited or issued, and an idle counter ``Q`` of cycles
+since it last took a token. An instance never holds ``B > 0`` and ``Lt > 0`` together, because it
+returns borrowed budget before it lends its own and borrows only with nothing lent. Its effective
+limit is
+
+.. math::
+
+   E = \mathrm{PWR\_LIMIT} + B - Lt
+
+a signed number, and ``E = min(POOL_FLOOR, PWR_LIMIT)`` while the instance rejoins after a reset.
+The loop takes ``clip(E, 0, 65535)`` as its limit, one cycle after the state changes. ``E`` can be
+negative only after PWR_LIMIT is written below what the instance has lent (see `Recall`_).
+
+An instance is in one of these states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Behaviour
+   * - Rejoin
+     - After every reset until it rejoins (see `Pool reset`_). ``E`` is the floor. It takes no part
+       in pooling, and it drops tokens as that section gives.
+   * - Disabled
+     - POOL_CTRL.ENABLE is 0 and ``B = Lt = 0``. It forwards every flit unchanged and ``E`` is
+       PWR_LIMIT.
+   * - Drain
+     - POOL_CTRL.ENABLE is 0 and ``B > 0`` or ``Lt > 0``. It keeps ``E`` and visits tokens only to
+       hand back what it borrowed and take back what it lent, and becomes disabled when both are 0.
+   * - Enabled
+     - POOL_CTRL.ENABLE is 1. It visits every token it takes.
+
+Measurement
+~~~~~~~~~~~
+
+The loop gives the pool its measurement of the last completed period. At the end of every
+controller step whose source is not ``SRC_NONE`` (cycle ``s+6`` of `Step`_) the pool's ``M`` takes
+that step's measurement and ``K`` takes ``WC(s) != 0``, the credit withheld something in the period.
+``V`` is 1 from that cycle until ``MODE2`` is 0 or reset. ``M`` and ``K`` hold between steps. From
+them the visit derives, with ``E`` as at the visit:
+
+- the instance *wants* budget when ``V``, ``K`` and ``M + POOL_MARGIN >= E``;
+- it has a *surplus* when ``V`` and ``M + POOL_MARGIN < E``, of ``S = E - POOL_MARGIN - M``;
+- it is *short* when ``E < POOL_FLOOR``.
+
+Visit
+~~~~~
+
+A token that arrives in cycle ``t`` and is taken is visited in cycles ``t+1`` and ``t+2``. The visit
+reads the instance's state and the pool registers in cycle ``t+1``, writes the new state at the end
+of cycle ``t+2`` and sends the token on in ``t+3`` with EPOCH unchanged. Each visit does at most one
+of the moves below, chosen in this order from the state at its start. ``D`` is POOL_STEP, ``G``
+POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Case
+     - Condition
+     - Move
+   * - Drain, borrowed
+     - Drain, ``B > 0``
+     - Hand back ``p = min(D, B, 8191 - F)``: ``B -= p``, ``F += p``.
+   * - Drain, lent
+     - Drain, ``Lt > 0``
+     - Take back and recall with target ``T = Lt`` (below).
+   * - Pay a recall
+     - ``B > 0``, ``R > F``
+     - Hand back ``p = min(D, B, R - F)``: ``B -= p``, ``F += p``.
+   * - Return and lend
+     - ``Lt = 0``, surplus
+     - ``x = min(D, S, E - G, 8191 - F)`` when positive: ``F += x``, ``B`` falls by ``min(x, B)``
+       and ``Lt`` rises by the rest. Counts as a lend.
+   * - Borrow
+     - ``Lt = 0``, wants, ``R <= F``
+     - ``y = min(D, F - R, X - B)`` when positive: ``B += y``, ``F -= y``. Counts as a borrow.
+   * - Lend more
+     - ``Lt > 0``, surplus, not short
+     - ``x = min(D, S, E - G, 8191 - F)`` when positive: ``Lt += x``, ``F += x``. The claim is
+       dropped: ``R -= min(C, R)``, ``C = 0``. Counts as a lend.
+   * - Recall
+     - ``Lt > 0``, wants or short
+     - Take back and recall with target ``T = Lt`` when it wants, else ``T = min(Lt, G - E)``.
+
+*Take back and recall* with target ``T``: first ``y = min(D, T, F)``, ``Lt -= y``, ``F -= y``, and
+the claim shrinks by ``c = min(C, y)`` with ``C -= c`` and ``R -= min(c, R)``. Then the claim grows
+toward what is still missing: ``z = min(T - y - C, 8191 - R)`` when positive, ``C += z``,
+``R += z``. A visit with ``z > 0`` counts as a recall.
+
+Free budget paid toward a recall stays in ``F`` and is covered by ``R``, so only the recalling
+instances can take it. An instance that recalls takes ``F`` whoever paid it in, and its claim falls
+by what it took.
+
+Tokens and the master
+~~~~~~~~~~~~~~~~~~~~~
+
+For a token that arrives in cycle ``t`` the instance decides in ``t``, from its state in ``t``:
+
+- As the active master (POOL_CTRL.ENABLE and MASTER both 1) it drops the token unless it has
+  issued a token since it last left reset or became the active master, and EPOCH equals its epoch.
+- In rejoin, and not the active master, it drops the token or leaves rejoin as `Pool reset`_ gives.
+- It drops a token that arrives while it is visiting another (cycles ``t'+1`` and ``t'+2`` of a
+  visit taken in ``t'``). Only a ring with two tokens can do this.
+- Enabled or in drain, and not in rejoin, it takes the token and visits it.
+- Disabled, it forwards the token unchanged. A disabled instance is never the active master.
+
+A dropped token leaves the ring, and its free budget is lost, which only lowers the sum. Every
+arriving token counts in POOL_TOKENS and every dropped one in POOL_DROPPED.
+
+The idle counter ``Q`` (21 bits, saturating) is 0 in the cycle after the instance takes a token,
+issues one, drops a token in rejoin, becomes the active master, or has POOL_CTRL.ENABLE set by a
+commit, and after reset. In every other cycle it counts up. With ``Lease`` POOL_LEASE and ``Round``
+POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
+
+- in the first cycle with ``Q >= Lease`` since ``Q`` was last cleared, sets ``B = 0`` and raises
+  a lease expiry (POOL_EXPIRIES, event code 7, INT_STATUS.POOL_LEASE);
+- in the first cycle with ``Q >= Lease + Round`` since then, sets ``Lt = 0`` and ``C = 0``.
+
+The borrower drops its loan first. A lender lets a round more pass, because a borrower downstream
+may have seen the token up to a round later and holds the loan until its own lease ends.
+
+The active master issues a new token in the first cycle with ``Q >= Lease + 2 x Round`` in which no
+flit arrives at its input. It takes its epoch plus one as the token's EPOCH, with ``F = R = 0``, and
+visits it as if it had arrived in that cycle, so it leaves the master three cycles later. Each
+issue counts in POOL_REGENS and raises event code 8 and INT_STATUS.POOL_REGEN. By the time a new
+token can reach any instance, every loan of the old token has ended: every borrower last saw the
+old token at most a round after the master did, dropped its loan ``Lease`` later, and every lender
+restored its budget a round after that.
+
+Pool reset
+~~~~~~~~~~
+
+An instance leaving reset does not know what it lent or borrowed, so it enters rejoin with
+``B = Lt = C = 0``, epoch 0 and ``E = min(POOL_FLOOR, PWR_LIMIT)``, which no loan of its own
+can have taken it below. It leaves rejoin, and ``E`` becomes PWR_LIMIT, at the first of:
+
+- the second token that arrives after reset. It drops the first one, so that the master issues a
+  new token only after every loan of the old one has ended, and the second one can only be that new
+  token. An enabled instance then visits it with ``B = Lt = 0``, and a disabled one forwards it;
+- ``Q >= Lease + 2 x Round``, with ``Q`` cleared at reset and at the drop. By then every loan of a
+  token that has not come back has ended;
+- for the active master, its first issue. The master drops every token until then, so the first
+  issue comes ``Lease + 2 x Round`` cycles after reset. A token that was on the ring at the reset
+  reaches the master within a round and is dropped there.
+
+A reset also returns PWR_LIMIT and the pool registers to their reset values, so the sum holds
+through a reset of an instance only when its base and pool registers are the same after it (as in
+the ring testbench, which resets ``tq_pool`` alone) and ``E`` was at least the floor before it. An
+instance that is short after a base write below its loan forgets its recall at a reset, and the sum
+can then be over by at most its shortfall ``G - E`` until the borrowers' leases end, which the drop
+of the first token brings about. At the top level POOL_FLOOR is 0 after reset. With pooling never
+enabled, an instance is held at ``min(POOL_FLOOR, PWR_LIMIT)`` for ``Lease + 2 x Round`` cycles after
+reset (1,280 cycles at the reset values). While it rejoins, and in the cycle it leaves rejoin, the
+loop's setpoint follows the limit in every cycle, so leaving rejoin does not start a setpoint ramp.
+
+Recall
+~~~~~~
+
+A lender that is bound, or short, or draining, asks for its budget back through the token's recall
+amount, and borrowers pay toward it before anything else: a borrower that sees ``R > F`` hands back
+up to a step per visit even while it is bound, and no instance borrows while ``R > F``. A write of
+PWR_LIMIT below what is lent leaves ``E`` short, possibly negative, and the instance recalls
+``G - E`` (at most ``Lt``) rather than clamp the write. The loop's limit is ``max(E, 0)`` until the
+recall is paid.
+
+Loop setpoint
+~~~~~~~~~~~~~
+
+``L`` of `Step`_ is the pool's limit. While the pool is in rejoin, enabled or in drain, a step with
+``SP > L`` takes ``SP1 = L`` at once, so a lend, a lease expiry or a recall lowers the setpoint at
+the next step. A step with ``SP < L`` ramps by SETPOINT_STEP as before, so borrowed budget is taken
+up gradually. With the pool disabled, the setpoint moves as `Step`_ gives.
+
+Disabling and enabling
+~~~~~~~~~~~~~~~~~~~~~~
+
+Disabling is a drain. The instance keeps ``E``, hands back its borrowed budget at its visits, asks
+for its lent budget through the recall amount and takes it back only from the token. It reaches
+PWR_LIMIT when both are 0, or through its lease when the token stops coming. Enabling an instance
+clears ``Q``. An instance that becomes the active master clears ``Q`` and drops every token until
+it issues its own, ``Lease + 2 x Round`` cycles later.
+
+Statistics and events
+~~~~~~~~~~~~~~~~~~~~~
+
+The statistics unit counts POOL_TOKENS, POOL_LENDS, POOL_BORROWS, POOL_RECALLS, POOL_EXPIRIES,
+POOL_REGENS, POOL_DROPPED and POOL_UNKNOWN (see `Statistics and event log`_). A visit's lend,
+borrow or recall counts in the cycle its state is written (``t+2``), a token, a dropped token or an
+unknown flit in the cycle it arrives, and an expiry or an issue in its own cycle. The two events go
+to the event log (code 7, lease expiry, with the dropped ``B`` as value; code 8, token issued, with
+the new EPOCH as value) and to INT_STATUS.POOL_LEASE and POOL_REGEN two cycles later.
+
+Unit ports
+~~~~~~~~~~
+
+The ring testbench drives ``tq_pool`` on its own, so its ports are part of this contract.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset.
+   * - ``cfg_if``
+     - ``tq_cfg_if.unit``
+     - Active registers: ``pwr_limit`` and the ``pool_*`` fields. Only these are read.
+   * - ``pool_if``
+     - ``tq_pool_if.pool``
+     - ``meas_mw``, ``meas_valid`` and ``bound`` in (``M``, ``V``, ``K``); ``limit`` (16 bits,
+       ``clip(E, 0, 65535)`` one cycle after the state) and ``in_use`` (rejoin, enabled or drain)
+       out; ``events`` and ``state`` out to the statistics (``tq_pkg::pool_event_t`` and
+       ``pool_state_t``).
+   * - ``ring_valid_i``, ``ring_data_i``
+     - in, 1 and 32
+     - Flit in.
+   * - ``ring_valid_o``, ``ring_data_o``
+     - out, 1 and 32
+     - Flit out, registered.
+
+``state`` gives ``B``, ``Lt``, ``C``, ``E``, the epoch and the rejoin and drain flags as they are
+in the current cycle. ``events`` carries one-cycle pulses: ``token``, ``dropped`` and ``unknown``
+in the arrival cycle, ``lend``, ``borrow`` and ``recall`` in cycle ``t+2`` of the visit, and
+``expiry`` (with the dropped ``B``) and ``issue`` (with the new epoch) in their cycle.
+
 Registers
 ---------
 
@@ -2666,10 +2993,10 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
    0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,17:0,W1C,0,Clamp flags 32 to 49
+   0x010,CLAMP_FLAGS1,FLAGS,22:0,W1C,0,Clamp flags 32 to 54
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
-   0x018,INT_STATUS,CAUSE,9:0,W1C,0,Interrupt causes (see the interrupt table)
-   0x01C,INT_ENABLE,ENABLE,9:0,RW,0,Interrupt enables
+   0x018,INT_STATUS,CAUSE,11:0,W1C,0,Interrupt causes (see the interrupt table)
+   0x01C,INT_ENABLE,ENABLE,11:0,RW,0,Interrupt enables
    0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
    0x100,MODE,MODE,3:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal. None set is monitor only
    0x104,WINDOW,BUCKET_LEN,8:0,RW,64,Bucket length in cycles. Below 4 becomes 4 and above 256 becomes 256
@@ -2740,6 +3067,14 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x1F8,PD_IDLE,CYCLES,15:0,RW,512,Idle cycles before a power-down request under a cap. Zero becomes 1
    0x1FC,CREDIT_CFG,DEPTH,19:0,RW,16384,Depth of the energy credit in picojoules. Below 4 x the largest of EW_CMD0.ACT and EW_CMD0.RD and EW_CMD1.WR becomes that value
    0x1FC,CREDIT_CFG,BUDGET_STEP,31:20,RW,16,Rise of a loosening budget per bucket in milliwatts. Zero becomes 1
+   0x200,POOL_CTRL,ENABLE,0,RW,0,Budget pooling enabled. Cleared while a loan is held starts a drain
+   0x200,POOL_CTRL,MASTER,1,RW,0,This instance issues the token. Exactly one instance of a ring sets it
+   0x204,POOL_STEP,STEP,12:0,RW,250,Largest move of budget per visit in milliwatts. Zero becomes 1
+   0x204,POOL_STEP,MARGIN,31:16,RW,500,Margin between the period mean and the effective limit in milliwatts
+   0x208,POOL_BOUNDS,FLOOR,15:0,RW,0,Lowest effective limit a lend may leave in milliwatts. Above PWR_LIMIT becomes PWR_LIMIT
+   0x208,POOL_BOUNDS,MAX_BORROW,28:16,RW,4000,Largest borrowed budget in milliwatts. Zero becomes 1
+   0x20C,POOL_LEASE,LEASE,19:0,RW,1024,Cycles without a token before borrowed budget is dropped. Below POOL_ROUND becomes POOL_ROUND
+   0x210,POOL_ROUND,ROUND,15:0,RW,128,Bound in cycles on one trip of a flit round the ring. Below 8 becomes 8
    0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
    0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
    0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
@@ -2754,6 +3089,21 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x8CC,TEMP_FILT,DIMM0,15:0,RO,0,Smoothed temperature of DIMM 0
    0x8CC,TEMP_FILT,DIMM1,31:16,RO,0,Smoothed temperature of DIMM 1
    0x8D0,CREDIT_LEVEL,LEVEL,31:0,RO,0,Energy credit in whole picojoules; two's complement; rounded toward minus infinity
+   0x8D4,POOL_LOAN,BORROWED,12:0,RO,0,Budget borrowed from the ring in milliwatts
+   0x8D4,POOL_LOAN,LENT,31:16,RO,0,Budget lent to the ring in milliwatts
+   0x8D8,POOL_LIMIT,LIMIT,17:0,RO,0,Effective limit in milliwatts; two's complement
+   0x8DC,POOL_STATUS,EPOCH,3:0,RO,0,Epoch of the last token visited or issued
+   0x8DC,POOL_STATUS,REJOIN,4,RO,1,Rejoining after reset
+   0x8DC,POOL_STATUS,DRAIN,5,RO,0,Disabled with a loan still held
+   0x8DC,POOL_STATUS,CLAIM,28:16,RO,0,Part of the lent budget asked back through the recall amount
+   0x8E0,POOL_TOKENS,COUNT,31:0,RW,0,Tokens that arrived
+   0x8E4,POOL_LENDS,COUNT,31:0,RW,0,Visits that lent or returned budget
+   0x8E8,POOL_BORROWS,COUNT,31:0,RW,0,Visits that borrowed budget
+   0x8EC,POOL_RECALLS,COUNT,31:0,RW,0,Visits that raised the recall amount
+   0x8F0,POOL_EXPIRIES,COUNT,31:0,RW,0,Lease expiries
+   0x8F4,POOL_REGENS,COUNT,31:0,RW,0,Tokens issued by this instance as master
+   0x8F8,POOL_DROPPED,COUNT,31:0,RW,0,Tokens dropped
+   0x8FC,POOL_UNKNOWN,COUNT,31:0,RW,0,Flits of another type forwarded
    0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
    0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
    0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
@@ -2892,6 +3242,16 @@ Clamp flags
      - CREDIT_CFG DEPTH
    * - 49
      - CREDIT_CFG BUDGET_STEP
+   * - 50
+     - POOL_STEP STEP
+   * - 51
+     - POOL_BOUNDS FLOOR
+   * - 52
+     - POOL_BOUNDS MAX_BORROW
+   * - 53
+     - POOL_ROUND
+   * - 54
+     - POOL_LEASE
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
@@ -2991,7 +3351,7 @@ Interrupt causes
 ~~~~~~~~~~~~~~~~
 
 The statistics unit raises FALLBACK, EMERGENCY, TELEM_REJECT, THERM_STEP, REF_URGENT, STARVE,
-COUNTER_WRAP and LOG_OVERFLOW. Each sets its INT_STATUS bit two cycles after the event
+COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE and POOL_REGEN. Each sets its INT_STATUS bit two cycles after the event
 (``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three.
 
 .. list-table::
@@ -3016,6 +3376,10 @@ COUNTER_WRAP and LOG_OVERFLOW. Each sets its INT_STATUS bit two cycles after the
      - a counter rolled over
    * - LOG_OVERFLOW
      - an event was lost by the log
+   * - POOL_LEASE
+     - a lease expiry of the pool
+   * - POOL_REGEN
+     - the pool issued a token as master
 
 Event log
 ~~~~~~~~~
@@ -3074,9 +3438,18 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - Pass forced by the starvation guard
      - ``4s + r``
      - the command class (``cmd_class_e``)
+   * - 7
+     - Pool lease expiry
+     - 0
+     - the borrowed budget dropped, in milliwatts
+   * - 8
+     - Pool token issued
+     - 0
+     - the new epoch
 
 Several events can arrive in one cycle. Each source (commit, power source, emergency, each DIMM's
-step, each rank's urgent flag and each of the four PHY lanes' forced pass) keeps one pending event,
+step, each rank's urgent flag, each of the four PHY lanes' forced pass, the pool's lease expiry and
+its token issue) keeps one pending event,
 and one pending event is written per cycle in round-robin order, so entries of one cycle may be
 written over several cycles and keep their time. A second event of a source that arrives before
 its pending one is written is lost, and sets OVERFLOW.
@@ -3121,6 +3494,18 @@ Changes from the plan
 - The refresh guard takes the hot and lost state of a DIMM from the telemetry unit directly.
 - Statistics counters can be loaded by software, so a wrap can be tested, and a write to LOG_STATUS
   empties the event log.
+- Budget pooling: an instance that dropped its first token after reset takes its base with the
+  next token whatever its epoch, because only a token issued after every loan ended can follow the
+  drop, and a master reset restarts the epochs, which could leave an epoch compare waiting for good.
+  It also leaves rejoin after POOL_LEASE + 2 x POOL_ROUND cycles without a token, so a channel with
+  no ring or no token does not stay at its floor. The master waits POOL_LEASE + 2 x POOL_ROUND after
+  reset, not POOL_LEASE + POOL_ROUND, because a borrower may see the old token up to a round after
+  the master's reset ends.
+- Budget paid toward a recall stays in the token's free budget, covered by the recall amount, so
+  only the part above the recall amount can be borrowed and a recalling instance takes the rest.
+  A lender with a surplus drops its claim.
+- While pooling is in use a step lowers the setpoint to the limit at once, and the setpoint follows
+  the limit in every cycle of a rejoin.
 
 Known issues
 ------------

@@ -8,6 +8,7 @@ rtl/if/tq_faw_if.sv
 rtl/if/tq_issue_if.sv
 rtl/if/tq_limit_if.sv
 rtl/if/tq_loop_if.sv
+rtl/if/tq_pool_if.sv
 rtl/if/tq_ref_if.sv
 rtl/if/tq_regbus_if.sv
 rtl/if/tq_telem_if.sv

@@ -58,6 +58,13 @@ package tq_pkg;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned THERM_STEPS = 4;  // steps 1..4 above step 0
+  localparam int unsigned POOL_W = 13;  // token amounts and borrowed budget, mW
+  localparam int unsigned LENT_W = 16;  // lent budget, mW
+  localparam int unsigned ELIMIT_W = 18;  // signed effective limit, mW
+  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned LEASE_W = 20;
+  localparam int unsigned ROUND_W = 16;
+  localparam int unsigned IDLE_W = 21;  // holds LEASE + 2 x ROUND
   localparam int unsigned STEP_W = 3;
   localparam int unsigned RUN_W = 8;
   localparam int unsigned TIMEOUT_W = 16;
@@ -241,7 +248,53 @@ package tq_pkg;
     logic [WEIGHT_W-1:0] bg_pd;
     logic [WEIGHT_W-1:0] bg_sr;
     logic [TIMEOUT_W-1:0] pd_idle;
+    logic pool_enable;
+    logic pool_master;
+    logic [POOL_W-1:0] pool_step;
+    logic [MW_W-1:0] pool_margin;
+    logic [MW_W-1:0] pool_floor;
+    logic [POOL_W-1:0] pool_max_borrow;
+    logic [LEASE_W-1:0] pool_lease;
+    logic [ROUND_W-1:0] pool_round;
   } cfg_t;
+
+  // POOL RING FLIT
+  localparam int unsigned FLIT_W = 32;
+  localparam int unsigned FLIT_TYPE_W = 2;
+  localparam logic [FLIT_TYPE_W-1:0] FLIT_TOKEN = 2'b01;
+  localparam logic [POOL_W-1:0] POOL_MAX = '1;  // 8191 mW
+
+  typedef struct packed {
+    logic [FLIT_TYPE_W-1:0] kind;
+    logic [EPOCH_W-1:0] epoch;
+    logic [POOL_W-1:0] free;
+    logic [POOL_W-1:0] recall;
+  } token_t;
+
+  // Pool events for the statistics unit, one-cycle pulses
+  typedef struct packed {
+    logic token;
+    logic dropped;
+    logic unknown;
+    logic lend;
+    logic borrow;
+    logic recall;
+    logic expiry;
+    logic issue;
+    logic [POOL_W-1:0] expiry_borrowed;
+    logic [EPOCH_W-1:0] issue_epoch;
+  } pool_event_t;
+
+  // Pool readouts
+  typedef struct packed {
+    logic [POOL_W-1:0] borrowed;
+    logic [LENT_W-1:0] lent;
+    logic [POOL_W-1:0] claim;
+    logic signed [ELIMIT_W-1:0] limit;
+    logic [EPOCH_W-1:0] epoch;
+    logic rejoin;
+    logic drain;
+  } pool_state_t;
 
   localparam int unsigned MODE_BUDGET = 0;
   localparam int unsigned MODE_BWCAP = 1;
@@ -264,7 +317,7 @@ package tq_pkg;
   // Shadow registers; each active copy is read-only at the same offset plus ACTIVE_OFFSET
   localparam logic [APB_ADDR_W-1:0] ACTIVE_OFFSET = 12'h400;
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h1FC;
+  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h210;
 
   localparam logic [APB_ADDR_W-1:0] REG_MODE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_WINDOW = 12'h104;
@@ -311,6 +364,11 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_EW_BG1 = 12'h1F4;
   localparam logic [APB_ADDR_W-1:0] REG_PD_IDLE = 12'h1F8;
   localparam logic [APB_ADDR_W-1:0] REG_CREDIT_CFG = 12'h1FC;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_CTRL = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_STEP = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_BOUNDS = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_LEASE = 12'h20C;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_ROUND = 12'h210;
 
   // Statistics and readouts, served by tq_stats through the register bus
   localparam logic [APB_ADDR_W-1:0] STATS_BASE = 12'h800;
@@ -329,6 +387,10 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LOOP_BUDGET = 12'h8C8;
   localparam logic [APB_ADDR_W-1:0] REG_TEMP_FILT = 12'h8CC;
   localparam logic [APB_ADDR_W-1:0] REG_CREDIT_LEVEL = 12'h8D0;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_LOAN = 12'h8D4;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_LIMIT = 12'h8D8;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_STATUS = 12'h8DC;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_TOKENS = 12'h8E0;  // 8 counters to 0x8FC
   localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'hC00;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_INDEX = 12'hC04;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA_LO = 12'hC08;
@@ -345,7 +407,9 @@ package tq_pkg;
   localparam int unsigned INT_STARVE = 7;
   localparam int unsigned INT_COUNTER_WRAP = 8;
   localparam int unsigned INT_LOG_OVERFLOW = 9;
-  localparam int unsigned NUM_INT = 10;
+  localparam int unsigned INT_POOL_LEASE = 10;
+  localparam int unsigned INT_POOL_REGEN = 11;
+  localparam int unsigned NUM_INT = 12;
 
   // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63)
   localparam int unsigned CLF_BUCKET_LEN = 0;
@@ -388,6 +452,11 @@ package tq_pkg;
   localparam int unsigned CLF_STARVE_CAP = 47;
   localparam int unsigned CLF_CREDIT_DEPTH = 48;
   localparam int unsigned CLF_BUDGET_STEP = 49;
-  localparam int unsigned NUM_CLAMP_FLAGS = 50;
+  localparam int unsigned CLF_POOL_STEP = 50;
+  localparam int unsigned CLF_POOL_FLOOR = 51;
+  localparam int unsigned CLF_POOL_MAX_BORROW = 52;
+  localparam int unsigned CLF_POOL_ROUND = 53;
+  localparam int unsigned CLF_POOL_LEASE = 54;
+  localparam int unsigned NUM_CLAMP_FLAGS = 55;
 
 endpackage
