@@ -24,7 +24,7 @@ module tq_gate
   // Two cycles before offer 1 reaches C2, then offers 1 to 3
   localparam int unsigned STARTUP_CYCLES = 5;
   localparam int unsigned STARTUP_W = $clog2(STARTUP_CYCLES + 1);
-  localparam int unsigned EPOCH_W = BOUND_W - 2;
+  localparam int unsigned STARVE_EPOCH_W = BOUND_W - 2;
 
   // INPUTS
   cand_t [NUM_SUBCH-1:0][ NUM_CAND-1:0] cand;
@@ -46,11 +46,11 @@ module tq_gate
 
   // EPOCHS OF THE STARVATION GUARD
   // A shorter STARVE_BOUND committed while the counter is past the new length ticks at once.
-  logic [EPOCH_W-1:0] epoch_count;
-  logic [EPOCH_W-1:0] epoch_len;
+  logic [STARVE_EPOCH_W-1:0] epoch_count;
+  logic [STARVE_EPOCH_W-1:0] epoch_len;
   logic               epoch_tick;
 
-  assign epoch_len  = (cfg_if.cfg.starve_bound[BOUND_W-1:2] == '0) ? EPOCH_W'(1) :
+  assign epoch_len  = (cfg_if.cfg.starve_bound[BOUND_W-1:2] == '0) ? STARVE_EPOCH_W'(1) :
                       cfg_if.cfg.starve_bound[BOUND_W-1:2];
   assign epoch_tick = {1'b0, epoch_count} + 1'b1 >= {1'b0, epoch_len};
 
