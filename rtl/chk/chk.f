@@ -24,6 +24,8 @@ rtl/chk/tq_energy_est_chk.sv
 rtl/chk/tq_energy_est_bind.sv
 rtl/chk/tq_thermal_chk.sv
 rtl/chk/tq_thermal_bind.sv
+rtl/chk/tq_pool_chk.sv
+rtl/chk/tq_pool_bind.sv
 rtl/chk/tq_formal_props_faw.sv
 rtl/chk/tq_formal_props_faw_bind.sv
 rtl/chk/tq_formal_props_gate.sv

@@ -1,0 +1,495 @@
+// Bound checks of tq_pool: ring latency, loan state, effective limit, idle counter and rejoin.
+module tq_pool_chk
+  import tq_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    // The checker reads the pool fields and the base of the active set.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                      cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      ring_valid_i,
+    input logic        [ FLIT_W-1:0] ring_data_i,
+    input logic                      ring_valid_o,
+    input logic        [ FLIT_W-1:0] ring_data_o,
+    input logic        [   MW_W-1:0] limit_out,
+    input logic                      in_use,
+    input logic                      rejoin_out,
+    input pool_event_t               events,
+    input pool_state_t               state,
+    input logic        [ POOL_W-1:0] borrowed,
+    input logic        [ LENT_W-1:0] lent,
+    input logic        [ LENT_W-1:0] claim,
+    input logic        [EPOCH_W-1:0] epoch,
+    input logic        [ IDLE_W-1:0] idle,
+    input logic                      rejoin,
+    input logic                      first_dropped,
+    input logic                      take,
+    input logic                      rejoin_drop,
+    input logic                      visit_start,    // first visit cycle
+    input logic                      visit_write,    // second visit cycle
+    input token_t                    visit_token,    // token in the second visit cycle
+    input logic        [ POOL_W-1:0] borrowed_next,
+    input logic        [ LENT_W-1:0] lent_next,
+    input logic        [ LENT_W-1:0] claim_next,
+    input logic        [   POOL_W:0] free_sum,
+    input logic        [   POOL_W:0] recall_sum
+);
+
+  localparam int unsigned WIDE_W = 24;
+  localparam logic [IDLE_W-1:0] IDLE_MAX = '1;
+  localparam logic [MW_W-1:0] LIMIT_MAX = '1;
+
+  // Failures are counted for testbenches that run on past the first one
+  int unsigned failures = 0;
+
+  // CYCLES SINCE RESET
+  // Zero in the first cycle after reset, three from the fourth on.
+  logic [1:0] live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= '0;
+    else if (live != 2'd3) live <= live + 1'b1;
+  end
+
+  // CONFIGURATION HISTORY
+  // The checker keeps its own copy of the enables, loaded through reset as the unit's are.
+  logic enable;
+  logic master;
+  logic drain;
+  logic enable_q;
+  logic master_q;
+  logic enable_rise;
+  logic master_rise;
+
+  assign enable      = cfg.pool_enable;
+  assign master      = cfg.pool_enable && cfg.pool_master;
+  assign drain       = !enable && (borrowed != '0 || lent != '0);
+  assign enable_rise = enable && !enable_q;
+  assign master_rise = master && !master_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= enable;
+    master_q <= master;
+  end
+
+  // THRESHOLDS
+  logic [WIDE_W-1:0] lease;
+  logic [WIDE_W-1:0] restore_at;
+  logic [WIDE_W-1:0] regen_at;
+  logic              past_lease;
+  logic              past_restore;
+  logic              past_regen;
+  logic              is_token;
+  logic              participating;
+
+  assign lease         = WIDE_W'(cfg.pool_lease);
+  assign restore_at    = lease + WIDE_W'(cfg.pool_round);
+  assign regen_at      = restore_at + WIDE_W'(cfg.pool_round);
+  assign past_lease    = WIDE_W'(idle) >= lease;
+  assign past_restore  = WIDE_W'(idle) >= restore_at;
+  assign past_regen    = WIDE_W'(idle) >= regen_at;
+  assign is_token      = ring_valid_i && ring_data_i[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN;
+  assign participating = (enable || drain) && !rejoin;
+
+  // REGISTER RANGES
+  // The sanitizer keeps POOL_LEASE at least POOL_ROUND and POOL_ROUND at least 8, so Q is far
+  // below POOL_LEASE while a visit holds the loan state, and an expiry never meets its write.
+  a_register_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg.pool_round >= 16'd8 && WIDE_W'(cfg.pool_lease) >= WIDE_W'(cfg.pool_round))
+  else begin
+    failures++;
+    $error("POOL_LEASE %0d or POOL_ROUND %0d outside the sanitized range", cfg.pool_lease,
+           cfg.pool_round);
+  end
+
+  // RING
+  logic passing;
+
+  assign passing = (ring_valid_i && !events.dropped) || events.issue;
+
+  a_ring_reset :
+  assert property (@(posedge clk) !rst_n |-> !ring_valid_o && ring_data_o == '0)
+  else begin
+    failures++;
+    $error("flit driven in reset");
+  end
+
+  a_ring_early :
+  assert property (@(posedge clk) disable iff (!rst_n) live != 2'd3 |-> !ring_valid_o)
+  else begin
+    failures++;
+    $error("flit out in the first three cycles after reset");
+  end
+
+  a_ring_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) live == 2'd3 |-> ring_valid_o == $past(
+      passing, 3
+  ))
+  else begin
+    failures++;
+    $error("flit out %0b, but three cycles earlier a flit passed %0b", ring_valid_o, $past(passing,
+                                                                                           3));
+  end
+
+  a_ring_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) (live == 2'd3 && ring_valid_o && !$past(
+      visit_start, 2
+  )) |-> ring_data_o == $past(
+      ring_data_i, 3
+  ))
+  else begin
+    failures++;
+    $error("forwarded flit %0h differs from the one that arrived, %0h", ring_data_o,
+           $past(ring_data_i, 3));
+  end
+
+  a_ring_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) (live == 2'd3 && $past(
+      visit_start, 2
+  )) |-> (ring_valid_o && ring_data_o[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN &&
+          ring_data_o[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] == $past(
+      epoch, 2
+  )))
+  else begin
+    failures++;
+    $error("visited token left without its type or the epoch of the visit");
+  end
+
+  // TOKEN DECISION
+  a_drop_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.dropped |-> (is_token && !take && events.token))
+  else begin
+    failures++;
+    $error("a drop without an arriving token, or a dropped token taken");
+  end
+
+  a_take_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> (is_token && (enable || drain) && !visit_start && !visit_write))
+  else begin
+    failures++;
+    $error("token taken while visiting, disabled or without a token");
+  end
+
+  a_master_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (is_token && master && ring_data_i[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] != epoch) |->
+      events.dropped)
+  else begin
+    failures++;
+    $error("active master kept a token of another epoch");
+  end
+
+  a_rejoin_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (is_token && !master && rejoin && !first_dropped) |-> (events.dropped && rejoin_drop))
+  else begin
+    failures++;
+    $error("first token in rejoin not dropped");
+  end
+
+  a_disabled_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (is_token && !enable && !drain && !rejoin && !visit_start && !visit_write) |->
+      (!events.dropped && !take))
+  else begin
+    failures++;
+    $error("disabled instance kept a token");
+  end
+
+  a_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.unknown == (ring_valid_i && !is_token) && events.token == is_token)
+  else begin
+    failures++;
+    $error("token or unknown-flit count differs from the arriving flit");
+  end
+
+  // VISITS
+  a_visit_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (events.lend || events.borrow || events.recall) |->
+      (visit_write && 32'(events.lend) + 32'(events.borrow) + 32'(events.recall) == 1))
+  else begin
+    failures++;
+    $error("lend, borrow or recall counted outside a visit write, or two of them");
+  end
+
+  a_visit_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visit_write |-> (visit_token.kind == FLIT_TOKEN && visit_token.epoch == epoch))
+  else begin
+    failures++;
+    $error("visit of a flit that is not a token of the instance's epoch");
+  end
+
+  a_one_visit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(visit_start && visit_write))
+  else begin
+    failures++;
+    $error("two visits in progress");
+  end
+
+  a_visit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_start |=> visit_write)
+  else begin
+    failures++;
+    $error("visit without its second cycle");
+  end
+
+  a_token_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visit_write |-> (!free_sum[POOL_W] && !recall_sum[POOL_W]))
+  else begin
+    failures++;
+    $error("visit took the token's F to %0d or R to %0d", free_sum, recall_sum);
+  end
+
+  // A move never creates budget: what the token gains the instance gives up.
+  a_visit_conserves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visit_write |-> (WIDE_W'(free_sum) + WIDE_W'(borrowed_next) - WIDE_W'(lent_next) ==
+      WIDE_W'(visit_token.free) + WIDE_W'(borrowed) - WIDE_W'(lent)))
+  else begin
+    failures++;
+    $error("visit changed F + B - Lt from %0d + %0d - %0d to %0d + %0d - %0d", visit_token.free,
+           borrowed, lent, free_sum, borrowed_next, lent_next);
+  end
+
+  // Paying and taking shrink R by no more than the claim they settle.
+  a_visit_recall :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_write |-> ($signed(
+      WIDE_W'(recall_sum)
+  ) - $signed(
+      WIDE_W'(claim_next)
+  ) >= $signed(
+      WIDE_W'(visit_token.recall)
+  ) - $signed(
+      WIDE_W'(claim)
+  )))
+  else begin
+    failures++;
+    $error("visit took R - C from %0d - %0d to %0d - %0d", visit_token.recall, claim, recall_sum,
+           claim_next);
+  end
+
+  // LOAN STATE
+  a_borrow_or_lend :
+  assert property (@(posedge clk) disable iff (!rst_n) !(borrowed != '0 && lent != '0))
+  else begin
+    failures++;
+    $error("borrowed %0d and lent %0d together", borrowed, lent);
+  end
+
+  a_claim_lent :
+  assert property (@(posedge clk) disable iff (!rst_n) claim <= lent)
+  else begin
+    failures++;
+    $error("claim %0d above the lent budget %0d", claim, lent);
+  end
+
+  // POOL_MAX_BORROW bounds every borrow. A lower value written later leaves B above it until
+  // B is handed back, so the bound is checked when B rises, against the value the visit read.
+  a_borrow_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) (live == 2'd3 && borrowed > $past(
+      borrowed
+  )) |-> borrowed <= $past(
+      cfg.pool_max_borrow, 2
+  ))
+  else begin
+    failures++;
+    $error("borrowed budget rose to %0d, above POOL_MAX_BORROW %0d", borrowed,
+           $past(cfg.pool_max_borrow, 2));
+  end
+
+  a_state_change :
+  assert property (@(posedge clk) disable iff (!rst_n) (live != '0 && (borrowed != $past(
+      borrowed
+  ) || lent != $past(
+      lent
+  ) || claim != $past(
+      claim
+  ))) |-> ($past(
+      visit_write
+  ) || ($past(
+      events.expiry
+  ) && borrowed == '0) || ($past(
+      participating && past_restore
+  ) && lent == '0 && claim == '0)))
+  else begin
+    failures++;
+    $error("loan state changed outside a visit, an expiry or a restore");
+  end
+
+  a_rejoin_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rejoin |-> (borrowed == '0 && lent == '0 && claim == '0))
+  else begin
+    failures++;
+    $error("loan state held in rejoin");
+  end
+
+  // EFFECTIVE LIMIT
+  logic signed [WIDE_W-1:0] expected_limit;
+  logic        [  MW_W-1:0] clipped;
+
+  always_comb begin
+    if (rejoin) begin
+      expected_limit = (cfg.pool_floor < cfg.pwr_limit) ? WIDE_W'(cfg.pool_floor) :
+                       WIDE_W'(cfg.pwr_limit);
+    end else begin
+      expected_limit = WIDE_W'(cfg.pwr_limit) + WIDE_W'(borrowed) - WIDE_W'(lent);
+    end
+    if (expected_limit < 0) clipped = '0;
+    else if (expected_limit > WIDE_W'(LIMIT_MAX)) clipped = LIMIT_MAX;
+    else clipped = expected_limit[MW_W-1:0];
+  end
+
+  a_limit_state :
+  assert property (@(posedge clk) disable iff (!rst_n) WIDE_W'(state.limit) == expected_limit)
+  else begin
+    failures++;
+    $error("effective limit %0d, expected %0d", state.limit, expected_limit);
+  end
+
+  a_limit_out :
+  assert property (@(posedge clk) disable iff (!rst_n) live != '0 |-> (limit_out == $past(
+      clipped
+  ) && rejoin_out == $past(
+      rejoin
+  ) && in_use == $past(
+      rejoin || enable || drain
+  )))
+  else begin
+    failures++;
+    $error("loop limit %0d is not the clipped limit %0d of the cycle before", limit_out,
+           $past(clipped));
+  end
+
+  a_state_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state.borrowed == borrowed && state.lent == lent && state.epoch == epoch &&
+      state.rejoin == rejoin && state.drain == drain &&
+      LENT_W'(state.claim) == ((claim > LENT_W'(POOL_MAX)) ? LENT_W'(POOL_MAX) : claim)))
+  else begin
+    failures++;
+    $error("state record differs from the loan state");
+  end
+
+  // IDLE COUNTER
+  logic idle_clear;
+  logic lease_seen_q;
+  logic restore_seen_q;
+
+  assign idle_clear = take || events.issue || rejoin_drop || master_rise || enable_rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle_clear) begin
+      lease_seen_q   <= 1'b0;
+      restore_seen_q <= 1'b0;
+    end else begin
+      lease_seen_q   <= lease_seen_q || past_lease;
+      restore_seen_q <= restore_seen_q || past_restore;
+    end
+  end
+
+  a_idle_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) live == '0 |-> idle == '0)
+  else begin
+    failures++;
+    $error("idle counter %0d in the first cycle after reset", idle);
+  end
+
+  a_idle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) live != '0 |-> idle == ($past(
+      idle_clear
+  ) ? '0 : ($past(
+      idle
+  ) == IDLE_MAX ? IDLE_MAX : $past(
+      idle
+  ) + 1'b1)))
+  else begin
+    failures++;
+    $error("idle counter %0d after %0d, clear %0b", idle, $past(idle), $past(idle_clear));
+  end
+
+  a_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.expiry == (participating && past_lease && !lease_seen_q))
+  else begin
+    failures++;
+    $error("lease expiry %0b at idle count %0d", events.expiry, idle);
+  end
+
+  a_expiry_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.expiry |-> events.expiry_borrowed == borrowed)
+  else begin
+    failures++;
+    $error("lease expiry reports %0d, not the borrowed %0d", events.expiry_borrowed, borrowed);
+  end
+
+  a_expiry_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) events.expiry |=> borrowed == '0)
+  else begin
+    failures++;
+    $error("borrowed budget kept after a lease expiry");
+  end
+
+  a_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (participating && past_restore && !restore_seen_q) |=> (lent == '0 && claim == '0))
+  else begin
+    failures++;
+    $error("lent budget kept past POOL_LEASE + POOL_ROUND");
+  end
+
+  a_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.issue == (master && !master_rise && past_regen && !ring_valid_i))
+  else begin
+    failures++;
+    $error("token issue %0b at idle count %0d", events.issue, idle);
+  end
+
+  a_issue_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.issue |-> (events.issue_epoch == epoch + 1'b1 && !visit_start && !visit_write))
+  else begin
+    failures++;
+    $error("issue with epoch %0d after %0d, or during a visit", events.issue_epoch, epoch);
+  end
+
+  a_issue_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events.issue |=> (visit_start && epoch == $past(
+      epoch
+  ) + 1'b1))
+  else begin
+    failures++;
+    $error("issued token not visited, or the epoch not advanced");
+  end
+
+  // REJOIN
+  a_rejoin_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) (live != '0 && !rejoin && $past(
+      rejoin
+  )) |-> $past(
+      events.issue || past_regen || (is_token && !master && first_dropped)
+  ))
+  else begin
+    failures++;
+    $error("rejoin left without the second token, the idle time or an issue");
+  end
+
+  a_rejoin_timer :
+  assert property (@(posedge clk) disable iff (!rst_n) (rejoin && past_regen) |=> !rejoin)
+  else begin
+    failures++;
+    $error("rejoin kept past POOL_LEASE + 2 x POOL_ROUND idle cycles");
+  end
+
+endmodule
