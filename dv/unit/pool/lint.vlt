@@ -1,0 +1,9 @@
+`verilator_config
+
+// The shared package holds constants for every unit, and this unit reads few of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/tq_pkg.sv"
+
+// Linted alone, the unit leaves the shared interfaces half connected: nothing drives its inputs,
+// nothing reads its outputs, and it reads only a few members. The top-level lint sees them whole.
+lint_off -rule UNDRIVEN -file "*rtl/if/*.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
