@@ -2801,6 +2801,9 @@ the claim shrinks by ``c = min(C, y)`` with ``C -= c`` and ``R -= min(c, R)``. T
 toward what is still missing: ``z = min(T - y - C, 8191 - R)`` when positive, ``C += z``,
 ``R += z``. A visit with ``z > 0`` counts as a recall.
 
+A visit of a token taken while enabled, in which POOL_CTRL.ENABLE is 0 in cycle ``t+1`` and
+nothing is lent or borrowed, makes no move, and the token leaves unchanged.
+
 Free budget paid toward a recall stays in ``F`` and is covered by ``R``, so only the recalling
 instances can take it. An instance that recalls takes ``F`` whoever paid it in, and its claim falls
 by what it took.
@@ -2822,7 +2825,7 @@ A dropped token leaves the ring, and its free budget is lost, which only lowers 
 arriving token counts in POOL_TOKENS and every dropped one in POOL_DROPPED.
 
 The idle counter ``Q`` (21 bits, saturating) is 0 in the cycle after the instance takes a token,
-issues one, drops a token in rejoin, becomes the active master, or has POOL_CTRL.ENABLE set by a
+issues one, drops a token in rejoin as any instance but the active master, becomes the active master, or has POOL_CTRL.ENABLE set by a
 commit, and after reset. In every other cycle it counts up. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
 
@@ -2864,7 +2867,8 @@ instance that is short after a base write below its loan forgets its recall at a
 can then be over by at most its shortfall ``G - E`` until the borrowers' leases end, which the drop
 of the first token brings about. At the top level POOL_FLOOR is 0 after reset. With pooling never
 enabled, an instance is held at ``min(POOL_FLOOR, PWR_LIMIT)`` for ``Lease + 2 x Round`` cycles after
-reset (1,280 cycles at the reset values). While it rejoins, and in the cycle it leaves rejoin, the
+reset (rejoin ends with cycle 1,281 after reset at the reset values, and the limit shows the base
+two cycles later). While it rejoins, and in the cycle it leaves rejoin, the
 loop's setpoint follows the limit in every cycle, so leaving rejoin does not start a setpoint ramp.
 
 Recall
