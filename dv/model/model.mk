@@ -5,7 +5,8 @@ MODEL_TIMEOUT ?= 300
 MODEL_SRC     := dv/model/gate_replay.m
 MODEL_OUT     := $(BUILD)/model
 
-# Each run is the model with some constants changed (NAME=VALUE)
+# Each run is a model (MODEL_SRC unless <run>_SRC names another) with some
+# constants changed (NAME=VALUE) and extra rumur options in <run>_RUMUR
 MODEL_RUNS        := replay progress width
 replay_SET        :=
 progress_SET      := PROGRESS=true SKIPS=1 LIVE=false
@@ -20,18 +21,54 @@ reset_plan_EXPECT := bank command out of order
 rule5_plan_SET    := RULE5=false PROGRESS=true SKIPS=1 LIVE=false
 rule5_plan_EXPECT := bank stalled past the progress bound
 
+# Budget pooling runs, each naming all four event budgets
+POOL_SRC          := dv/model/pool.m
+MODEL_RUNS        += pool_recall pool_loss pool_reset pool_reset_loss pool_reset_write \
+                     pool_reset_enable pool_round5
+pool_recall_SET       := LOSSES=0 RESETS=0 DISABLES=1 WRITES=1
+pool_loss_SET         := LOSSES=1 RESETS=0 DISABLES=1 WRITES=0
+pool_reset_SET        := LOSSES=0 RESETS=2 DISABLES=0 WRITES=0
+pool_reset_loss_SET   := LOSSES=1 RESETS=1 DISABLES=0 WRITES=0
+pool_reset_write_SET  := LOSSES=0 RESETS=1 DISABLES=0 WRITES=1
+pool_reset_enable_SET := LOSSES=0 RESETS=1 DISABLES=1 WRITES=0
+pool_round5_SET       := ROUND=5 LEASE=6 LOSSES=1 RESETS=1 DISABLES=0 WRITES=0
+
+MODEL_VARIANTS    += pool_lease_plan pool_disable_plan pool_master_reset_plan pool_regen_plan \
+                     pool_recall_plan pool_epoch_plan pool_rejoin_plan pool_enable_spec
+pool_lease_plan_SET           := LOSSES=1 RESETS=0 DISABLES=0 WRITES=0 RESTORE=LEASE
+pool_lease_plan_EXPECT        := conservation sum exceeded
+pool_disable_plan_SET         := LOSSES=0 RESETS=0 DISABLES=1 WRITES=0 DRAIN=false
+pool_disable_plan_EXPECT      := conservation sum exceeded
+pool_master_reset_plan_SET    := LOSSES=0 RESETS=1 DISABLES=0 WRITES=0 FIRST=LEASE+ROUND
+pool_master_reset_plan_EXPECT := claim not carried by the token
+pool_regen_plan_SET           := LOSSES=1 RESETS=0 DISABLES=0 WRITES=0 REGEN=LEASE+ROUND
+pool_regen_plan_EXPECT        := claim not carried by the token
+pool_recall_plan_SET          := LOSSES=0 RESETS=0 DISABLES=0 WRITES=0 RECALL=false
+pool_recall_plan_EXPECT       := lender asking for its budget is never repaid
+pool_epoch_plan_SET           := LOSSES=0 RESETS=2 DISABLES=0 WRITES=0 EPOCH_REJOIN=true SETTLE=24
+pool_epoch_plan_EXPECT        := instance not back at its base in time
+pool_rejoin_plan_SET          := LOSSES=0 RESETS=1 DISABLES=0 WRITES=0 REJOIN=false
+pool_rejoin_plan_EXPECT       := conservation sum exceeded
+pool_enable_spec_SET          := LOSSES=1 RESETS=0 DISABLES=1 WRITES=0 DRAIN_KEEPS_Q=false
+pool_enable_spec_EXPECT       := conservation sum exceeded
+
+# The pooling variants run on one thread, so that each gives the same trace in every run
+$(foreach r,$(filter pool_%,$(MODEL_RUNS) $(MODEL_VARIANTS)),$(eval $(r)_SRC := $(POOL_SRC)))
+$(foreach r,$(filter pool_%,$(MODEL_VARIANTS)),$(eval $(r)_RUMUR := --threads 1))
+
 model_name  = $(word 1,$(subst =, ,$(1)))
 model_value = $(word 2,$(subst =, ,$(1)))
 model_sed   = $(foreach s,$(1),-e 's/^\(  $(call model_name,$(s)) *: *\)[^;]*;/\1$(call model_value,$(s));/')
 model_chk   = $(foreach s,$(1),grep -q '^  $(call model_name,$(s)) *: *$(call model_value,$(s));' $(2) \
                 || { echo "model $(3): constant $(s) not set"; exit 1; };)
+model_src   = $(or $($(1)_SRC),$(MODEL_SRC))
 
 # Build and run one model: $(1) run name. The verifier log stays in $(MODEL_OUT).
 define model_build
 	@mkdir -p $(MODEL_OUT)
-	@sed -e '' $(call model_sed,$($(1)_SET)) $(MODEL_SRC) > $(MODEL_OUT)/$(1).m
+	@sed -e '' $(call model_sed,$($(1)_SET)) $(call model_src,$(1)) > $(MODEL_OUT)/$(1).m
 	@$(call model_chk,$($(1)_SET),$(MODEL_OUT)/$(1).m,$(1))
-	@$(RUMUR) --quiet --output $(MODEL_OUT)/$(1).c $(MODEL_OUT)/$(1).m
+	@$(RUMUR) --quiet $($(1)_RUMUR) --output $(MODEL_OUT)/$(1).c $(MODEL_OUT)/$(1).m
 	@$(MODEL_CC) -O2 -mcx16 -o $(MODEL_OUT)/$(1) $(MODEL_OUT)/$(1).c -lpthread
 	@timeout $(MODEL_TIMEOUT) $(MODEL_OUT)/$(1) > $(MODEL_OUT)/$(1).log 2>&1; \
 	  echo $$? > $(MODEL_OUT)/$(1).rc
