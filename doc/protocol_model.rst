@@ -220,3 +220,380 @@ What the models leave out
   the first, and no progress bound or liveness check. Three-bank progress runs were stopped
   unfinished after five minutes with over six million states, and the liveness proof of the width
   run did not finish in five minutes.
+
+Protocol model of budget pooling
+================================
+
+We check the token protocol of the interface specification (section "Budget pooling") with a
+second Murphi model, ``dv/model/pool.m``, at three instances on one ring. ``make model`` builds
+and runs it in the same way as the gate model, with the runs and variants listed below. Every
+counterexample of the model is also a case file, ``dv/tests/cases/pool_<name>.txt``, which the
+ring testbench replays against ``tq_pool``.
+
+Case files
+----------
+
+A case file is a script of events, one per line, for a ring of ``tq_pool`` instances. Lines that
+begin with ``#`` are comments. The first line is ``# expect: <outcome>``: the result on a
+``tq_pool`` that follows the specification, then what the rule that the case was written against
+does. ``ring <n>`` gives the number of instances. Instance 0 sends to instance 1, and the last
+instance sends to instance 0. Every other line is
+
+::
+
+   <cycle> <instance> <action> [<argument>...]
+
+with the instance a number or ``*`` for every instance, in rising cycle order, and the file ends
+with ``end <cycle>``. Cycle 0 is the first cycle with ``rst_n`` high after the reset of the whole
+ring. Events at cycle 0 are in place before that reset is released, and every other event takes
+effect in its cycle. Events of one cycle apply in file order, so a line for one instance can
+override a line for ``*``. Amounts are in milliwatts and times in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Action
+     - Meaning
+   * - ``base <mW>``
+     - The active PWR_LIMIT.
+   * - ``floor``, ``step``, ``margin``, ``max_borrow`` ``<mW>``
+     - The active POOL_BOUNDS.FLOOR, POOL_STEP.STEP, POOL_STEP.MARGIN and POOL_BOUNDS.MAX_BORROW.
+   * - ``lease``, ``round`` ``<cycles>``
+     - The active POOL_LEASE and POOL_ROUND.
+   * - ``master``
+     - Sets POOL_CTRL.MASTER.
+   * - ``enable``, ``disable``
+     - Sets or clears POOL_CTRL.ENABLE.
+   * - ``hop <stages>``
+     - Register stages on the hop from the instance to the next one, for every flit that enters
+       the hop from this cycle on. A flit already on the hop keeps its delay.
+   * - ``demand idle``
+     - ``meas_valid`` is 0.
+   * - ``demand surplus``
+     - ``meas_valid`` 1, ``meas_mw`` 0 and ``bound`` 0.
+   * - ``demand want``
+     - ``meas_valid`` 1, ``meas_mw`` 65535 and ``bound`` 1.
+   * - ``reset <cycles>``
+     - Holds ``rst_n`` of the instance's ``tq_pool`` low for that many cycles. Its registers keep
+       their values.
+   * - ``drop_next_token``
+     - Removes from the ring the next token that the instance sends.
+   * - ``allow <mW>``
+     - From this cycle on, the conservation check accepts an excess of up to this amount. 0 ends it.
+   * - ``check <field> <value>``
+     - In this cycle the instance's ``state`` has this value. The fields are ``borrowed``,
+       ``lent``, ``claim`` and ``limit`` (``E``, signed) in milliwatts, and ``rejoin`` and
+       ``drain`` as 0 or 1.
+
+The testbench checks the conservation sum in every cycle, with a token inside an instance counted
+with the FREE it arrived with, and it checks every ``check`` line. The cases use POOL_LEASE and
+POOL_ROUND of 32 cycles, a step of 250 mW, no margin, a maximum borrow of 500 mW, bases of 750,
+500 and 750 mW, and instance 0 as the master, so the master issues its first token in cycle 96.
+The cycles given in the comments of a case come from this timing and may be off by a cycle or two
+in the RTL. Every check falls at least ten cycles away from the event it depends on.
+``pool_enable_drain.txt``, ``pool_rejoin_base_write.txt`` and ``pool_lease_round.txt`` expect
+the readings given under `Spec findings`_ and `Counterexamples`_.
+
+The model
+---------
+
+Each instance has the state of the specification: ``B``, ``Lt``, ``C``, the enable bit, rejoin
+with whether it has dropped its first token, its base and its idle counter. The master is
+instance 0 and keeps its epoch and whether it has issued since its reset or activation. At most
+one token is on the ring. It carries FREE, RECALL and EPOCH, and the hop it is on.
+
+- Amounts are in units of POOL_STEP. POOL_STEP is 1 and POOL_MAX_BORROW is 2. The bases start at
+  3, 2 and 3, the floors are 0, 1 and 0, and a base write sets a base of 1 to 3, with the floor
+  clamped to the base as the sanitizer does.
+- Time runs in ticks of a global clock. POOL_ROUND and POOL_LEASE are both 4, or 5 and 6 in one
+  run. A hop takes at least one tick, and every three hops in a row take at most POOL_ROUND, so
+  the ring keeps the bound of the specification whatever the delay of each hop.
+- A visit takes place when the token arrives. The measurement is a free choice at every visit:
+  idle, a surplus of at least a step, or wanting budget. Short follows from ``E`` and the floor.
+- The idle counter ``q`` of the model counts the ticks since the event that cleared it, so it is
+  ``Q + 1`` and the rule ``Q >= X`` of the specification is ``q > X``. A counter that nothing can
+  use (no loan, not in rejoin, not the active master) is undefined, which keeps the state space
+  small.
+- Lease expiry, the lender's restore and the rejoin timeout act on the tick. The master issues as
+  soon as its wait is over, before the next tick.
+
+The environment loses the token on any hop, resets any instance (with the token lost when it is in
+or entering that instance), clears and sets POOL_CTRL.ENABLE, and writes a base. Each run gives a
+budget for each kind of event, and enabling is always allowed while an instance is disabled.
+
+The model checks these properties:
+
+- The conservation sum, in every state. While an instance rejoins, it may be short of budget that
+  it lent before its reset, and the sum may then be over by ``G - (base - forgotten loan)`` where
+  that is positive. The forgotten loan is kept until no token is on the ring and nothing is
+  borrowed anywhere.
+- At most one token. The master must never issue while a token is on the ring, and an active
+  master that has issued must never see a token of another epoch.
+- ``C <= Lt``, never ``B > 0`` and ``Lt > 0`` together, and ``E`` never above the base plus
+  POOL_MAX_BORROW. A token that visits an instance must carry its claim (``C <= R``).
+- Return to the base. After the token leaves the ring or an instance resets, every instance must
+  have been at its base (out of rejoin, nothing borrowed or lent) within POOL_LEASE + 2 x
+  POOL_ROUND + 1 ticks, counted again from every later loss, reset or enable write. This is the
+  smallest bound that holds. Without resets POOL_LEASE + POOL_ROUND + 1 is enough.
+- Repayment. A lender that asks for its budget back (bound, short or draining) at six visits in a
+  row must have it all back by then. Six is the smallest bound that holds with a base write, and
+  five without one.
+- No deadlock, with rumur's default stuttering check.
+- Covers show that a recall is raised and partly paid, that a lender is short and a limit
+  negative after a base write, and that a trip takes exactly POOL_ROUND. They also show a drain
+  with a loan, a loan held with no token on the ring, a lender still lending after every lease
+  has ended, the master waiting for its first issue, a dropped first token with the next token on
+  the ring, a rejoin timeout, and the sum over the bases while an instance rejoins.
+
+Decisions
+---------
+
+The specification is silent on these points, and the model takes the reading that an integrator
+of twelve instances would expect:
+
+- A visit is taken whole at the arrival. The state it reads in cycle ``t+1`` differs from the
+  state at the arrival only by register writes, which may as well fall before the arrival, since
+  ``Q`` is cleared and no lease acts in those cycles. A reset in cycles ``t+1`` to ``t+3`` loses
+  the token, which the model covers as a reset with a loss.
+- A case of the visit table whose condition holds but whose amount is 0 does nothing. It does not
+  pass the visit to a later case.
+- Lend more drops the claim even when the amount lent is 0, because an instance with a surplus
+  does not need its budget back.
+- The active master's drops do not clear ``Q``, in rejoin included. The list of events that clear
+  ``Q`` names "drops a token in rejoin", which would otherwise delay the master's first issue after
+  its reset by up to a round, against "the first issue comes Lease + 2 x Round cycles after reset".
+- The rejoin timeout does not apply to the active master, whose rejoin ends with its first issue.
+- A disabled instance in rejoin drops its first token like an enabled one.
+- A reset of any length is a reset of one tick followed by the loss of a token that reached the
+  instance in reset.
+- For the plan's rejoin rule, a newer epoch is any epoch other than that of the dropped token, a
+  token of that epoch is passed on, and there is no timeout, as in the plan.
+
+The model found one rule of the specification wrong and one case that its exception misses (see
+`Spec findings`_). The model keeps the corrected rule and allows the second case in the sum.
+
+Results
+-------
+
+``make model`` passes only if each run finds no error and hits every cover, and each variant
+gives its counterexample. A variant puts one rule of the plan back, and one puts back the
+specification's rule that the model shows wrong. The variants use one thread, so that each gives
+the same trace in every run. Times are wall-clock on a shared machine.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - Run
+     - Losses
+     - Resets
+     - Disables
+     - Base writes
+     - States
+     - Rules fired
+     - Time (s)
+   * - pool_recall
+     - 0
+     - 0
+     - 1
+     - 1
+     - 796,021
+     - 2,679,504
+     - 40
+   * - pool_loss
+     - 1
+     - 0
+     - 1
+     - 0
+     - 602,665
+     - 1,314,928
+     - 22
+   * - pool_reset
+     - 0
+     - 2
+     - 0
+     - 0
+     - 782,565
+     - 2,086,597
+     - 39
+   * - pool_reset_loss
+     - 1
+     - 1
+     - 0
+     - 0
+     - 588,698
+     - 1,259,820
+     - 24
+   * - pool_reset_write
+     - 0
+     - 1
+     - 0
+     - 1
+     - 1,396,416
+     - 4,047,569
+     - 76
+   * - pool_reset_enable
+     - 0
+     - 1
+     - 1
+     - 0
+     - 1,908,384
+     - 4,850,041
+     - 66
+   * - pool_round5
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1,622,249
+     - 3,475,199
+     - 46
+
+Every run has POOL_ROUND = POOL_LEASE = 4, except ``pool_round5`` with POOL_ROUND 5 and
+POOL_LEASE 6. The variants run with the events they need only. The epoch variant has two resets
+and a return bound of 24 ticks, the time that the plan's rule needs with one reset.
+
+.. list-table:: Variants
+   :header-rows: 1
+
+   * - Variant
+     - States
+     - Rules fired
+     - Time (s)
+     - Error
+   * - pool_lease_plan (lender restores at POOL_LEASE)
+     - 428
+     - 583
+     - 0
+     - conservation sum exceeded
+   * - pool_disable_plan (disable goes straight to the base)
+     - 19
+     - 24
+     - 0
+     - conservation sum exceeded
+   * - pool_master_reset_plan (master waits POOL_LEASE + POOL_ROUND after its reset)
+     - 42,497
+     - 76,629
+     - 1
+     - claim not carried by the token
+   * - pool_regen_plan (master regenerates after POOL_LEASE + POOL_ROUND)
+     - 8,778
+     - 12,208
+     - 1
+     - claim not carried by the token
+   * - pool_recall_plan (no recall amount)
+     - 11,240
+     - 24,678
+     - 1
+     - lender asking for its budget is never repaid
+   * - pool_epoch_plan (rejoin waits for a newer epoch, no timeout)
+     - 495,727
+     - 1,306,326
+     - 18
+     - instance not back at its base in time
+   * - pool_rejoin_plan (reset instance takes its base at once)
+     - 19
+     - 28
+     - 0
+     - conservation sum exceeded
+   * - pool_enable_spec (enable in drain clears Q, as the specification says)
+     - 19,884
+     - 38,754
+     - 0
+     - conservation sum exceeded
+
+Counterexamples
+---------------
+
+Ticks count from the start state, in which the master has just issued epoch 1 with nothing lent
+or borrowed.
+
+Lender restores at POOL_LEASE (``pool_lease_plan``). Instance 1 lends a unit at tick 1 and
+instance 2 borrows it at tick 2, and the token is lost. At tick 6 the lender's counter passes
+POOL_LEASE and it restores, while the borrower keeps its loan until tick 7. The sum is one unit
+over. ``pool_lease_restore.txt`` replays it.
+
+Disable goes straight to the base (``pool_disable_plan``). Instance 1 lends a unit, which is
+still in FREE, and is disabled. Its limit returns to the base at once, and the sum is over by the
+unit in the token. ``pool_disable_drain.txt`` replays it with the unit borrowed by instance 2.
+
+Master waits POOL_LEASE + POOL_ROUND after its reset (``pool_master_reset_plan``). Instance 1
+lends a unit at tick 1, the master borrows it at tick 3 and resets just after. Instance 1 asks for
+the unit back at tick 5, and the master drops that token at tick 7. The master issues POOL_LEASE +
+POOL_ROUND after its reset, at tick 12, and the new token reaches instance 1 at tick 13, a tick
+before its restore. Instance 1 is still lending a unit that nobody holds, with a claim that the
+new token does not carry, so no visit will pay it back. ``pool_master_reset_wait.txt`` replays the
+pattern with instance 2 as the lender and instance 1 as the borrower.
+
+Master regenerates after POOL_LEASE + POOL_ROUND (``pool_regen_plan``). Instance 1 lends a unit
+at tick 1, the master borrows it at tick 3, instance 1 asks for it back at tick 5, and the token
+is lost just after instance 1. The master's lease ends at tick 8. It issues POOL_LEASE +
+POOL_ROUND after its last visit, at tick 12, and the new token reaches instance 1 at tick 13, a
+tick before its restore, with the same result. ``pool_regen_wait.txt`` replays it.
+
+No recall (``pool_recall_plan``, B2). Instance 1 lends a unit at tick 1 and the master borrows
+it at tick 3. From tick 4 on, instance 1 wants budget at every visit, but nothing asks the master
+to pay, and at its seventh such visit instance 1 is still a unit below its base.
+``pool_recall_bound.txt`` replays it with instance 2 as the borrower.
+
+Rejoin that waits for a newer epoch (``pool_epoch_plan``). The master and instance 1 reset.
+Instance 1 drops the old token of epoch 1, and the master, whose epochs restart at 0, issues epoch
+1 again. Instance 1 takes it for the old epoch, passes it on at every trip, and stays at its floor
+for good. With one reset only, the plan's rule holds within 24 ticks, the bound of this variant.
+``pool_rejoin_epoch.txt`` replays it.
+
+Reset instance takes its base at once (``pool_rejoin_plan``). Instance 1 lends a unit and resets.
+Its limit returns to its base while the unit is still in FREE. ``pool_reset_rejoin.txt`` replays
+it with the unit borrowed by instance 2.
+
+Enable in drain clears the idle counter (``pool_enable_spec``). Instance 1 lends a unit, instance
+2 borrows it, and the token is lost. Instance 2 is disabled and enabled again before its lease
+ends, which clears its counter. Instance 1 restores POOL_LEASE + POOL_ROUND after its visit, while
+instance 2 keeps the unit for POOL_LEASE after the enable. ``pool_enable_drain.txt`` replays it.
+
+Two more case files come from the model without a variant. ``pool_rejoin_base_write.txt`` is the
+first counterexample of the specification as written (see `Spec findings`_).
+``pool_lease_round.txt`` keeps a loan over trips of exactly POOL_ROUND with POOL_LEASE equal to
+POOL_ROUND. A first version of the model cleared its counter in the arrival tick, and then lost
+the loan at every trip, so an RTL that clears ``Q`` in the arrival cycle fails it.
+
+Spec findings
+-------------
+
+- Enabling an instance in drain must not clear ``Q`` (trace above). The model keeps ``Q`` when
+  POOL_CTRL.ENABLE is set during a drain, for the master too, and no run finds an error with that
+  rule. A master that becomes active from a drain then drops tokens until ``Q`` passes POOL_LEASE
+  + 2 x POOL_ROUND, counted from its last visit, which is as safe as a regeneration.
+- A base written while an instance rejoins can leave the sum over, like a short instance's reset.
+  Instance 1 (base 2, floor 1) lends a unit that instance 2 borrows, resets at its floor, and then
+  has its base written to 1. Its limit stays at the floor while the sum of the bases falls by a
+  unit, so the sum is over by a unit until instance 2's lease ends. The excess is at most ``G -
+  (base - forgotten loan)`` and ends the same way as that of a short instance's reset.
+- The master's wait of POOL_LEASE + 2 x POOL_ROUND is needed for the lenders, not the borrowers. A
+  borrower's lease always ends before a token issued POOL_LEASE + POOL_ROUND after the master's
+  reset or last visit can reach it. A lender that saw the old token up to a round after the master
+  restores POOL_LEASE + POOL_ROUND after that, and a new token that reaches it first leaves its loan
+  and its claim stranded. The sum still holds, but the lender stays below its base.
+- In no run does an active master that has issued see a token of another epoch. Under the trip
+  bound and one master, the epoch compare of the master only guards against a broken bound.
+- A rejoin timeout of POOL_LEASE + POOL_ROUND gave no error in the ``pool_reset``,
+  ``pool_reset_loss`` and ``pool_reset_write`` runs, where it only misses the cover of a token on
+  the ring after a drop, and one of POOL_LEASE broke the sum. The specification's POOL_LEASE + 2 x
+  POOL_ROUND leaves a round of margin.
+- Budget paid toward a recall that anyone may borrow gives no counterexample. It only slows
+  repayment, to at most 8 visits (9 with a base write) against 5 (6), because borrowers upstream
+  of the lender take the payments first. It has no variant in the table.
+
+What the model leaves out
+-------------------------
+
+- Three instances and one master, which never moves. Unknown flits, a second token and a
+  misprogrammed POOL_ROUND are not modelled.
+- Amounts are whole steps and the measurement is one of three choices, so a lend or a borrow
+  smaller than a step, the margin and the 8191 mW limits of FREE and RECALL are not exercised.
+- The loop, its setpoint and the one-cycle delay of the limit, the statistics and the events.
+- Writes of the pool registers other than the enable bit, and of MASTER.
+- The visit pipeline is not modelled cycle by cycle (see `Decisions`_).
+- The runs split the events, because a run with one loss, one reset and one disable did not
+  finish in five minutes. Each run has at most two kinds of event, and a base write appears only
+  with a disable or a reset.
