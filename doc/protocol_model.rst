@@ -293,7 +293,7 @@ POOL_ROUND of 32 cycles, a step of 250 mW, no margin, a maximum borrow of 500 mW
 The cycles given in the comments of a case come from this timing and may be off by a cycle or two
 in the RTL. Every check falls at least ten cycles away from the event it depends on.
 ``pool_enable_drain.txt``, ``pool_rejoin_base_write.txt`` and ``pool_lease_round.txt`` expect
-the readings given under `Spec findings`_ and `Counterexamples`_.
+the readings given under `Spec findings`_ and at the end of the counterexamples below.
 
 The model
 ---------
@@ -399,7 +399,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 1
      - 796,021
      - 2,679,504
-     - 40
+     - 36
    * - pool_loss
      - 1
      - 0
@@ -407,7 +407,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 602,665
      - 1,314,928
-     - 22
+     - 15
    * - pool_reset
      - 0
      - 2
@@ -415,7 +415,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 782,565
      - 2,086,597
-     - 39
+     - 27
    * - pool_reset_loss
      - 1
      - 1
@@ -423,7 +423,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 588,698
      - 1,259,820
-     - 24
+     - 15
    * - pool_reset_write
      - 0
      - 1
@@ -431,7 +431,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 1
      - 1,396,416
      - 4,047,569
-     - 76
+     - 52
    * - pool_reset_enable
      - 0
      - 1
@@ -439,7 +439,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 1,908,384
      - 4,850,041
-     - 66
+     - 58
    * - pool_round5
      - 1
      - 1
@@ -447,7 +447,7 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 1,622,249
      - 3,475,199
-     - 46
+     - 42
 
 Every run has POOL_ROUND = POOL_LEASE = 4, except ``pool_round5`` with POOL_ROUND 5 and
 POOL_LEASE 6. The variants run with the events they need only. The epoch variant has two resets
@@ -479,17 +479,17 @@ and a return bound of 24 ticks, the time that the plan's rule needs with one res
    * - pool_regen_plan (master regenerates after POOL_LEASE + POOL_ROUND)
      - 8,778
      - 12,208
-     - 1
+     - 0
      - claim not carried by the token
    * - pool_recall_plan (no recall amount)
      - 11,240
      - 24,678
-     - 1
+     - 0
      - lender asking for its budget is never repaid
    * - pool_epoch_plan (rejoin waits for a newer epoch, no timeout)
      - 495,727
      - 1,306,326
-     - 18
+     - 19
      - instance not back at its base in time
    * - pool_rejoin_plan (reset instance takes its base at once)
      - 19
@@ -499,7 +499,7 @@ and a return bound of 24 ticks, the time that the plan's rule needs with one res
    * - pool_enable_spec (enable in drain clears Q, as the specification says)
      - 19,884
      - 38,754
-     - 0
+     - 1
      - conservation sum exceeded
 
 Counterexamples
@@ -593,7 +593,7 @@ What the model leaves out
   smaller than a step, the margin and the 8191 mW limits of FREE and RECALL are not exercised.
 - The loop, its setpoint and the one-cycle delay of the limit, the statistics and the events.
 - Writes of the pool registers other than the enable bit, and of MASTER.
-- The visit pipeline is not modelled cycle by cycle (see `Decisions`_).
+- The visit pipeline is not modelled cycle by cycle, as the decisions above give.
 - The runs split the events, because a run with one loss, one reset and one disable did not
   finish in five minutes. Each run has at most two kinds of event, and a base write appears only
   with a disable or a reset.
