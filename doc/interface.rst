@@ -2762,7 +2762,8 @@ Visit
 A token that arrives in cycle ``t`` and is taken is visited in cycles ``t+1`` and ``t+2``. The visit
 reads the instance's state and the pool registers in cycle ``t+1``, writes the new state at the end
 of cycle ``t+2`` and sends the token on in ``t+3`` with EPOCH unchanged. Each visit does at most one
-of the moves below, chosen in this order from the state at its start. ``D`` is POOL_STEP, ``G``
+of the moves below, chosen in this order from the state at its start. A case whose condition
+holds makes no move when its amount is 0, and the visit ends there. ``D`` is POOL_STEP, ``G``
 POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments.
 
 .. list-table::
@@ -2791,7 +2792,8 @@ POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments.
    * - Lend more
      - ``Lt > 0``, surplus, not short
      - ``x = min(D, S, E - G, 8191 - F)`` when positive: ``Lt += x``, ``F += x``. The claim is
-       dropped: ``R -= min(C, R)``, ``C = 0``. Counts as a lend.
+       dropped, whether or not ``x`` is positive: ``R -= min(C, R)``, ``C = 0``. Counts as a lend
+       when ``x > 0``.
    * - Recall
      - ``Lt > 0``, wants or short
      - Take back and recall with target ``T = Lt`` when it wants, else ``T = min(Lt, G - E)``.
@@ -2825,8 +2827,14 @@ A dropped token leaves the ring, and its free budget is lost, which only lowers 
 arriving token counts in POOL_TOKENS and every dropped one in POOL_DROPPED.
 
 The idle counter ``Q`` (21 bits, saturating) is 0 in the cycle after the instance takes a token,
-issues one, drops a token in rejoin as any instance but the active master, becomes the active master, or has POOL_CTRL.ENABLE set by a
-commit, and after reset. In every other cycle it counts up. With ``Lease`` POOL_LEASE and ``Round``
+issues one, drops its first token in rejoin while it is not the active master, becomes the active
+master, or has POOL_CTRL.ENABLE set by a commit while it holds no loan, and after reset. In every
+other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.ENABLE is set again, so
+that its lease still runs from its last token, as its lender's restore does. An instance that
+becomes the active master drops what it borrowed in the same cycle (``B = 0``, no lease expiry is
+raised), because its lease starts again with ``Q``. A token that comes back after exactly
+POOL_ROUND cycles finds ``Q = POOL_ROUND - 1``, so a lease of POOL_ROUND does not end on a ring that
+keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
 
 - in the first cycle with ``Q >= Lease`` since ``Q`` was last cleared, sets ``B = 0`` and raises
@@ -2860,12 +2868,16 @@ can have taken it below. It leaves rejoin, and ``E`` becomes PWR_LIMIT, at the f
   issue comes ``Lease + 2 x Round`` cycles after reset. A token that was on the ring at the reset
   reaches the master within a round and is dropped there.
 
+The first two apply to an instance that is not the active master.
+
 A reset also returns PWR_LIMIT and the pool registers to their reset values, so the sum holds
 through a reset of an instance only when its base and pool registers are the same after it (as in
 the ring testbench, which resets ``tq_pool`` alone) and ``E`` was at least the floor before it. An
 instance that is short after a base write below its loan forgets its recall at a reset, and the sum
 can then be over by at most its shortfall ``G - E`` until the borrowers' leases end, which the drop
-of the first token brings about. At the top level POOL_FLOOR is 0 after reset. With pooling never
+of the first token brings about. A base written while the instance rejoins has the same effect: the
+sum can be over by at most ``G`` less the new PWR_LIMIT plus what the instance had lent before its
+reset, and the excess ends the same way. At the top level POOL_FLOOR is 0 after reset. With pooling never
 enabled, an instance is held at ``min(POOL_FLOOR, PWR_LIMIT)`` for ``Lease + 2 x Round`` cycles after
 reset (rejoin ends with cycle 1,281 after reset at the reset values, and the limit shows the base
 two cycles later). While it rejoins, and in the cycle it leaves rejoin, the
@@ -2894,9 +2906,10 @@ Disabling and enabling
 
 Disabling is a drain. The instance keeps ``E``, hands back its borrowed budget at its visits, asks
 for its lent budget through the recall amount and takes it back only from the token. It reaches
-PWR_LIMIT when both are 0, or through its lease when the token stops coming. Enabling an instance
-clears ``Q``. An instance that becomes the active master clears ``Q`` and drops every token until
-it issues its own, ``Lease + 2 x Round`` cycles later.
+PWR_LIMIT when both are 0, or through its lease when the token stops coming. Enabling a disabled
+instance clears ``Q``, and enabling an instance in drain keeps it. An instance that becomes the
+active master drops what it borrowed, clears ``Q`` and drops every token until it issues its own,
+``Lease + 2 x Round`` cycles after ``Q`` was last cleared.
 
 Statistics and events
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3503,8 +3516,13 @@ Changes from the plan
   drop, and a master reset restarts the epochs, which could leave an epoch compare waiting for good.
   It also leaves rejoin after POOL_LEASE + 2 x POOL_ROUND cycles without a token, so a channel with
   no ring or no token does not stay at its floor. The master waits POOL_LEASE + 2 x POOL_ROUND after
-  reset, not POOL_LEASE + POOL_ROUND, because a borrower may see the old token up to a round after
-  the master's reset ends.
+  reset, not POOL_LEASE + POOL_ROUND, because a lender may see the old token up to a round after
+  the master's reset and restores its budget POOL_LEASE + POOL_ROUND after that. A new token that
+  reached it sooner would find it still lending budget that no borrower holds, with a claim the new
+  token does not carry, and that budget would be lost. The protocol model gives the trace.
+- Enabling an instance in drain keeps its idle counter, and an instance that becomes the master
+  drops its borrowed budget. In the plan a re-enable restarted the lease of a borrower whose lender
+  restores on the old one, which breaks the sum (protocol model, run pool_enable_spec).
 - Budget paid toward a recall stays in the token's free budget, covered by the recall amount, so
   only the part above the recall amount can be borrowed and a recalling instance takes the rest.
   A lender with a surplus drops its claim.

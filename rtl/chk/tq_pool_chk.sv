@@ -384,7 +384,15 @@ module tq_pool_chk
   logic lease_seen_q;
   logic restore_seen_q;
 
-  assign idle_clear = take || events.issue || rejoin_drop || master_rise || enable_rise;
+  assign idle_clear = take || events.issue || rejoin_drop || master_rise ||
+                      (enable_rise && borrowed == '0 && lent == '0);
+
+  a_master_drops_loan :
+  assert property (@(posedge clk) disable iff (!rst_n) master_rise |=> borrowed == '0)
+  else begin
+    failures++;
+    $error("a new master kept its borrowed budget");
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle_clear) begin

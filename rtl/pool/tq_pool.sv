@@ -109,7 +109,9 @@ module tq_pool
   logic expiry;
   logic restore;
 
-  assign idle_clear    = take || issue || rejoin_drop || master_rise || enable_rise;
+  // An instance in drain keeps its lease running from its last token when it is enabled again.
+  assign idle_clear    = take || issue || rejoin_drop || master_rise ||
+                         (enable_rise && borrowed_q == '0 && lent_q == '0);
   assign participating = (enable || drain) && !rejoin_q;
   assign expiry        = participating && past_lease && !lease_seen_q;
   assign restore       = participating && past_restore && !restore_seen_q;
@@ -234,11 +236,12 @@ module tq_pool
       lent_q     <= '0;
       claim_q    <= '0;
     end else if (visit_write) begin
-      borrowed_q <= borrowed_next;
+      // A new master's lease starts again, so it drops its loan at once.
+      borrowed_q <= master_rise ? '0 : borrowed_next;
       lent_q     <= lent_next;
       claim_q    <= claim_next;
     end else begin
-      if (expiry) borrowed_q <= '0;
+      if (expiry || master_rise) borrowed_q <= '0;
       if (restore) begin
         lent_q  <= '0;
         claim_q <= '0;
