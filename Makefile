@@ -42,6 +42,7 @@ all: lint elab test
 -include dv/tb/therm.mk
 -include dv/tb/credit.mk
 -include dv/tb/reduced.mk
+-include dv/ring/ring.mk
 -include syn/flow.mk
 -include dv/model/model.mk
 -include dv/tb_reg/reg.mk
