@@ -12,7 +12,7 @@ class tq_ring_hop;
   int     id;
   int     latency;
   int     worst;
-  int     loss_ppm;     // random loss of a token, per million tokens
+  int     loss_ppm;     // random loss of a flit, per million flits
   int     delay_ppm;    // random extra delay, per million flits
   int     drop_count;   // scripted losses still to do
   int     drop_from;    // scripted loss of the next tokens sent from this cycle on
@@ -44,14 +44,12 @@ class tq_ring_hop;
     int     at = cycle + latency;
     int     extra = 0;
     entry_t entry;
-    if (is_token(data)) begin
-      bit scripted = drop_count > 0 && cycle >= drop_from;
-      if (scripted || (loss_ppm > 0 && $urandom_range(999_999) < loss_ppm)) begin
-        if (scripted) drop_count--;
-        lost++;
-        if (tq_pool_ref::trace) $display("TRACE %0d hop %0d loses %s", cycle, id, flit_str(1, expected));
-        return;
-      end
+    bit     scripted = is_token(data) && drop_count > 0 && cycle >= drop_from;
+    if (scripted || (loss_ppm > 0 && $urandom_range(999_999) < loss_ppm)) begin
+      if (scripted) drop_count--;
+      if (is_token(data)) lost++;
+      if (tq_pool_ref::trace) $display("TRACE %0d hop %0d loses %s", cycle, id, flit_str(1, data));
+      return;
     end
     if (delay_count > 0) begin
       delay_count--;

@@ -88,6 +88,7 @@ class tq_ring_random extends tq_ring_test;
   int           run_cycles;
   int           master_unit;
   int           master_next;   // unit to become master once the old one is off, or -1
+  int           visit_reset;   // unit to reset at its next visit, or -1
   int           applied[ring_event_e];
   int           skipped;
 
@@ -99,6 +100,7 @@ class tq_ring_random extends tq_ring_test;
     knobs.srandom(seed);
     event_item.srandom(seed * 7 + 1);
     master_next = -1;
+    visit_reset = -1;
     skipped = 0;
   endfunction
 
@@ -183,8 +185,8 @@ class tq_ring_random extends tq_ring_test;
       end
       EV_RESET, EV_RESET_VISIT, EV_RESET_MASTER: begin
         int target = (ev.kind == EV_RESET_MASTER) ? master_unit : u;
-        if (ev.kind == EV_RESET_VISIT && !ring.model[target].in_visit()) begin
-          skipped++;
+        if (ev.kind == EV_RESET_VISIT) begin
+          visit_reset = target;
           return;
         end
         if (ring.cfg_pending[target] || ring.model[target].is_short(ring.cfg[target])) begin
@@ -234,14 +236,28 @@ class tq_ring_random extends tq_ring_test;
     master_next = -1;
   endfunction
 
+  // The reset lands in the two cycles of the unit's next visit
+  function void reset_in_visit();
+    int u = visit_reset;
+    if (u < 0 || !ring.model[u].in_visit()) return;
+    visit_reset = -1;
+    if (ring.cfg_pending[u] || ring.model[u].is_short(ring.cfg[u])) begin
+      skipped++;
+      return;
+    end
+    reset(u, 1 + event_item.value % 8);
+    if (applied.exists(EV_RESET_VISIT)) applied[EV_RESET_VISIT]++;
+    else applied[EV_RESET_VISIT] = 1;
+  endfunction
+
   virtual task body();
     int    next_event = 0;
-    int    settle;
     string s = "";
     configure_hops();
     while (ring.cycle < run_cycles) begin
       tick();
       move_master();
+      reset_in_visit();
       if (ring.cycle < next_event) continue;
       if (event_item.randomize() == 0) $fatal(1, "event does not randomize");
       apply(event_item);
@@ -249,6 +265,7 @@ class tq_ring_random extends tq_ring_test;
     end
 
     // With the faults stopped the ring must come back to one token
+    visit_reset = -1;
     foreach (ring.hop[i]) begin
       ring.hop[i].loss_ppm = 0;
       ring.hop[i].delay_ppm = 0;
