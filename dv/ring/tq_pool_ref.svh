@@ -354,6 +354,8 @@ class tq_pool_ref;
                  cycle, id, visit_name(next_case), borrowed, b, lent, l, claim, c,
                  flit_str(1, next_flit), in.meas, in.meas_valid, in.bound, e);
     end
+    // A new master's lease starts again with Q, so it gives up its borrowed budget at once
+    if (become_active) b = 0;
     if (plan == PLAN_DISABLE_RETURN && !cfg.enable && !rejoin) begin
       b = 0;
       l = 0;
@@ -364,7 +366,9 @@ class tq_pool_ref;
     if (pipe_visit[0]) visit(in, pipe_data[0]);
 
     // IDLE COUNTER
-    clear_idle = take || issue || rejoin_drop || become_active || enable_set;
+    // Enabling an instance in drain keeps its lease running from its last token
+    clear_idle = take || issue || rejoin_drop || become_active ||
+                 (enable_set && borrowed == 0 && lent == 0);
     lease_seen   = !clear_idle && (lease_seen || idle >= cfg.lease);
     restore_seen = !clear_idle && (restore_seen || idle >= restore_time(cfg));
     idle = clear_idle ? 0 : min2(idle + 1, (1 << IDLE_W) - 1);
