@@ -315,13 +315,13 @@ module tq_pool_chk
   ))) |-> ($past(
       visit_write
   ) || ($past(
-      events.expiry
+      events.expiry || master_rise
   ) && borrowed == '0) || ($past(
       participating && past_restore
   ) && lent == '0 && claim == '0)))
   else begin
     failures++;
-    $error("loan state changed outside a visit, an expiry or a restore");
+    $error("loan state changed outside a visit, an expiry, a restore or a new master");
   end
 
   a_rejoin_clear :
