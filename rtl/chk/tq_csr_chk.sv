@@ -120,6 +120,13 @@ module tq_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.budget_step != '0)
   else $error("BUDGET_STEP of the active set is 0");
 
+  a_pool_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg.pool_step != '0 && cfg.pool_max_borrow != '0 &&
+                   cfg.pool_floor <= cfg.pwr_limit && int'(cfg.pool_round) >= 8 &&
+                   int'(cfg.pool_lease) >= int'(cfg.pool_round))
+  else $error("pool fields of the active set break their rules");
+
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pending |-> (pending_age_q < AGE_W'(SANITIZE_MAX + int'(cfg.bucket_len))))

@@ -26,9 +26,15 @@ module tq_csr
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned PAGE_W = 4;
   localparam logic [PAGE_W-1:0] PAGE_CONTROL = 4'h0;
-  localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
-  localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h5;
   localparam int unsigned FLAGS_HIGH_W = NUM_CLAMP_FLAGS - WORD_W;
+
+  // The shadow set runs past the end of its first page, so shadow and active words are found by
+  // range. Both ranges start on a page boundary, so one subtract gives the word of either.
+  localparam int unsigned SET_INDEX_W = $clog2(NUM_WORDS);
+  localparam int unsigned SPAN_W = 8;
+  localparam logic [APB_ADDR_W-1:0] ACTIVE_BASE = SHADOW_BASE + ACTIVE_OFFSET;
+  localparam logic [APB_ADDR_W-1:0] ACTIVE_LAST = SHADOW_LAST + ACTIVE_OFFSET;
+  localparam logic [SPAN_W-1:0] SET_BASE = SPAN_W'(SHADOW_BASE >> 2);
 
   // Indices of the control page
   localparam logic [INDEX_W-1:0] I_ID = INDEX_W'(REG_ID >> 2);
@@ -56,6 +62,8 @@ module tq_csr
   // ADDRESS DECODE
   logic [         PAGE_W-1:0] page;
   logic [        INDEX_W-1:0] index;
+  logic [         SPAN_W-1:0] span;
+  logic [    SET_INDEX_W-1:0] set_index;
   logic                       aligned;
   logic                       control_hit;
   logic                       shadow_hit;
@@ -67,10 +75,12 @@ module tq_csr
 
   assign page = paddr[APB_ADDR_W-1:8];
   assign index = paddr[7:2];
+  assign span = paddr[SPAN_W+1:2] - SET_BASE;
+  assign set_index = span[SET_INDEX_W-1:0];
   assign aligned = (paddr[1:0] == 2'b00);
   assign control_hit = (page == PAGE_CONTROL) && (index <= I_EST_RECIP);
-  assign shadow_hit = (page == PAGE_SHADOW);
-  assign active_hit = (page == PAGE_ACTIVE);
+  assign shadow_hit = (paddr >= SHADOW_BASE) && (paddr <= SHADOW_LAST);
+  assign active_hit = (paddr >= ACTIVE_BASE) && (paddr <= ACTIVE_LAST);
   assign stats_hit = (paddr >= STATS_BASE) && (paddr <= STATS_LAST);
   assign read_only = active_hit ||
       (control_hit && ((index == I_ID) || (index == I_STATUS) || (index == I_EST_RECIP)));
@@ -117,9 +127,9 @@ module tq_csr
         default:      read_data = '0;
       endcase
     end else if (shadow_hit) begin
-      read_data = shadow_words[index];
+      read_data = shadow_words[set_index];
     end else if (active_hit) begin
-      read_data = active_words[index];
+      read_data = active_words[set_index];
     end
   end
 
@@ -225,7 +235,7 @@ module tq_csr
   always_comb begin
     shadow_merged = shadow_words;
     if (write_shadow) begin
-      shadow_merged[index] = (shadow_words[index] & ~byte_mask) | (pwdata & byte_mask);
+      shadow_merged[set_index] = (shadow_words[set_index] & ~byte_mask) | (pwdata & byte_mask);
     end
   end
 
@@ -364,6 +374,7 @@ module tq_csr
                            telem_if.temp_valid, telem_if.temp, telem_if.temp_raw,
                            telem_if.pt_reject, telem_if.tt_reject, telem_if.fallback,
                            therm_if.emergency_rise, therm_if.step_change,
-                           therm_if.pd_req, loop_if.budget, loop_if.update, pprot[2:1]};
+                           therm_if.pd_req, loop_if.budget, loop_if.update, pprot[2:1],
+                           span[SPAN_W-1:SET_INDEX_W]};
 
 endmodule

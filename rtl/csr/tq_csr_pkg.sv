@@ -3,10 +3,10 @@ package tq_csr_pkg;
   import tq_pkg::*;
 
   localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned NUM_WORDS = 64;  // 0x100 to 0x1FC
+  localparam int unsigned NUM_WORDS = 69;  // 0x100 to 0x210
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
-  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 77
+  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 82
 
   // Rank r of subchannel s has the index 4s + r in the register map and the event log whatever the
   // build's rank count, so a build with fewer ranks leaves the upper slots empty.
@@ -60,9 +60,19 @@ package tq_csr_pkg;
   localparam int unsigned W_EW_BG1 = 61;
   localparam int unsigned W_PD_IDLE = 62;
   localparam int unsigned W_CREDIT_CFG = 63;
+  localparam int unsigned W_POOL_CTRL = 64;
+  localparam int unsigned W_POOL_STEP = 65;
+  localparam int unsigned W_POOL_BOUNDS = 66;
+  localparam int unsigned W_POOL_LEASE = 67;
+  localparam int unsigned W_POOL_ROUND = 68;
 
   // RESET VALUES
   localparam words_t RESET_WORDS = {
+    32'h0000_0080,  // POOL_ROUND
+    32'h0000_0400,  // POOL_LEASE
+    32'h0FA0_0000,  // POOL_BOUNDS
+    32'h01F4_00FA,  // POOL_STEP
+    32'h0000_0000,  // POOL_CTRL
     32'h0100_4000,  // CREDIT_CFG
     32'h0000_0200,  // PD_IDLE
     32'h0000_003C,  // EW_BG1
@@ -211,6 +221,14 @@ package tq_csr_pkg;
     c.pd_idle         = w[W_PD_IDLE][15:0];
     c.credit_depth    = w[W_CREDIT_CFG][19:0];
     c.budget_step     = w[W_CREDIT_CFG][31:20];
+    c.pool_enable     = w[W_POOL_CTRL][0];
+    c.pool_master     = w[W_POOL_CTRL][1];
+    c.pool_step       = w[W_POOL_STEP][12:0];
+    c.pool_margin     = w[W_POOL_STEP][31:16];
+    c.pool_floor      = w[W_POOL_BOUNDS][15:0];
+    c.pool_max_borrow = w[W_POOL_BOUNDS][28:16];
+    c.pool_lease      = w[W_POOL_LEASE][19:0];
+    c.pool_round      = w[W_POOL_ROUND][15:0];
     return c;
   endfunction
 
@@ -295,6 +313,14 @@ package tq_csr_pkg;
     w[W_PD_IDLE][15:0]        = c.pd_idle;
     w[W_CREDIT_CFG][19:0]     = c.credit_depth;
     w[W_CREDIT_CFG][31:20]    = c.budget_step;
+    w[W_POOL_CTRL][0]         = c.pool_enable;
+    w[W_POOL_CTRL][1]         = c.pool_master;
+    w[W_POOL_STEP][12:0]      = c.pool_step;
+    w[W_POOL_STEP][31:16]     = c.pool_margin;
+    w[W_POOL_BOUNDS][15:0]    = c.pool_floor;
+    w[W_POOL_BOUNDS][28:16]   = c.pool_max_borrow;
+    w[W_POOL_LEASE][19:0]     = c.pool_lease;
+    w[W_POOL_ROUND][15:0]     = c.pool_round;
     return w;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

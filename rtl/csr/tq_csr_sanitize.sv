@@ -67,13 +67,18 @@ module tq_csr_sanitize
   localparam int unsigned F_PD_IDLE = 71;
   localparam int unsigned F_CREDIT_DEPTH = 72;
   localparam int unsigned F_BUDGET_STEP = 73;
-  localparam int unsigned NUM_FIELDS = 74;
+  localparam int unsigned F_POOL_STEP = 74;
+  localparam int unsigned F_POOL_FLOOR = 75;
+  localparam int unsigned F_POOL_MAX_BORROW = 76;
+  localparam int unsigned F_POOL_ROUND = 77;
+  localparam int unsigned F_POOL_LEASE = 78;
+  localparam int unsigned NUM_FIELDS = 79;
 
   // Consistency rules count on their own, apart from the field's own rule
-  localparam int unsigned F_SHARE_SUBCH = 74;
-  localparam int unsigned F_SHARE_CHAN = 75;
-  localparam int unsigned F_STARVE_CAP = 76;
-  localparam int unsigned NUM_CHANGES = 77;
+  localparam int unsigned F_SHARE_SUBCH = 79;
+  localparam int unsigned F_SHARE_CHAN = 80;
+  localparam int unsigned F_STARVE_CAP = 81;
+  localparam int unsigned NUM_CHANGES = 82;
 
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned NUM_GROUPS = (NUM_CHANGES + GROUP_W - 1) / GROUP_W;
@@ -90,6 +95,7 @@ module tq_csr_sanitize
   localparam int unsigned WINDOW_W = WINDOW_LEN_W;
   localparam int unsigned CEIL_W = 13;  // ceil(8 * W / TFAW) is at most 4096
   localparam logic [PERIOD_W:0] PERIOD_LIMIT = (PERIOD_W + 1)'(1) << PERIOD_W;
+  localparam logic [ROUND_W-1:0] ROUND_MIN = ROUND_W'(8);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -239,6 +245,11 @@ module tq_csr_sanitize
     d[F_PD_IDLE]   = (a.pd_idle != b.pd_idle);
     d[F_CREDIT_DEPTH] = (a.credit_depth != b.credit_depth);
     d[F_BUDGET_STEP]  = (a.budget_step != b.budget_step);
+    d[F_POOL_STEP]       = (a.pool_step != b.pool_step);
+    d[F_POOL_FLOOR]      = (a.pool_floor != b.pool_floor);
+    d[F_POOL_MAX_BORROW] = (a.pool_max_borrow != b.pool_max_borrow);
+    d[F_POOL_ROUND]      = (a.pool_round != b.pool_round);
+    d[F_POOL_LEASE]      = (a.pool_lease != b.pool_lease);
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -471,12 +482,19 @@ module tq_csr_sanitize
         next.pd_idle         = not_zero(work_q.pd_idle);
         next.credit_depth    = depth_at_least(work_q.credit_depth, credit_floor);
         next.budget_step     = BSTEP_W'(not_zero(16'(work_q.budget_step)));
+        next.pool_step       = POOL_W'(not_zero(16'(work_q.pool_step)));
+        next.pool_max_borrow = POOL_W'(not_zero(16'(work_q.pool_max_borrow)));
+        next.pool_round      = at_least(work_q.pool_round, ROUND_MIN);
       end
       S_TRRD_L: begin
         next.trrd_l      = DIST_W'(at_least(16'(work_q.trrd_l), 16'(work_q.trrd_s)));
         next.raammt      = RAA_W'(at_least(16'(work_q.raammt), 16'(work_q.raaimt)));
         next.therm_up[2] = above_previous(work_q.therm_up[2], work_q.therm_up[1]);
         next.budget_min  = at_most(work_q.budget_min, work_q.budget_max);
+        next.pool_floor  = at_most(work_q.pool_floor, work_q.pwr_limit);
+        if (work_q.pool_lease < LEASE_W'(work_q.pool_round)) begin
+          next.pool_lease = LEASE_W'(work_q.pool_round);
+        end
       end
       S_TFAW: begin
         next.tfaw        = DIST_W'(at_least(16'(work_q.tfaw), 16'(work_q.trrd_l)));
@@ -652,7 +670,7 @@ module tq_csr_sanitize
   logic [        NUM_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
   logic [       GROUP_SUM_W+1:0]                  quad_sum_a;
   logic [       GROUP_SUM_W+1:0]                  quad_sum_b;
-  logic [       GROUP_SUM_W+1:0]                  pair_sum;
+  logic [       GROUP_SUM_W+1:0]                  tail_sum;
   logic [NUM_GROUPS*GROUP_W-1:0]                  changed_padded;
 
   assign changed_padded = (NUM_GROUPS * GROUP_W)'(changed_q);
@@ -676,13 +694,14 @@ module tq_csr_sanitize
                     + (GROUP_SUM_W + 2)'(group_sum_q[2]) + (GROUP_SUM_W + 2)'(group_sum_q[3]);
   assign quad_sum_b = (GROUP_SUM_W + 2)'(group_sum_q[4]) + (GROUP_SUM_W + 2)'(group_sum_q[5])
                     + (GROUP_SUM_W + 2)'(group_sum_q[6]) + (GROUP_SUM_W + 2)'(group_sum_q[7]);
-  assign pair_sum = (GROUP_SUM_W + 2)'(group_sum_q[8]) + (GROUP_SUM_W + 2)'(group_sum_q[9]);
+  assign tail_sum = (GROUP_SUM_W + 2)'(group_sum_q[8]) + (GROUP_SUM_W + 2)'(group_sum_q[9])
+                  + (GROUP_SUM_W + 2)'(group_sum_q[10]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if (state_q == S_SUM) begin
-      count_q <= CLAMP_SUM_W'(quad_sum_a) + CLAMP_SUM_W'(quad_sum_b) + CLAMP_SUM_W'(pair_sum);
+      count_q <= CLAMP_SUM_W'(quad_sum_a) + CLAMP_SUM_W'(quad_sum_b) + CLAMP_SUM_W'(tail_sum);
     end
   end
 
@@ -733,6 +752,11 @@ module tq_csr_sanitize
     flags[CLF_STARVE_CAP]     = changed_q[F_STARVE_CAP];
     flags[CLF_CREDIT_DEPTH]   = changed_q[F_CREDIT_DEPTH];
     flags[CLF_BUDGET_STEP]    = changed_q[F_BUDGET_STEP];
+    flags[CLF_POOL_STEP]      = changed_q[F_POOL_STEP];
+    flags[CLF_POOL_FLOOR]     = changed_q[F_POOL_FLOOR];
+    flags[CLF_POOL_MAX_BORROW] = changed_q[F_POOL_MAX_BORROW];
+    flags[CLF_POOL_ROUND]     = changed_q[F_POOL_ROUND];
+    flags[CLF_POOL_LEASE]     = changed_q[F_POOL_LEASE];
   end
 
   assign done    = (state_q == S_READY);

@@ -140,11 +140,11 @@ module tb_csr;
   int          stub_requests = 0;
   int          cause_rate = 0;  // per thousand cycles
   int          cause_cycle = -1;  // forced cause pulse
-  bit   [ 9:0] cause_bits;
+  bit   [11:0] cause_bits;
 
   function automatic bit stub_error(logic [11:0] addr, bit write);
-    if (addr inside {[12'h814 : 12'h81C], [12'h8D4 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
-    if (write && (addr inside {[12'h8C0 : 12'h8D0], 12'hC00, 12'hC08, 12'hC0C})) return 1;
+    if (addr inside {[12'h814 : 12'h81C], [12'h900 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
+    if (write && (addr inside {[12'h8C0 : 12'h8DC], 12'hC00, 12'hC08, 12'hC0C})) return 1;
     return 0;
   endfunction
 
@@ -185,7 +185,7 @@ module tb_csr;
       end
     end
     if (cause_rate > 0 && $urandom_range(999, 0) < cause_rate) begin
-      stats_bus.irq_cause = 10'($urandom()) & 10'h3FC;
+      stats_bus.irq_cause = 12'($urandom()) & 12'hFFC;
     end
     if (cycle == cause_cycle) stats_bus.irq_cause |= cause_bits;
   end
@@ -461,7 +461,7 @@ module tb_csr;
         fail("commit overdue");
         overdue_reported = 1;
       end
-      ref_model.int_status |= stats_bus.irq_cause & 10'h3FC;
+      ref_model.int_status |= stats_bus.irq_cause & 12'hFFC;
 
       // Advance the timebase model; a committed length applies from the next bucket
       if (exp_bucket_end) begin
@@ -823,7 +823,7 @@ module tb_csr;
     test_name = "RW with byte strobes";
     for (int n = 0; n < 400; n++) begin
       int offset;
-      do offset = 'h100 + 4 * $urandom_range(63, 0); while (!ref_model.is_shadow(offset));
+      do offset = 'h100 + 4 * $urandom_range(68, 0); while (!ref_model.is_shadow(offset));
       if (n % 8 == 0) offset = REG_INT_ENABLE;
       apb_write(12'(offset), $urandom(), 4'($urandom()));
       apb_read(12'(offset), data, err);
@@ -894,7 +894,7 @@ module tb_csr;
     for (int n = 0; n < 150; n++) begin
       int offset;
       bit [2:0] prot = 3'($urandom()) & 3'b110;
-      do offset = 'h100 + 4 * $urandom_range(63, 0); while (!ref_model.is_shadow(offset));
+      do offset = 'h100 + 4 * $urandom_range(68, 0); while (!ref_model.is_shadow(offset));
       case (n % 5)
         0: offset = REG_INT_ENABLE;
         1: offset = REG_CTRL;
@@ -914,11 +914,11 @@ module tb_csr;
         'h024,
         'h028,
         'h0FC,
-        'h200,
+        'h214,
         'h3FC,
         'h400,
         'h4FC,
-        'h600,
+        'h614,
         'h7FC,
         'hD00,
         'hFFC
@@ -1381,6 +1381,40 @@ module tb_csr;
     dset("CREDIT_CFG", "BUDGET_STEP", 0);
     dexp("CREDIT_CFG", "BUDGET_STEP", 1);
     directed("BUDGET_STEP zero", 49);
+
+    // Budget pooling
+    dset("POOL_STEP", "STEP", 0);
+    dexp("POOL_STEP", "STEP", 1);
+    directed("POOL_STEP zero", 50);
+    dset("POOL_BOUNDS", "FLOOR", 20001);
+    dexp("POOL_BOUNDS", "FLOOR", 20000);
+    directed("POOL_FLOOR above PWR_LIMIT", 51);
+    dset("POOL_BOUNDS", "FLOOR", 20000);
+    dexp("POOL_BOUNDS", "FLOOR", 20000);
+    directed("POOL_FLOOR at PWR_LIMIT", -1);
+    dset("PWR_LIMIT", "LIMIT", 0);
+    dset("POOL_BOUNDS", "FLOOR", 1);
+    dexp("PWR_LIMIT", "LIMIT", 1);
+    dexp("POOL_BOUNDS", "FLOOR", 1);
+    directed("POOL_FLOOR at a PWR_LIMIT raised from zero", 37);
+    dset("POOL_BOUNDS", "MAX_BORROW", 0);
+    dexp("POOL_BOUNDS", "MAX_BORROW", 1);
+    directed("POOL_MAX_BORROW zero", 52);
+    dset("POOL_ROUND", "ROUND", 7);
+    dexp("POOL_ROUND", "ROUND", 8);
+    directed("POOL_ROUND below 8", 53);
+    dset("POOL_LEASE", "LEASE", 127);
+    dexp("POOL_LEASE", "LEASE", 128);
+    directed("POOL_LEASE below POOL_ROUND", 54);
+    dset("POOL_ROUND", "ROUND", 0);
+    dset("POOL_LEASE", "LEASE", 5);
+    dexp("POOL_ROUND", "ROUND", 8);
+    dexp("POOL_LEASE", "LEASE", 8);
+    directed("POOL_LEASE below a POOL_ROUND raised to 8", 54);
+    dset("POOL_ROUND", "ROUND", 'hFFFF);
+    dset("POOL_LEASE", "LEASE", 'hFFFFF);
+    dexp("POOL_LEASE", "LEASE", 'hFFFFF);
+    directed("POOL_LEASE and POOL_ROUND at their largest", -1);
     dset("PT_RANGE", "MIN", 60001);
     dexp("PT_RANGE", "MIN", 60000);
     directed("PT_RANGE", 40);
@@ -1501,7 +1535,7 @@ module tb_csr;
 
   // Puts a write on every bucket end after a commit request until one lands in the commit cycle
   task automatic race_commit(string label, logic [11:0] addr, int length, bit force_cause = 0,
-                             logic [9:0] cause = '0);
+                             logic [11:0] cause = '0);
     logic [31:0] rdata;
     bit err;
     int done_cycle;
@@ -1551,7 +1585,7 @@ module tb_csr;
     if (addr == REG_INT_STATUS) begin
       apb_read(REG_INT_STATUS, rdata, err);
       check(rdata[1:0] == 2'b11, "INT_STATUS lost a cause of the commit cycle");
-      if (force_cause) check((rdata[9:0] & cause) == cause, "INT_STATUS lost a statistics cause");
+      if (force_cause) check((rdata[11:0] & cause) == cause, "INT_STATUS lost a statistics cause");
     end
     if (addr == REG_CLAMP_FLAGS0) begin
       apb_read(REG_CLAMP_FLAGS0, rdata, err);
@@ -1566,7 +1600,7 @@ module tb_csr;
     race_commit("CLAMP_COUNT clear", REG_CLAMP_COUNT, 8);
     race_commit("INT_STATUS clear", REG_INT_STATUS, 5);
     race_commit("CLAMP_FLAGS0 clear", REG_CLAMP_FLAGS0, 6);
-    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 10'h3FC);
+    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 12'hFFC);
     begin
       int commits_before = commits;
       race_commit("CTRL request", REG_CTRL, 4);
@@ -1582,14 +1616,14 @@ module tb_csr;
     int done_cycle;
     test_name = "INT_STATUS clear with a cause";
     for (int n = 0; n < 20; n++) begin
-      logic [9:0] bits = 10'($urandom()) & 10'h3FC;
+      logic [11:0] bits = 12'($urandom()) & 12'hFFC;
       next_cycle();
       cause_cycle = cycle + 1;
       cause_bits  = bits;
-      apb_now(1'b1, REG_INT_STATUS, 32'h3FF, 4'hF, 3'b001, rdata, err, done_cycle);
+      apb_now(1'b1, REG_INT_STATUS, 32'hFFF, 4'hF, 3'b001, rdata, err, done_cycle);
       check(done_cycle == cause_cycle, "clear and cause not in one cycle");
       apb_read(REG_INT_STATUS, rdata, err);
-      check(rdata[9:0] == bits, $sformatf(
+      check(rdata[11:0] == bits, $sformatf(
             "INT_STATUS 0x%03h after clear and cause 0x%03h", rdata, bits));
     end
     cause_cycle = -1;
@@ -1658,7 +1692,7 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     test_name = "interrupts";
-    apb_write(REG_INT_STATUS, 32'h3FF);
+    apb_write(REG_INT_STATUS, 32'hFFF);
     apb_write(REG_INT_ENABLE, 32'h2);
     write_field("PD_IDLE", "CYCLES", 77);
     commit_now();
@@ -1680,7 +1714,7 @@ module tb_csr;
     end
     cause_rate = 0;
     apb_write(REG_INT_ENABLE, 32'h0);
-    apb_write(REG_INT_STATUS, 32'h3FF);
+    apb_write(REG_INT_STATUS, 32'hFFF);
   endtask
 
   task automatic test_reset_mid_transfer();

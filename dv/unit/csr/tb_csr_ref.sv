@@ -13,8 +13,8 @@ package tb_csr_ref_pkg;
   localparam int RECIP_OFFSET = 'h020;
   localparam int STATS_FIRST = 'h800;
   localparam int STATS_LAST = 'hCFC;
-  localparam int NUM_FLAGS = 50;
-  localparam int NUM_CAUSES = 10;
+  localparam int NUM_FLAGS = 55;
+  localparam int NUM_CAUSES = 12;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
   // Ranks per subchannel of the build. The map has four slots per subchannel whatever the build,
@@ -149,10 +149,10 @@ package tb_csr_ref_pkg;
       row('h008, "STATUS", 1, "LOOP_SAFE", 15, 15, ACC_RO, '{0});
       row('h008, "STATUS", 1, "CREDIT_IN_FORCE", 16, 16, ACC_RO, '{0});
       row('h00C, "CLAMP_FLAGS0", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
-      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 17, 0, ACC_W1C, '{0});
+      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 22, 0, ACC_W1C, '{0});
       row('h014, "CLAMP_COUNT", 1, "COUNT", 31, 0, ACC_WC, '{0});
-      row('h018, "INT_STATUS", 1, "CAUSE", 9, 0, ACC_W1C, '{0});
-      row('h01C, "INT_ENABLE", 1, "ENABLE", 9, 0, ACC_RW, '{0});
+      row('h018, "INT_STATUS", 1, "CAUSE", 11, 0, ACC_W1C, '{0});
+      row('h01C, "INT_ENABLE", 1, "ENABLE", 11, 0, ACC_RW, '{0});
       row('h020, "EST_RECIP", 1, "RECIP", 31, 0, ACC_RO, '{262144});
       row('h100, "MODE", 1, "MODE", 3, 0, ACC_RW, '{0});
       row('h104, "WINDOW", 1, "BUCKET_LEN", 8, 0, ACC_RW, '{64});
@@ -223,6 +223,14 @@ package tb_csr_ref_pkg;
       row('h1F8, "PD_IDLE", 1, "CYCLES", 15, 0, ACC_RW, '{512});
       row('h1FC, "CREDIT_CFG", 1, "DEPTH", 19, 0, ACC_RW, '{16384});
       row('h1FC, "CREDIT_CFG", 1, "BUDGET_STEP", 31, 20, ACC_RW, '{16});
+      row('h200, "POOL_CTRL", 1, "ENABLE", 0, 0, ACC_RW, '{0});
+      row('h200, "POOL_CTRL", 1, "MASTER", 1, 1, ACC_RW, '{0});
+      row('h204, "POOL_STEP", 1, "STEP", 12, 0, ACC_RW, '{250});
+      row('h204, "POOL_STEP", 1, "MARGIN", 31, 16, ACC_RW, '{500});
+      row('h208, "POOL_BOUNDS", 1, "FLOOR", 15, 0, ACC_RW, '{0});
+      row('h208, "POOL_BOUNDS", 1, "MAX_BORROW", 28, 16, ACC_RW, '{4000});
+      row('h20C, "POOL_LEASE", 1, "LEASE", 19, 0, ACC_RW, '{1024});
+      row('h210, "POOL_ROUND", 1, "ROUND", 15, 0, ACC_RW, '{128});
       row('h800, "THROTTLED_CYCLES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h804, "FORCED_PASSES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h808, "UNRECOGNIZED", 1, "COUNT", 31, 0, ACC_WC, '{0});
@@ -237,6 +245,21 @@ package tb_csr_ref_pkg;
       row('h8CC, "TEMP_FILT", 1, "DIMM0", 15, 0, ACC_RO, '{0});
       row('h8CC, "TEMP_FILT", 1, "DIMM1", 31, 16, ACC_RO, '{0});
       row('h8D0, "CREDIT_LEVEL", 1, "LEVEL", 31, 0, ACC_RO, '{0});
+      row('h8D4, "POOL_LOAN", 1, "BORROWED", 12, 0, ACC_RO, '{0});
+      row('h8D4, "POOL_LOAN", 1, "LENT", 31, 16, ACC_RO, '{0});
+      row('h8D8, "POOL_LIMIT", 1, "LIMIT", 17, 0, ACC_RO, '{0});
+      row('h8DC, "POOL_STATUS", 1, "EPOCH", 3, 0, ACC_RO, '{0});
+      row('h8DC, "POOL_STATUS", 1, "REJOIN", 4, 4, ACC_RO, '{1});
+      row('h8DC, "POOL_STATUS", 1, "DRAIN", 5, 5, ACC_RO, '{0});
+      row('h8DC, "POOL_STATUS", 1, "CLAIM", 28, 16, ACC_RO, '{0});
+      row('h8E0, "POOL_TOKENS", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8E4, "POOL_LENDS", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8E8, "POOL_BORROWS", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8EC, "POOL_RECALLS", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8F0, "POOL_EXPIRIES", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8F4, "POOL_REGENS", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8F8, "POOL_DROPPED", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h8FC, "POOL_UNKNOWN", 1, "COUNT", 31, 0, ACC_RW, '{0});
       row('hC00, "LOG_STATUS", 1, "COUNT", 6, 0, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "OVERFLOW", 8, 8, ACC_RO, '{0});
       row('hC04, "LOG_INDEX", 1, "INDEX", 5, 0, ACC_RW, '{0});
@@ -446,6 +469,10 @@ package tb_csr_ref_pkg;
         "TT_TIMING", "TT_RUNS": return 43;
         "PD_IDLE": return 44;
         "CREDIT_CFG": return (field_name == "DEPTH") ? 48 : 49;
+        "POOL_STEP": return (field_name == "STEP") ? 50 : -1;
+        "POOL_BOUNDS": return (field_name == "FLOOR") ? 51 : 52;
+        "POOL_ROUND": return 53;
+        "POOL_LEASE": return 54;
         default: return -1;
       endcase
     endfunction
@@ -569,6 +596,12 @@ package tb_csr_ref_pkg;
       rule_nonzero("TT_RUNS", "BAD_RUN");
       rule_nonzero("TT_RUNS", "GOOD_RUN");
       rule_nonzero("PD_IDLE", "CYCLES");
+      // Pool fields, the floor against the sanitized limit and the lease against the sanitized round
+      rule_nonzero("POOL_STEP", "STEP");
+      put("POOL_BOUNDS", "FLOOR", lmin(get("POOL_BOUNDS", "FLOOR"), get("PWR_LIMIT", "LIMIT")));
+      rule_nonzero("POOL_BOUNDS", "MAX_BORROW");
+      put("POOL_ROUND", "ROUND", lmax(get("POOL_ROUND", "ROUND"), 8));
+      put("POOL_LEASE", "LEASE", lmax(get("POOL_LEASE", "LEASE"), get("POOL_ROUND", "ROUND")));
 
       // A field is clamped when its committed value differs from the snapshot. MIN_SHARE and
       // STARVE_BOUND count each rule that changed them, with its own flag.
