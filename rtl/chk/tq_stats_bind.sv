@@ -8,5 +8,7 @@ bind tq_stats tq_stats_chk u_stats_chk (
     .irq_cause   (stats_bus.irq_cause),
     .log_count   (log_count),
     .log_overflow(log_overflow),
-    .log_drop    (log_drop)
+    .log_drop    (log_drop),
+    .pool_expiry (pool_if.events.expiry),
+    .pool_issue  (pool_if.events.issue)
 );

@@ -10,7 +10,9 @@ module tq_stats_chk
     input logic [NUM_INT-1:0] irq_cause,
     input logic [        6:0] log_count,
     input logic               log_overflow,
-    input logic               log_drop
+    input logic               log_drop,
+    input logic               pool_expiry,
+    input logic               pool_issue
 );
 
   localparam int unsigned LOG_DEPTH = 64;
@@ -37,6 +39,17 @@ module tq_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    !irq_cause[INT_CLAMP] && !irq_cause[INT_COMMIT_DONE])
   else $error("statistics raised a cause that belongs to the register block");
+
+  // Each pool cause follows its event by one cycle here, two at INT_STATUS
+  a_pool_lease_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_cause[INT_POOL_LEASE] == $past(pool_expiry && rst_n))
+  else $error("POOL_LEASE cause does not follow the pool's lease expiry");
+
+  a_pool_regen_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_cause[INT_POOL_REGEN] == $past(pool_issue && rst_n))
+  else $error("POOL_REGEN cause does not follow the pool's token issue");
 
   // EVENT LOG
   a_log_count :

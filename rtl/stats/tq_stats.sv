@@ -14,6 +14,7 @@ module tq_stats
           tq_therm_if.unit    therm_if,
           tq_loop_if.unit     loop_if,
           tq_ecredit_if.unit  ecredit_if,
+          tq_pool_if.stats    pool_if,
           tq_regbus_if.target stats_bus
 );
 
@@ -28,7 +29,9 @@ module tq_stats
   localparam int unsigned C_WITHHELD0 = 5;
   localparam int unsigned C_PT_REJECT0 = C_WITHHELD0 + NUM_WITHHELD;
   localparam int unsigned C_TT_REJECT0 = C_PT_REJECT0 + NUM_REJECT;
-  localparam int unsigned NUM_COUNTERS = C_TT_REJECT0 + NUM_REJECT;
+  localparam int unsigned C_POOL0 = C_TT_REJECT0 + NUM_REJECT;
+  localparam int unsigned NUM_POOL_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = C_POOL0 + NUM_POOL_COUNTERS;
   localparam int unsigned INC_W = 3;  // up to four lanes in one cycle
 
   // Word offsets inside the statistics block, from REG_THROTTLED_CYCLES
@@ -41,6 +44,10 @@ module tq_stats
   localparam logic [WORD_W-1:0] W_LOOP_BUDGET = WORD_W'((REG_LOOP_BUDGET - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TEMP_FILT = WORD_W'((REG_TEMP_FILT - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_CREDIT_LEVEL = WORD_W'((REG_CREDIT_LEVEL - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_POOL_LOAN = WORD_W'((REG_POOL_LOAN - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_POOL_LIMIT = WORD_W'((REG_POOL_LIMIT - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_POOL_STATUS = WORD_W'((REG_POOL_STATUS - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_POOL0 = WORD_W'((REG_POOL_TOKENS - STATS_BASE) >> 2);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
@@ -75,6 +82,16 @@ module tq_stats
       increment[C_PT_REJECT0+j] = INC_W'(telem_if.pt_reject[j]);
       increment[C_TT_REJECT0+j] = INC_W'(telem_if.tt_reject[j]);
     end
+
+    // Pool counters in register order, POOL_TOKENS to POOL_UNKNOWN
+    increment[C_POOL0+0] = INC_W'(pool_if.events.token);
+    increment[C_POOL0+1] = INC_W'(pool_if.events.lend);
+    increment[C_POOL0+2] = INC_W'(pool_if.events.borrow);
+    increment[C_POOL0+3] = INC_W'(pool_if.events.recall);
+    increment[C_POOL0+4] = INC_W'(pool_if.events.expiry);
+    increment[C_POOL0+5] = INC_W'(pool_if.events.issue);
+    increment[C_POOL0+6] = INC_W'(pool_if.events.dropped);
+    increment[C_POOL0+7] = INC_W'(pool_if.events.unknown);
   end
 
   // REQUEST STAGE
@@ -147,12 +164,15 @@ module tq_stats
         counter_select[C_PT_REJECT0+j] = word == W_PT_REJECT0 + WORD_W'(j);
         counter_select[C_TT_REJECT0+j] = word == W_TT_REJECT0 + WORD_W'(j);
       end
+      for (int j = 0; j < NUM_POOL_COUNTERS; j++) begin
+        counter_select[C_POOL0+j] = word == W_POOL0 + WORD_W'(j);
+      end
     end
   end
 
   assign counter_hit = |counter_select || withheld_hit;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
-                       (word >= W_EST_POWER && word <= W_CREDIT_LEVEL);
+                       (word >= W_EST_POWER && word <= W_POOL_STATUS);
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
   assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
   assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
@@ -229,6 +249,10 @@ module tq_stats
       .step_change(therm_if.step_change),
       .urgent_rise(urgent_rise),
       .lane       (issue_if.lane),
+      .pool_expiry(pool_if.events.expiry),
+      .expiry_mw  (pool_if.events.expiry_borrowed),
+      .pool_issue (pool_if.events.issue),
+      .issue_epoch(pool_if.events.issue_epoch),
       .clear      (load && log_status_hit && strb_q != '0),
       .read       (stats_bus.req),
       .index      (log_index_q),
@@ -247,6 +271,24 @@ module tq_stats
 
   assign credit_pj = ecredit_if.level[ECREDIT_W-1:EFRAC_W];
 
+  // Pool readouts, with the undefined bits at 0
+  logic [APB_DATA_W-1:0] pool_loan_word;
+  logic [APB_DATA_W-1:0] pool_limit_word;
+  logic [APB_DATA_W-1:0] pool_status_word;
+
+  always_comb begin
+    pool_loan_word          = '0;
+    pool_loan_word[12:0]    = pool_if.state.borrowed;
+    pool_loan_word[31:16]   = pool_if.state.lent;
+    pool_limit_word         = '0;
+    pool_limit_word[17:0]   = pool_if.state.limit;
+    pool_status_word        = '0;
+    pool_status_word[3:0]   = pool_if.state.epoch;
+    pool_status_word[4]     = pool_if.state.rejoin;
+    pool_status_word[5]     = pool_if.state.drain;
+    pool_status_word[28:16] = pool_if.state.claim;
+  end
+
   always_comb begin
     read_word = '0;
     for (int j = 0; j < NUM_COUNTERS; j++) begin
@@ -254,11 +296,15 @@ module tq_stats
     end
     if (readout_hit) begin
       case (word)
-        W_EST_POWER:   read_word = APB_DATA_W'(energy_if.est_mw);
-        W_TELEM_POWER: read_word = APB_DATA_W'(telem_if.pwr_mw);
-        W_LOOP_BUDGET: read_word = APB_DATA_W'(loop_if.budget);
-        W_TEMP_FILT:   read_word = {telem_if.temp[1], telem_if.temp[0]};
-        default:       read_word = APB_DATA_W'(credit_pj);
+        W_EST_POWER:    read_word = APB_DATA_W'(energy_if.est_mw);
+        W_TELEM_POWER:  read_word = APB_DATA_W'(telem_if.pwr_mw);
+        W_LOOP_BUDGET:  read_word = APB_DATA_W'(loop_if.budget);
+        W_TEMP_FILT:    read_word = {telem_if.temp[1], telem_if.temp[0]};
+        W_CREDIT_LEVEL: read_word = APB_DATA_W'(credit_pj);
+        W_POOL_LOAN:    read_word = pool_loan_word;
+        W_POOL_LIMIT:   read_word = pool_limit_word;
+        W_POOL_STATUS:  read_word = pool_status_word;
+        default:        read_word = '0;
       endcase
     end
     if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
@@ -298,6 +344,8 @@ module tq_stats
       cause_q[INT_STARVE]       <= forced_lanes != '0;
       cause_q[INT_COUNTER_WRAP] <= |wrapped_q;
       cause_q[INT_LOG_OVERFLOW] <= log_drop;
+      cause_q[INT_POOL_LEASE]   <= pool_if.events.expiry;
+      cause_q[INT_POOL_REGEN]   <= pool_if.events.issue;
     end
   end
 

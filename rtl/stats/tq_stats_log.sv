@@ -14,6 +14,10 @@ module tq_stats_log
     input logic [NUM_DIMMS-1:0] step_change,
     input logic [NUM_RANKS_TOTAL-1:0] urgent_rise,  // index s * NUM_RANKS + r
     input issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
+    input logic pool_expiry,
+    input logic [POOL_W-1:0] expiry_mw,  // borrowed budget dropped by the expiry
+    input logic pool_issue,
+    input logic [EPOCH_W-1:0] issue_epoch,
     input logic clear,  // empty the log, clear overflow
     input logic read,  // read entry index this cycle
     input logic [5:0] index,  // entry to read, 0 is the oldest
@@ -38,7 +42,9 @@ module tq_stats_log
   localparam int unsigned E_STEP0 = 3;
   localparam int unsigned E_URGENT0 = E_STEP0 + NUM_DIMMS;
   localparam int unsigned E_FORCED0 = E_URGENT0 + NUM_RANKS_TOTAL;
-  localparam int unsigned NUM_SOURCES = E_FORCED0 + NUM_SUBCH * NUM_PASS;
+  localparam int unsigned E_EXPIRY = E_FORCED0 + NUM_SUBCH * NUM_PASS;
+  localparam int unsigned E_ISSUE = E_EXPIRY + 1;
+  localparam int unsigned NUM_SOURCES = E_ISSUE + 1;
   localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
 
   typedef enum logic [CODE_W-1:0] {
@@ -47,7 +53,9 @@ module tq_stats_log
     CODE_EMERGENCY = 8'd3,
     CODE_STEP      = 8'd4,
     CODE_URGENT    = 8'd5,
-    CODE_FORCED    = 8'd6
+    CODE_FORCED    = 8'd6,
+    CODE_EXPIRY    = 8'd7,
+    CODE_ISSUE     = 8'd8
   } code_e;
 
   // CAPTURE
@@ -58,6 +66,8 @@ module tq_stats_log
   logic                                       emergency_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][  ARG_W-1:0] forced_arg_q;
   logic [NUM_SUBCH*NUM_PASS-1:0][VALUE_W-1:0] forced_value_q;
+  logic [              POOL_W-1:0]              expiry_mw_q;
+  logic [             EPOCH_W-1:0]              issue_epoch_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,11 +85,15 @@ module tq_stats_log
           seen_q[E_FORCED0+s*NUM_PASS+l] <= lane[s][l].valid && lane[s][l].forced;
         end
       end
+      seen_q[E_EXPIRY] <= pool_expiry;
+      seen_q[E_ISSUE]  <= pool_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    now_q <= now;
+    now_q         <= now;
+    expiry_mw_q   <= expiry_mw;
+    issue_epoch_q <= issue_epoch;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * RANK_SLOTS) + ARG_W'(lane[s][l].rank);
@@ -111,6 +125,10 @@ module tq_stats_log
       info[E_FORCED0+f] = {forced_value_q[f], forced_arg_q[f]};
       code[E_FORCED0+f] = CODE_FORCED;
     end
+    info[E_EXPIRY] = {VALUE_W'(expiry_mw_q), ARG_W'(0)};
+    code[E_EXPIRY] = CODE_EXPIRY;
+    info[E_ISSUE]  = {VALUE_W'(issue_epoch_q), ARG_W'(0)};
+    code[E_ISSUE]  = CODE_ISSUE;
   end
 
   // PENDING EVENTS
