@@ -34,5 +34,11 @@ bind tq_cap_loop tq_cap_loop_chk u_chk (
     .mult_tag       (mult_tag),
     .product_valid  (product_valid),
     .product        (product),
-    .product_tag    (product_tag)
+    .product_tag    (product_tag),
+    .pool_limit     (pool_if.limit),
+    .pool_rejoin    (pool_if.rejoin),
+    .meas_mw        (pool_if.meas_mw),
+    .meas_valid     (pool_if.meas_valid),
+    .meas_bound     (pool_if.bound),
+    .setpoint       (u_pi.setpoint_q)
 );

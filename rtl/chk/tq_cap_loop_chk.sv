@@ -40,7 +40,13 @@ module tq_cap_loop_chk
     input mult_tag_e                                                     mult_tag,
     input logic                                                          product_valid,
     input logic      [     PROD_W-1:0]                                   product,
-    input mult_tag_e                                                     product_tag
+    input mult_tag_e                                                     product_tag,
+    input logic      [       MW_W-1:0]                                   pool_limit,
+    input logic                                                          pool_rejoin,
+    input logic      [       MW_W-1:0]                                   meas_mw,
+    input logic                                                          meas_valid,
+    input logic                                                          meas_bound,
+    input logic      [       MW_W-1:0]                                   setpoint
 );
 
   localparam int unsigned NUM_LIMITS = NUM_RANKS_TOTAL + 3 * NUM_SUBCH + 1;
@@ -411,6 +417,35 @@ module tq_cap_loop_chk
   else begin
     failures++;
     $error("multiplier product or tag differs from the issue two cycles earlier");
+  end
+
+  // POOL MEASUREMENT AND SETPOINT
+  // The measurement changes only at the end of a step, two cycles ahead of its update pulse.
+  a_meas_step_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (high_count == '1 && ($changed(meas_mw) || $changed(meas_bound) || $rose(meas_valid))) |=>
+      (update || !$past(power_on)))
+  else begin
+    failures++;
+    $error("pool measurement changed outside the last cycle of a step");
+  end
+
+  a_meas_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (high_count != '0 && !$past(power_on)) |-> !meas_valid)
+  else begin
+    failures++;
+    $error("pool measurement valid after a cycle with the power cap off");
+  end
+
+  // In a rejoin, and in the cycle it falls, the setpoint takes the limit
+  a_setpoint_rejoin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (high_count == '1 && ($past(pool_rejoin) || $past(pool_rejoin, 2))) |->
+      setpoint == $past(pool_limit))
+  else begin
+    failures++;
+    $error("setpoint %0d did not follow the limit %0d of a rejoin", setpoint, $past(pool_limit));
   end
 
   a_refill_product :

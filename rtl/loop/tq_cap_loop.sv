@@ -11,7 +11,8 @@ module tq_cap_loop
     tq_therm_if.unit therm_if,
     tq_limit_if.loop limit_if,
     tq_ecredit_if.loop ecredit_if,
-    tq_loop_if.loop loop_if
+    tq_loop_if.loop loop_if,
+    tq_pool_if.loop pool_if
 );
 
   // PERIOD MEAN
@@ -66,6 +67,12 @@ module tq_cap_loop
       .entry       (entry),
       .applied     (applied),
       .applied_next(applied_next),
+      .pool_limit  (pool_if.limit),
+      .pool_in_use (pool_if.in_use),
+      .pool_rejoin (pool_if.rejoin),
+      .meas_mw     (pool_if.meas_mw),
+      .meas_valid  (pool_if.meas_valid),
+      .meas_bound  (pool_if.bound),
       .request     (request),
       .safe        (loop_if.safe),
       .update      (loop_if.update),

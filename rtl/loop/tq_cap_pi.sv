@@ -15,6 +15,12 @@ module tq_cap_pi
     input  logic                            entry,         // first cycle with the power cap on
     input  logic             [BUDGET_W-1:0] applied,
     input  logic             [BUDGET_W-1:0] applied_next,
+    input  logic             [    MW_W-1:0] pool_limit,    // effective limit from the pool
+    input  logic                            pool_in_use,
+    input  logic                            pool_rejoin,
+    output logic             [    MW_W-1:0] meas_mw,       // measurement of the last step
+    output logic                            meas_valid,
+    output logic                            meas_bound,    // the credit withheld in that period
     output logic             [BUDGET_W-1:0] request,
     output logic                            safe,
     output logic                            update,
@@ -70,22 +76,34 @@ module tq_cap_pi
   end
 
   // SETPOINT RAMP
+  // The limit is the pool's effective limit. While the pool is in use a setpoint above it drops
+  // to it at once, so a lend, an expiry or a recall is not overrun for several periods.
   logic [MW_W-1:0] setpoint_q;
   logic [MW_W-1:0] setpoint_moved;
   logic [  MW_W:0] setpoint_up;
   logic [MW_W-1:0] limit_mw;
   logic [MW_W-1:0] step_mw;
+  logic            rejoin_q;
+  logic            rejoin_track;
 
-  assign limit_mw = cfg_if.cfg.pwr_limit;
+  assign limit_mw = pool_limit;
   assign step_mw  = cfg_if.cfg.setpoint_step;
 
   always_comb begin
     setpoint_up = {1'b0, setpoint_q} + {1'b0, step_mw};
     if (setpoint_q < limit_mw)
       setpoint_moved = (setpoint_up > {1'b0, limit_mw}) ? limit_mw : setpoint_up[MW_W-1:0];
-    else if (setpoint_q - limit_mw > step_mw) setpoint_moved = setpoint_q - step_mw;
+    else if (!pool_in_use && setpoint_q - limit_mw > step_mw) setpoint_moved = setpoint_q - step_mw;
     else setpoint_moved = limit_mw;
   end
+
+  // Rejoin and the cycle it falls in
+  always_ff @(posedge clk) begin
+    if (!rst_n) rejoin_q <= 1'b0;
+    else rejoin_q <= pool_rejoin;
+  end
+
+  assign rejoin_track = pool_rejoin || rejoin_q;
 
   // WITHHOLD COUNTS PER PERIOD
   // Counted in every mode, and kept across a source switch, so a step always finds the counts
@@ -131,6 +149,7 @@ module tq_cap_pi
   logic     [MW_W-1:0] measured_q;
   logic     [MW_W-1:0] setpoint_next_q;
   logic                freeze_q;
+  logic                bound_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) step_source_q <= SRC_NONE;
@@ -144,6 +163,7 @@ module tq_cap_pi
       measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
       setpoint_next_q <= setpoint_moved;
       freeze_q        <= credit_total_q == '0 || other_total_q > credit_total_q;
+      bound_q         <= credit_total_q != '0;
     end
   end
 
@@ -219,10 +239,39 @@ module tq_cap_pi
         output_q    <= output_budget;
         prop_last_q <= prop_q;
       end
-      if (!power_on) setpoint_q <= cfg_if.cfg.pwr_limit;
+      if (rejoin_track) setpoint_q <= limit_mw;
+      else if (!power_on) setpoint_q <= cfg_if.cfg.pwr_limit;
       else if (finish) setpoint_q <= setpoint_next_q;
     end
   end
+
+  // MEASUREMENT FOR THE POOL
+  // Taken at the end of every step on a source, and held between steps.
+  logic            measured;
+  logic            meas_valid_q;
+  logic [MW_W-1:0] meas_mw_q;
+  logic            meas_bound_q;
+
+  assign measured = finish && step_source_q != SRC_NONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meas_valid_q <= 1'b0;
+      meas_mw_q    <= '0;
+      meas_bound_q <= 1'b0;
+    end else begin
+      if (!power_on) meas_valid_q <= 1'b0;
+      else if (measured) meas_valid_q <= 1'b1;
+      if (measured) begin
+        meas_mw_q    <= measured_q;
+        meas_bound_q <= bound_q;
+      end
+    end
+  end
+
+  assign meas_mw    = meas_mw_q;
+  assign meas_valid = meas_valid_q;
+  assign meas_bound = meas_bound_q;
 
   // REQUEST, SAFE LEVEL AND UPDATE PULSE
   logic safe_q;

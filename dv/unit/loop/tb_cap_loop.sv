@@ -28,6 +28,7 @@ module tb_cap_loop;
   tq_limit_if limit_if ();
   tq_ecredit_if ecredit_if ();
   tq_loop_if loop_if ();
+  tq_pool_if pool_if ();
 
   tq_cap_loop dut (
       .clk       (clk),
@@ -38,7 +39,8 @@ module tb_cap_loop;
       .therm_if  (therm_if.unit),
       .limit_if  (limit_if.loop),
       .ecredit_if(ecredit_if.loop),
-      .loop_if   (loop_if.loop)
+      .loop_if   (loop_if.loop),
+      .pool_if   (pool_if.loop)
   );
 
   initial clk = 1'b0;
@@ -75,6 +77,9 @@ module tb_cap_loop;
   longint unsigned        refill_cycle;
   logic            [15:0] budget_before;
   logic            [21:0] refill_before;
+  int                     pool_offset;  // pool limit less PWR_LIMIT
+  bit                     pool_use;
+  int unsigned            rejoin_left;  // cycles of rejoin still to drive
 
   assign cfg_if.cfg = cfg;
 
@@ -133,6 +138,17 @@ module tb_cap_loop;
         fail($sformatf("safe %0b expected %0b", loop_if.safe, model.safe));
       if (loop_if.update != model.update)
         fail($sformatf("update %0b expected %0b", loop_if.update, model.update));
+      if (pool_if.meas_valid != model.meas_valid || longint'(pool_if.meas_mw) != model.meas_mw ||
+          pool_if.bound != model.meas_bound)
+        fail($sformatf(
+             "pool measurement %0d valid %0b bound %0b expected %0d valid %0b bound %0b",
+             pool_if.meas_mw,
+             pool_if.meas_valid,
+             pool_if.bound,
+             model.meas_mw,
+             model.meas_valid,
+             model.meas_bound
+             ));
       if (dut.mean_usable != model.mean_usable || longint'(dut.mean_mw) != model.mean_mw)
         fail($sformatf(
              "period mean %0d usable %0b expected %0d usable %0b",
@@ -166,7 +182,8 @@ module tb_cap_loop;
       model.clock(cfg, cfg_if.bucket_end, therm_if.emergency, therm_if.step, cfg_if.period_end,
                   telem_if.pwr_src, longint'(telem_if.pwr_raw), telem_if.src_switch,
                   energy_if.est_valid, longint'(energy_if.est_mw), longint'(energy_if.est_cmd_mw),
-                  longint'(ecredit_if.credit_held), longint'(ecredit_if.other_held));
+                  longint'(ecredit_if.credit_held), longint'(ecredit_if.other_held),
+                  longint'(pool_if.limit), pool_if.in_use, pool_if.rejoin);
     end
   end
 
@@ -234,6 +251,12 @@ module tb_cap_loop;
       cmd_delay = energy_if.est_valid ? 2 : (cmd_delay == 0 ? 0 : cmd_delay - 1);
       if (cmd_delay == 1) energy_if.est_cmd_mw = 16'(cmd_mw);
       if (cmd_force) energy_if.est_cmd_mw = cmd_forced_mw;
+
+      // The pool's limit, in use while it rejoins
+      pool_if.limit = 16'(clip(longint'(cfg.pwr_limit) + pool_offset, 0, 65535));
+      pool_if.rejoin = rejoin_left != 0;
+      pool_if.in_use = pool_use || pool_if.rejoin;
+      if (rejoin_left != 0) rejoin_left--;
 
       telem_if.src_switch = telem_if.pwr_src != source;
       telem_if.fallback = telem_if.pwr_src == SRC_TELEM && source != SRC_TELEM;
@@ -369,6 +392,12 @@ module tb_cap_loop;
     update_cycle = 0;
     budget_cycle = 0;
     refill_cycle = 0;
+    pool_offset = 0;
+    pool_use = 1'b0;
+    rejoin_left = 0;
+    pool_if.limit = cfg.pwr_limit;
+    pool_if.in_use = 1'b0;
+    pool_if.rejoin = 1'b0;
     cfg_if.commit = 1'b0;
     cfg_if.bucket_end = 1'b0;
     cfg_if.window_end = 1'b0;
@@ -618,7 +647,7 @@ module tb_cap_loop;
       int unsigned gap;
       gap = $urandom_range(1, 400);
       case ($urandom_range(
-          0, 11
+          0, 14
       ))
         0, 1: begin
           commit_cfg(random_cfg(cfg));
@@ -631,12 +660,23 @@ module tb_cap_loop;
         7: demand_mw = $urandom_range(0, 40000);
         8: held_mode = held_mode_e'($urandom_range(0, 4));
         9: held_mode = HELD_PLANT;
+        12: begin
+          pool_offset = $urandom_range(0, 16000) - 8000;
+          pool_use = $urandom_range(0, 1);
+        end
+        13: rejoin_left = $urandom_range(1, 60);
+        14: begin
+          pool_offset = 0;
+          pool_use = 1'b0;
+        end
         default: ;
       endcase
       run(gap);
       n += gap + 1;
     end
     therm_if.emergency = 1'b0;
+    pool_offset = 0;
+    pool_use = 1'b0;
     run(2000);
 
     if (updates < 50) fail($sformatf("only %0d controller updates seen", updates));
@@ -659,6 +699,10 @@ module tb_cap_loop;
     if (model.voided_means == 0) fail("no period mean was ever voided by a switch");
     if (model.clamped_means == 0) fail("no period mean was ever clamped to 0xFFFF");
     if (model.output_clips == 0) fail("the controller output was never clipped");
+    if (model.pool_drops == 0) fail("no setpoint ever dropped to the pool's limit at once");
+    if (model.pool_ramps == 0) fail("no setpoint above the limit ever ramped down");
+    if (model.rejoin_tracks == 0) fail("the setpoint never followed the limit in a rejoin");
+    if (model.measurements == 0) fail("no step ever gave the pool a measurement");
     $display("SUMMARY seed=%0d cycles=%0d updates=%0d conv_waits=%0d ramp_rises=%0d", seed, cycle,
              updates, model.conv_waits, model.ramp_rises);
     $display("SUMMARY entries=%0d clipped_entries=%0d forced_entries=%0d held_exits=%0d",
@@ -669,6 +713,8 @@ module tb_cap_loop;
              model.dropped_steps, model.deferred_steps, model.output_clips, errors);
     $display("SUMMARY mean_steps=%0d fallback_steps=%0d voided_means=%0d clamped_means=%0d",
              model.mean_steps, model.fallback_steps, model.voided_means, model.clamped_means);
+    $display("SUMMARY pool_drops=%0d pool_ramps=%0d rejoin_tracks=%0d measurements=%0d",
+             model.pool_drops, model.pool_ramps, model.rejoin_tracks, model.measurements);
     if (errors != 0 || dut.u_chk.failures != 0)
       $fatal(
           1,

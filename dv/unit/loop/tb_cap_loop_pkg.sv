@@ -94,6 +94,13 @@ package tb_cap_loop_pkg;
     real prop_real, integ_real, out_real, prop_last_real;
     bit safe, finished, update;
 
+    // MEASUREMENT FOR THE POOL AND ITS LIMIT
+    bit rejoin_last;
+    bit bound;  // WC != 0 at the step start
+    longint meas_mw;
+    bit meas_valid;
+    bit meas_bound;
+
     // EVENTS SEEN, FOR THE SUMMARY
     int unsigned conv_waits;  // refill conversion held back by the controller
     int unsigned ramp_rises;  // applied budget rose by a ramp step short of the request
@@ -112,6 +119,10 @@ package tb_cap_loop_pkg;
     int unsigned voided_means;  // whole period voided by a switch during its conversion
     int unsigned clamped_means;  // quotient above 0xFFFF
     int unsigned output_clips;  // controller output clipped
+    int unsigned pool_drops;  // setpoint above the pool's limit taken down at once
+    int unsigned pool_ramps;  // setpoint above the limit ramped down, the pool not in use
+    int unsigned rejoin_tracks;  // cycles the setpoint followed the limit in a rejoin
+    int unsigned measurements;  // steps that gave the pool a measurement
 
     function new();
       longint w;
@@ -148,6 +159,10 @@ package tb_cap_loop_pkg;
       safe = 0;
       finished = 0;
       update = 0;
+      rejoin_last = 0;
+      meas_mw = 0;
+      meas_valid = 0;
+      meas_bound = 0;
     endfunction
 
     static function longint reset_ceiling(int i, longint w);
@@ -179,7 +194,8 @@ package tb_cap_loop_pkg;
     function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
                         bit period_end, pwr_src_e src, longint pwr_raw, bit src_switch,
                         bit est_valid, longint est_mw, longint est_cmd_mw, longint credit_held,
-                        longint other_held);
+                        longint other_held, longint pool_limit, bit pool_in_use,
+                        bit pool_rejoin);
       bit power_on, no_source, entry, start, finish, pi_issue, mean_issue, conv_issue;
       bit in_force_next;
       longint request, applied_next, product, budget_min, budget_max, entry_budget, raised;
@@ -350,21 +366,43 @@ package tb_cap_loop_pkg;
         prop_last = prop;
         prop_last_real = prop_real;
       end
+      // The pool takes the measurement of every step on a source, in its last cycle
+      if (finish && step_source != SRC_NONE) begin
+        meas_mw = measured;
+        meas_bound = bound;
+        measurements++;
+      end
+      if (!power_on) meas_valid = 0;
+      else if (finish && step_source != SRC_NONE) meas_valid = 1;
       if (start) begin
         longint sp, goal, step;
-        goal = longint'(cfg.pwr_limit);
+        goal = pool_limit;
         step = longint'(cfg.setpoint_step);
         step_source = src;
         measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
         freeze = credit_total == 0 || other_total > credit_total;
+        bound = credit_total != 0;
         if (credit_total != 0 && other_total > credit_total) other_freezes++;
         sp = setpoint;
         if (sp < goal) sp = min2(goal, sp + step);
+        else if (sp > goal && pool_in_use) sp = goal;
         else if (sp > goal) sp = max2(goal, sp - step);
+        if (setpoint > goal && setpoint - goal > step) begin
+          if (pool_in_use) pool_drops++;
+          else pool_ramps++;
+        end
         setpoint_next = sp;
       end
-      if (!power_on) setpoint = longint'(cfg.pwr_limit);
-      else if (finish) setpoint = setpoint_next;
+      // In a rejoin and in the cycle after it the setpoint follows the pool's limit
+      if (pool_rejoin || rejoin_last) begin
+        setpoint = pool_limit;
+        rejoin_tracks++;
+      end else if (!power_on) begin
+        setpoint = longint'(cfg.pwr_limit);
+      end else if (finish) begin
+        setpoint = setpoint_next;
+      end
+      rejoin_last = pool_rejoin;
 
       update = power_on && finished;
       finished = finish;

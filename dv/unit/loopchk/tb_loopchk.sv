@@ -19,6 +19,7 @@ module tb_loopchk;
   tq_limit_if limit_if ();
   tq_loop_if loop_if ();
   tq_ecredit_if ecredit_if ();
+  tq_pool_if pool_if ();
 
   tq_cap_loop dut (
       .clk       (clk),
@@ -29,8 +30,14 @@ module tb_loopchk;
       .therm_if  (therm_if),
       .limit_if  (limit_if),
       .loop_if   (loop_if),
-      .ecredit_if(ecredit_if)
+      .ecredit_if(ecredit_if),
+      .pool_if   (pool_if)
   );
+
+  // The model has no pool, so the loop's limit is PWR_LIMIT and pooling is never in use
+  assign pool_if.limit  = cfg_if.cfg.pwr_limit;
+  assign pool_if.in_use = 1'b0;
+  assign pool_if.rejoin = 1'b0;
 
   // ACTIVE REGISTERS AT THEIR RESET VALUES
   function automatic cfg_t reset_cfg();
