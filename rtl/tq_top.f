@@ -9,6 +9,7 @@ rtl/pkg/tq_pkg.sv
 -f rtl/budget/budget.f
 -f rtl/cas/cas.f
 -f rtl/loop/loop.f
+-f rtl/pool/pool.f
 -f rtl/telem/telem.f
 -f rtl/energy/energy.f
 -f rtl/thermal/thermal.f

@@ -9,6 +9,7 @@ module tb_top;
   tq_cmd_if cif (clk);
   tq_apb_if apb (clk);
   tq_pwr_if pwr (clk);
+  tq_ring_if ring (clk);
 
   initial begin
     cif.rst_n = 1'b0;
@@ -21,6 +22,8 @@ module tb_top;
     pwr.temp_sample = '0;
     pwr.temp_status = '0;
     pwr.emergency = 1'b0;
+    ring.in_valid = 1'b0;
+    ring.in_data = '0;
   end
 
   tq_top dut (
@@ -59,7 +62,11 @@ module tb_top;
     .PRDATA           (apb.prdata),
     .PREADY           (apb.pready),
     .PSLVERR          (apb.pslverr),
-    .irq_o            (cif.irq)
+    .irq_o            (cif.irq),
+    .pool_valid_i     (ring.in_valid),
+    .pool_data_i      (ring.in_data),
+    .pool_valid_o     (ring.out_valid),
+    .pool_data_o      (ring.out_data)
   );
 
   assign cif.pready = apb.pready;

@@ -2,6 +2,7 @@ TOP_DIR      := $(BUILD)/top
 TOP_SIM      := $(TOP_DIR)/sim
 TOP_LOGS     := $(TEST_LOGS)
 TOP_TB_SRCS  := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/env/cmd/tq_cmd_if.sv dv/env/pwr/tq_pwr_if.sv \
+                dv/env/pool/tq_ring_if.sv \
                 dv/env/cmd/tq_cmd_env_pkg.sv dv/env/pwr/tq_pwr_env_pkg.sv dv/tb/tq_top_tests.sv \
                 dv/tb/tq_ref_tests.sv \
                 dv/tb/tq_pwr_tests.sv dv/tb/tq_stats_tests.sv dv/tb/tq_therm_tests.sv dv/tb/tb_top.sv

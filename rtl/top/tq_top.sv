@@ -50,7 +50,13 @@ module tq_top
     output logic                  PREADY,
     output logic                  PSLVERR,
 
-    output logic irq_o
+    output logic irq_o,
+
+    // BUDGET POOLING RING
+    input  logic              pool_valid_i,
+    input  logic [FLIT_W-1:0] pool_data_i,
+    output logic              pool_valid_o,
+    output logic [FLIT_W-1:0] pool_data_o
 );
 
   // UNIT INTERFACES
@@ -65,6 +71,7 @@ module tq_top
   tq_loop_if loop_if ();
   tq_ecredit_if ecredit_if ();
   tq_regbus_if stats_bus ();
+  tq_pool_if pool_if ();
 
   // REGISTERS
   tq_csr u_csr (
@@ -126,6 +133,7 @@ module tq_top
       .therm_if (therm_if.unit),
       .loop_if  (loop_if.unit),
       .ecredit_if(ecredit_if.unit),
+      .pool_if  (pool_if.stats),
       .stats_bus(stats_bus.target)
   );
 
@@ -139,7 +147,23 @@ module tq_top
       .therm_if (therm_if.unit),
       .limit_if (limit_if.loop),
       .ecredit_if(ecredit_if.loop),
-      .loop_if  (loop_if.loop)
+      .loop_if  (loop_if.loop),
+      .pool_if  (pool_if.loop)
+  );
+
+  // BUDGET POOLING
+  logic              ring_valid;
+  logic [FLIT_W-1:0] ring_data;
+
+  tq_pool u_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if.unit),
+      .pool_if     (pool_if.pool),
+      .ring_valid_i(pool_valid_i),
+      .ring_data_i (pool_data_i),
+      .ring_valid_o(ring_valid),
+      .ring_data_o (ring_data)
   );
 
   tq_telem u_telem (
@@ -180,5 +204,9 @@ module tq_top
   assign hint_urgent_o    = ref_if.urgent;
   assign hint_rfm_o       = ref_if.rfm_req;
   assign hint_powerdown_o = therm_if.pd_req;
+
+  // RING OUTPUT
+  assign pool_valid_o     = ring_valid && rst_n;
+  assign pool_data_o      = rst_n ? ring_data : '0;
 
 endmodule
