@@ -3,7 +3,7 @@ TOP_TESTS += test_reg
 REG_DIR   := $(BUILD)/tb_reg
 REG_FILES := dv/env/apb/tq_apb_if.sv dv/env/apb/tq_apb_pkg.sv dv/tb_reg/tq_reg_tb_if.sv \
              dv/tb_reg/tq_reg_test_pkg.sv dv/tb_reg/tb_reg_top.sv
-REG_TESTS ?= reg_reset reg_access reg_sanitize reg_commit reg_reset_mid reg_stats reg_credit
+REG_TESTS ?= reg_reset reg_access reg_sanitize reg_commit reg_reset_mid reg_stats reg_credit reg_pool
 REG_SEEDS ?= 1 2 3
 
 # $(call reg_build,folder,extra options)

@@ -27,7 +27,7 @@ endtask
 
 // Leaves INT_ENABLE at the given value with every INT_STATUS cause cleared
 task arm_irq(bit [31:0] enable);
-  wr(REG_INT_STATUS, 32'h3FF);
+  wr(REG_INT_STATUS, 32'hFFF);
   wr(REG_INT_ENABLE, enable);
 endtask
 
@@ -192,6 +192,9 @@ task random_stim();
     else if (f.name == "TREFI") edges = '{64};
     else if (f.name inside {"POSTPONE", "PULLIN"}) edges = '{1, 8};
     else if (f.name == "SAFE_STEP") edges = '{4};
+    else if (f.name == "ROUND") edges = '{8};
+    else if (f.name == "LEASE") edges = '{8, 128};
+    else if (f.name == "FLOOR") edges = '{get_field(12'h1AC, 0, 16)};
     else edges = '{1};
 
     case ($urandom_range(0, 9))
@@ -232,6 +235,8 @@ task random_stim();
   if ($urandom_range(0, 2) == 0) set_field(12'h1FC, 0, 20, near(4 * heaviest_weight(), 20));
   if ($urandom_range(0, 2) == 0) set_field(12'h1C0, 0, 16, near(get_field(12'h1C0, 16, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h1D4, 0, 16, near(get_field(12'h1D4, 16, 16), 16));
+  if ($urandom_range(0, 2) == 0) set_field(12'h208, 0, 16, near(get_field(12'h1AC, 0, 16), 16));
+  if ($urandom_range(0, 2) == 0) set_field(12'h20C, 0, 20, near(get_field(12'h210, 0, 16), 20));
 
   // The previous-plus-one rule of THERM_UP is left unexercised at the signed maximum
   for (int i = 0; i < 4; i++)
@@ -331,6 +336,25 @@ task directed_stim(rule_e rule);
         set_field(12'h1FC, 0, 20, $urandom_range(16384, 4 * get_field(12'h1E8, 0, 16) - 1));
       end
     RULE_BUDGET_STEP_ZERO: set_field(12'h1FC, 20, 12, 0);
+    RULE_POOL_STEP_ZERO: set_field(12'h204, 0, 13, 0);
+    // a floor above the limit, or above a limit that its own rule raises from 0 to 1
+    RULE_POOL_FLOOR_HIGH:
+      if ($urandom_range(0, 1)) begin
+        set_field(12'h208, 0, 16, $urandom_range(20001, 16'hFFFF));
+      end else begin
+        set_field(12'h1AC, 0, 16, 0);
+        set_field(12'h208, 0, 16, $urandom_range(2, 16'hFFFF));
+      end
+    RULE_POOL_BORROW_ZERO: set_field(12'h208, 16, 13, 0);
+    RULE_POOL_ROUND_LOW: set_field(12'h210, 0, 16, $urandom_range(0, 7));
+    // a lease below the round, or below a round that its own rule raises to 8
+    RULE_POOL_LEASE_LOW:
+      if ($urandom_range(0, 1)) begin
+        set_field(12'h20C, 0, 20, $urandom_range(0, 127));
+      end else begin
+        set_field(12'h210, 0, 16, $urandom_range(0, 7));
+        set_field(12'h20C, 0, 20, $urandom_range(0, 7));
+      end
     // a subchannel limit of 8 to 8 x ranks - 1 leaves room for shares below the reset MIN_SHARE of 8
     RULE_SHARE_SUBCH:
       set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(8, 8 * NUM_RANKS - 1));
@@ -1172,4 +1196,171 @@ task check_reset_log();
   agent.read(REG_LOG_DATA_HI, hi, slverr);
   check(lo == 0 && hi == 0, $sformatf("log index %0d past COUNT reads %08h_%08h", entries, hi, lo));
   void'(model.write(REG_LOG_INDEX, entries));
+endtask
+
+// REG_POOL
+
+localparam bit [11:0] POOL_EXPIRIES = REG_POOL_TOKENS + 12'h010;
+localparam bit [11:0] POOL_REGENS = REG_POOL_TOKENS + 12'h014;
+
+// Log entry of a code and value, searched over the whole log
+task find_log(int code, int value, output bit found);
+  bit [31:0] status, lo, hi;
+  bit slverr;
+  found = 0;
+  agent.read(REG_LOG_STATUS, status, slverr);
+  for (int i = 0; i < status[6:0] && !found; i++) begin
+    agent.write(REG_LOG_INDEX, i, slverr);
+    agent.read(REG_LOG_DATA_LO, lo, slverr);
+    agent.read(REG_LOG_DATA_HI, hi, slverr);
+    if (hi[7:0] == code && hi[15:8] == 0 && hi[31:16] == value) found = 1;
+  end
+  void'(model.write(REG_LOG_INDEX, 0));
+  agent.write(REG_LOG_INDEX, 0, slverr);
+endtask
+
+// Polls a statistics register until it differs from old, and returns the cycle of the change
+// as seen by the reads: after last_same and no later than first_new (both unit cycles).
+task await_change(bit [11:0] addr, bit [31:0] old, longint limit, output bit [31:0] data,
+                  output longint last_same, output longint first_new);
+  longint a;
+  last_same = -1;
+  first_new = -1;
+  do begin
+    read_at(addr, data, a);
+    if (data == old) last_same = a + 1;
+    else first_new = a + 1;
+  end while (data == old && tb.cycle < limit);
+endtask
+
+// Checks that the event of expected cycle e fell between two reads, with slack either side
+function void check_when(string what, longint expected, longint last_same, longint first_new,
+                         int slack = 3);
+  check(first_new >= 0 && last_same < expected + slack && first_new >= expected - slack,
+        $sformatf("%s seen between cycles %0d and %0d, expected at cycle %0d", what, last_same,
+                  first_new, expected));
+endfunction
+
+// With issue the cycle a token was issued on a ring of one instance, it arrives every three
+// cycles from three cycles later. An issue of -1 means no token.
+task check_pool_counters(longint issue, int expiries, int regens);
+  bit [31:0] data;
+  longint a, tokens;
+  read_at(REG_POOL_TOKENS, data, a);
+  tokens = issue < 0 ? 0 : (a - issue) / 3;
+  check(longint'(data) >= tokens - 2 && longint'(data) <= tokens + 2,
+        $sformatf("POOL_TOKENS reads %0d at cycle %0d, expected %0d for a token issued at cycle %0d",
+                  data, a, tokens, issue));
+  for (int i = 1; i < 8; i++) begin
+    int expected = i == 4 ? expiries : i == 5 ? regens : 0;
+    read_at(REG_POOL_TOKENS + 12'(4 * i), data, a);
+    check(data == expected, $sformatf("%s reads %0d at cycle %0d, expected %0d",
+                                      reg_name(REG_POOL_TOKENS + 12'(4 * i)), data, a, expected));
+  end
+endtask
+
+task test_reg_pool();
+  int lease = $urandom_range(64, 400);
+  int round = $urandom_range(8, 40);
+  int limit = $urandom_range(1000, 30000);
+  int rejoin_cycles = 1024 + 2 * 128;  // POOL_LEASE + 2 x POOL_ROUND at reset
+  longint reset_cycle = first_cycle;
+  longint copy, last_same, first_new, a, issue;
+  bit [31:0] data, status;
+  bit found, err;
+  int tokens;
+
+  $display("INFO %s seed=%0d: POOL_LEASE %0d POOL_ROUND %0d PWR_LIMIT %0d", test, seed, lease,
+           round, limit);
+
+  // Reset values while the instance rejoins: the limit is min(POOL_FLOOR, PWR_LIMIT) = 0
+  rd_check(REG_POOL_STATUS);
+  rd_check(REG_POOL_LIMIT);
+  rd_check(REG_POOL_LOAN);
+  for (int i = 0; i < 8; i++) rd_check(REG_POOL_TOKENS + 12'(4 * i));
+  model.forget_dynamic();
+
+  // With no token the instance leaves rejoin POOL_LEASE + 2 x POOL_ROUND cycles after reset
+  await_change(REG_POOL_STATUS, 32'h10, reset_cycle + rejoin_cycles + 200, status, last_same,
+               first_new);
+  check(status == 0, $sformatf("POOL_STATUS reads 0x%08h after the rejoin, expected 0", status));
+  check_when("end of the rejoin after reset", reset_cycle + rejoin_cycles + 1, last_same, first_new);
+  read_at(REG_POOL_LIMIT, data, a);
+  check(data == 20000, $sformatf("POOL_LIMIT reads %0d after the rejoin, expected PWR_LIMIT 20000", data));
+  check_pool_counters(-1, 0, 0);
+
+  // A limit and a floor above it, which the sanitizer clamps to the limit with flag 51
+  arm_irq(32'h2);
+  wr(REG_PWR_LIMIT, limit);
+  wr(REG_POOL_BOUNDS, {16'd4000, 16'(limit + 1)});
+  wr(REG_POOL_LEASE, lease);
+  wr(REG_POOL_ROUND, round);
+  timed_commit(12'h608, copy);
+  check(model.next_set.flags[CLF_POOL_FLOOR], "POOL_FLOOR above PWR_LIMIT was not clamped");
+  check_active();
+  read_at(REG_POOL_LIMIT, data, a);
+  check(data == limit, $sformatf("POOL_LIMIT reads %0d, expected the new PWR_LIMIT %0d", data, limit));
+
+  // Enabled with no token: the lease ends POOL_LEASE cycles after the enabling commit, which
+  // clears the idle count, and raises POOL_LEASE two cycles later
+  arm_irq(32'h2);
+  wr(REG_POOL_CTRL, 32'h1);
+  timed_commit(12'h600, copy);
+  wr(REG_INT_STATUS, 32'h2);
+  wr(REG_INT_ENABLE, 32'h1 << INT_POOL_LEASE);
+  await_change(POOL_EXPIRIES, 0, copy + lease + 200, data, last_same, first_new);
+  check(data == 1, $sformatf("POOL_EXPIRIES reads %0d, expected 1", data));
+  check_when("lease expiry", copy + 1 + lease, last_same, first_new);
+  check_irq(1, "with POOL_LEASE enabled after a lease expiry");
+  agent.read(REG_INT_STATUS, status, err);
+  check(status[INT_POOL_LEASE] && !status[INT_POOL_REGEN],
+        $sformatf("INT_STATUS reads 0x%03h after a lease expiry", status));
+  find_log(7, 0, found);
+  check(found, "no log entry of code 7 with value 0 for the lease expiry");
+  idle(lease + 2 * round + 16);
+  check_pool_counters(-1, 1, 0);
+  read_at(REG_POOL_STATUS, data, a);
+  check(data == 0, $sformatf("POOL_STATUS reads 0x%08h while enabled with no loan", data));
+
+  // Master on a ring of one instance: it drops tokens until its own issue, POOL_LEASE plus
+  // 2 x POOL_ROUND after it became master, and then the token comes back every three cycles
+  tb.ring_loop = 1'b1;
+  arm_irq(32'h2);
+  wr(REG_POOL_CTRL, 32'h3);
+  timed_commit(12'h600, copy);
+  wr(REG_INT_STATUS, 32'h2);
+  wr(REG_INT_ENABLE, 32'h1 << INT_POOL_REGEN);
+  await_change(POOL_REGENS, 0, copy + lease + 2 * round + 200, data, last_same, first_new);
+  check(data == 1, $sformatf("POOL_REGENS reads %0d, expected 1", data));
+  issue = copy + 2 + lease + 2 * round;
+  check_when("token issue", issue, last_same, first_new);
+  check_irq(1, "with POOL_REGEN enabled after a token issue");
+  agent.read(REG_INT_STATUS, status, err);
+  check(status[INT_POOL_REGEN], $sformatf("INT_STATUS reads 0x%03h after a token issue", status));
+  find_log(8, 1, found);
+  check(found, "no log entry of code 8 with value 1 for the token issue");
+  read_at(REG_POOL_STATUS, data, a);
+  check(data == 1, $sformatf("POOL_STATUS reads 0x%08h after the issue, expected epoch 1", data));
+  idle(64);
+  // the lease runs out once more between becoming master and the issue
+  check_pool_counters(issue, 2, 1);
+  check(tb.flits_out > 0, "no flit left the ring output");
+  read_at(REG_POOL_LIMIT, data, a);
+  check(data == limit, $sformatf("POOL_LIMIT reads %0d with nothing lent or borrowed, expected %0d",
+                                 data, limit));
+  read_at(REG_POOL_LOAN, data, a);
+  check(data == 0, $sformatf("POOL_LOAN reads 0x%08h with the power cap off", data));
+
+  // Disabled with no loan: no drain, the token is forwarded and leaves when the loop opens
+  arm_irq(32'h2);
+  wr(REG_POOL_CTRL, 32'h0);
+  timed_commit(12'h600, copy);
+  read_at(REG_POOL_STATUS, data, a);
+  check(data[5:4] == 0, $sformatf("POOL_STATUS reads 0x%08h after disabling with no loan", data));
+  tb.ring_loop = 1'b0;
+  idle(16);
+  tokens = tb.flits_out;
+  idle(64);
+  check(tb.flits_out == tokens, "flits left the ring output with nothing arriving");
+  check_active();
 endtask

@@ -19,6 +19,15 @@ interface tq_reg_tb_if
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0]           phy_valid;
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0] phy_ca0;
 
+  // POOL RING
+  // The ring input is tied to 0, as in a standalone channel, unless ring_loop feeds the output
+  // straight back to the input, a ring of one instance with no hop stages.
+  bit                ring_loop = 1'b0;
+  logic              pool_valid_out;
+  logic [FLIT_W-1:0] pool_data_out;
+  int                flits_out = 0;
+  always @(negedge clk) if (pool_valid_out === 1'b1) flits_out++;
+
   // CYCLE COUNT
   // Reads the index of the current cycle both at its rising edge and at its falling edge
   longint cycle = 0;
@@ -43,6 +52,10 @@ interface tq_reg_tb_if
       if (irq !== 1'b0) begin
         reset_errors++;
         $display("ERROR cycle=%0d: irq_o high during reset", cycle);
+      end
+      if (pool_valid_out !== 1'b0) begin
+        reset_errors++;
+        $display("ERROR cycle=%0d: pool_valid_o high during reset", cycle);
       end
     end
     if (rst_n === 1'b1) started = 1'b1;

@@ -30,7 +30,7 @@ package tq_reg_test_pkg;
     int     irq_delay = -1;
     bit     timebase_valid;
 
-    bit [31:0] stim[64];  // shadow set by word index from 0x100
+    bit [31:0] stim[NUM_SHADOW];  // shadow set by word index from 0x100
 
     function new(virtual tq_reg_tb_if tb, virtual tq_apb_if apb, string test, int seed);
       this.tb = tb;
@@ -138,7 +138,8 @@ package tq_reg_test_pkg;
 
     task check_active();
       foreach (model.order[i])
-        if (model.order[i] >= 12'h500 && model.order[i] <= 12'h5FC) rd_check(model.order[i]);
+        if (model.order[i] >= 12'h500 && model.order[i] <= SHADOW_LAST + ACTIVE_OFFSET)
+          rd_check(model.order[i]);
       rd_check(REG_EST_RECIP);
       rd_check(REG_CLAMP_FLAGS0);
       rd_check(REG_CLAMP_FLAGS1);
@@ -210,6 +211,7 @@ package tq_reg_test_pkg;
         "reg_reset_mid": test_reg_reset_mid();
         "reg_stats": test_reg_stats();
         "reg_credit": test_reg_credit();
+        "reg_pool": test_reg_pool();
         default: fail($sformatf("unknown test %s", test));
       endcase
       idle(4);

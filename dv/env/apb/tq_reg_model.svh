@@ -12,7 +12,8 @@ typedef enum int {
 
 typedef enum int {ERR_NONE, ERR_UNMAPPED, ERR_MISALIGNED, ERR_READ_ONLY, ERR_UNPRIV} err_e;
 
-localparam int NUM_REGS = 185;  // mapped registers, active copies and statistics included
+localparam int NUM_REGS = 206;  // mapped registers, active copies and statistics included
+localparam int NUM_SHADOW = 69;  // shadow words from 0x100 to 0x210
 
 typedef enum int {
   RULE_BUCKET_LOW, RULE_BUCKET_HIGH,
@@ -37,6 +38,8 @@ typedef enum int {
   RULE_TT_MIN_HIGH, RULE_TT_SLEW_ZERO, RULE_TT_TIMING_ZERO, RULE_TT_RUNS_ZERO,
   RULE_PD_IDLE_ZERO,
   RULE_CREDIT_DEPTH_LOW, RULE_BUDGET_STEP_ZERO,
+  RULE_POOL_STEP_ZERO, RULE_POOL_FLOOR_HIGH, RULE_POOL_BORROW_ZERO, RULE_POOL_ROUND_LOW,
+  RULE_POOL_LEASE_LOW,
   RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP,
   NUM_RULES
 } rule_e;
@@ -60,7 +63,7 @@ typedef struct {
 } field_t;
 
 typedef struct {
-  bit [31:0] value[64];  // active set, indexed by shadow word from 0x100
+  bit [31:0] value[NUM_SHADOW];  // active set, indexed by shadow word from 0x100
   bit [31:0] recip;
   bit [63:0] flags;
   int        count;      // clamped fields
@@ -154,7 +157,7 @@ class tq_reg_model;
     desc[addr].mask |= fmask;
     desc[addr].reset |= (rst << lsb) & fmask;
     desc[addr].dynamic |= dynamic & fmask;
-    if (addr >= 12'h100 && addr < 12'h200) begin
+    if (addr >= 12'h100 && addr <= tq_pkg::SHADOW_LAST) begin
       field_t f;
       f.reg_name = reg_name;
       f.name = name;
@@ -189,8 +192,8 @@ class tq_reg_model;
     field(12'h010, "CLAMP_FLAGS1", "FLAGS", tq_pkg::NUM_CLAMP_FLAGS - 33, 0, ACC_W1C, 0);
     field(12'h014, "CLAMP_COUNT", "COUNT", 31, 0, ACC_WC, 0);
     // Causes other than CLAMP and COMMIT_DONE come from units these tests keep idle
-    field(12'h018, "INT_STATUS", "CAUSE", 9, 0, ACC_W1C, 0, 32'h3FC);
-    field(12'h01C, "INT_ENABLE", "ENABLE", 9, 0, ACC_RW, 0);
+    field(12'h018, "INT_STATUS", "CAUSE", tq_pkg::NUM_INT - 1, 0, ACC_W1C, 0, 32'hFFC);
+    field(12'h01C, "INT_ENABLE", "ENABLE", tq_pkg::NUM_INT - 1, 0, ACC_RW, 0);
     field(12'h020, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
 
     // Shadow set
@@ -278,11 +281,19 @@ class tq_reg_model;
     shadow(12'h1F8, "PD_IDLE", "CYCLES", 15, 0, 512);
     shadow(12'h1FC, "CREDIT_CFG", "DEPTH", 19, 0, 16384);
     shadow(12'h1FC, "CREDIT_CFG", "BUDGET_STEP", 31, 20, 16);
+    shadow(12'h200, "POOL_CTRL", "ENABLE", 0, 0, 0);
+    shadow(12'h200, "POOL_CTRL", "MASTER", 1, 1, 0);
+    shadow(12'h204, "POOL_STEP", "STEP", 12, 0, 250);
+    shadow(12'h204, "POOL_STEP", "MARGIN", 31, 16, 500);
+    shadow(12'h208, "POOL_BOUNDS", "FLOOR", 15, 0, 0);
+    shadow(12'h208, "POOL_BOUNDS", "MAX_BORROW", 28, 16, 4000);
+    shadow(12'h20C, "POOL_LEASE", "LEASE", 19, 0, 1024);
+    shadow(12'h210, "POOL_ROUND", "ROUND", 15, 0, 128);
 
     // Active copies, read-only
     foreach (order[i]) begin
       bit [11:0] addr = order[i];
-      if (addr >= 12'h100 && addr < 12'h200) shadow_addrs.push_back(addr);
+      if (addr >= 12'h100 && addr <= tq_pkg::SHADOW_LAST) shadow_addrs.push_back(addr);
     end
     foreach (shadow_addrs[i]) begin
       reg_desc_t d = desc[shadow_addrs[i]];
@@ -311,6 +322,20 @@ class tq_reg_model;
     field(12'h8CC, "TEMP_FILT", "DIMM0", 15, 0, ACC_RO, 0, all);
     field(12'h8CC, "TEMP_FILT", "DIMM1", 31, 16, ACC_RO, 0, all);
     field(12'h8D0, "CREDIT_LEVEL", "LEVEL", 31, 0, ACC_RO, 0, all);
+    // With a standalone ring the pool rejoins for POOL_LEASE + 2 x POOL_ROUND cycles after reset
+    field(12'h8D4, "POOL_LOAN", "BORROWED", 12, 0, ACC_RO, 0, all);
+    field(12'h8D4, "POOL_LOAN", "LENT", 31, 16, ACC_RO, 0, all);
+    field(12'h8D8, "POOL_LIMIT", "LIMIT", 17, 0, ACC_RO, 0, all);
+    field(12'h8DC, "POOL_STATUS", "EPOCH", 3, 0, ACC_RO, 0, all);
+    field(12'h8DC, "POOL_STATUS", "REJOIN", 4, 4, ACC_RO, 1, all);
+    field(12'h8DC, "POOL_STATUS", "DRAIN", 5, 5, ACC_RO, 0, all);
+    field(12'h8DC, "POOL_STATUS", "CLAIM", 28, 16, ACC_RO, 0, all);
+    begin
+      string pool_counters[8] = '{"POOL_TOKENS", "POOL_LENDS", "POOL_BORROWS", "POOL_RECALLS",
+                                  "POOL_EXPIRIES", "POOL_REGENS", "POOL_DROPPED", "POOL_UNKNOWN"};
+      foreach (pool_counters[i])
+        field(12'h8E0 + 4 * i, pool_counters[i], "COUNT", 31, 0, ACC_RW, 0, all);
+    end
     field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_WC, 0, all);
     field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_WC, 0, all);
     field(12'hC04, "LOG_INDEX", "INDEX", 5, 0, ACC_RW, 0);
@@ -329,7 +354,7 @@ class tq_reg_model;
   endfunction
 
   function bit is_shadow(bit [11:0] addr);
-    return mapped(addr) && addr >= 12'h100 && addr < 12'h200;
+    return mapped(addr) && addr >= 12'h100 && addr <= tq_pkg::SHADOW_LAST;
   endfunction
 
   function bit [31:0] reset_value(bit [11:0] addr);
@@ -490,14 +515,14 @@ class tq_reg_model;
   endfunction
 
   // COMMIT
-  function void snapshot(output bit [31:0] set[64]);
-    for (int i = 0; i < 64; i++) set[i] = 0;
+  function void snapshot(output bit [31:0] set[NUM_SHADOW]);
+    for (int i = 0; i < NUM_SHADOW; i++) set[i] = 0;
     foreach (shadow_addrs[i]) set[ix(shadow_addrs[i])] = value[shadow_addrs[i]];
   endfunction
 
   function void request();
     sanitized_t s;
-    bit [31:0] set[64];
+    bit [31:0] set[NUM_SHADOW];
     snapshot(set);
     sanitize(set, s);
     next_set = s;
@@ -604,7 +629,7 @@ class tq_reg_model;
     store(addr, 0, 16, flag, raw, cap(floor_one(raw, zero_rule), c, ceil_rule));
   endfunction
 
-  function void sanitize(input bit [31:0] shadow[64], output sanitized_t s);
+  function void sanitize(input bit [31:0] shadow[NUM_SHADOW], output sanitized_t s);
     int bucket_len, w, trrd_s, trrd_l, tfaw, c, period, raw, r;
     int chan, subch[2], rank, smallest;
     int raaimt, raammt, budget_min, budget_max, rate_min, starve_floor, heaviest;
@@ -769,6 +794,18 @@ class tq_reg_model;
     store(12'h1FC, 0, 20, tq_pkg::CLF_CREDIT_DEPTH, raw,
           at_least(raw, 4 * heaviest, RULE_CREDIT_DEPTH_LOW));
     one_field(12'h1FC, 20, 12, tq_pkg::CLF_BUDGET_STEP, RULE_BUDGET_STEP_ZERO);
+
+    // Budget pooling; FLOOR against the sanitized PWR_LIMIT, LEASE against the sanitized ROUND
+    one_field(12'h204, 0, 13, tq_pkg::CLF_POOL_STEP, RULE_POOL_STEP_ZERO);
+    raw = get(12'h208, 0, 16);
+    store(12'h208, 0, 16, tq_pkg::CLF_POOL_FLOOR, raw,
+          cap(raw, get(12'h1AC, 0, 16), RULE_POOL_FLOOR_HIGH));
+    one_field(12'h208, 16, 13, tq_pkg::CLF_POOL_MAX_BORROW, RULE_POOL_BORROW_ZERO);
+    raw = get(12'h210, 0, 16);
+    r = at_least(raw, 8, RULE_POOL_ROUND_LOW);
+    store(12'h210, 0, 16, tq_pkg::CLF_POOL_ROUND, raw, r);
+    raw = get(12'h20C, 0, 20);
+    store(12'h20C, 0, 20, tq_pkg::CLF_POOL_LEASE, raw, at_least(raw, r, RULE_POOL_LEASE_LOW));
 
     // Power telemetry
     raw = get(12'h1C0, 0, 16);
