@@ -80,7 +80,7 @@ package tq_top_test_pkg;
     task reg_commit();
       bit [31:0] enable, data;
       sanitized_t next;
-      bit [31:0] shadow[64];
+      bit [31:0] shadow[NUM_SHADOW];
       longint start, limit;
       reg_read(REG_INT_ENABLE, enable);
       reg_write(REG_INT_ENABLE, 32'h0);
