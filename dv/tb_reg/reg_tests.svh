@@ -1259,6 +1259,24 @@ task check_pool_counters(longint issue, int expiries, int regens);
   end
 endtask
 
+// Puts one flit on the ring input and returns the cycle it is there
+task inject_flit(bit [31:0] flit, output longint at);
+  @(posedge tb.clk);
+  tb.inject_valid <= 1'b1;
+  tb.inject_data <= flit;
+  at = tb.cycle;
+  @(posedge tb.clk);
+  tb.inject_valid <= 1'b0;
+endtask
+
+// A disabled instance passes a flit unchanged three cycles after it arrives
+task check_forwarded(string what, bit [31:0] flit, longint at, int flits_before);
+  idle(8);
+  check(tb.flits_out == flits_before + 1 && tb.flit_out_cycle == at + 3 && tb.flit_out_data == flit,
+        $sformatf("%s 0x%08h in cycle %0d: %0d flits out, the last 0x%08h in cycle %0d", what, flit, at,
+                  tb.flits_out - flits_before, tb.flit_out_data, tb.flit_out_cycle));
+endtask
+
 task test_reg_pool();
   int lease = $urandom_range(64, 400);
   int round = $urandom_range(8, 40);
@@ -1363,4 +1381,37 @@ task test_reg_pool();
   idle(64);
   check(tb.flits_out == tokens, "flits left the ring output with nothing arriving");
   check_active();
+
+  // After a reset the first token is dropped and the second ends the rejoin at once; disabled,
+  // the instance forwards it and a flit of another type unchanged
+  reset_dut($urandom_range(1, 8));
+  begin
+    bit [31:0] first = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
+    bit [31:0] second = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
+    bit [31:0] other = {2'($urandom_range(0, 1)) << 1, 30'($urandom())};
+    longint at;
+    idle(16);
+    tokens = tb.flits_out;
+    inject_flit(first, at);
+    idle(8);
+    check(tb.flits_out == tokens, $sformatf("first token 0x%08h after reset left the ring output", first));
+    read_at(REG_POOL_STATUS, data, a);
+    check(data[4], $sformatf("POOL_STATUS reads 0x%08h after the first token, expected REJOIN", data));
+    inject_flit(second, at);
+    check_forwarded("second token after reset", second, at, tokens);
+    read_at(REG_POOL_STATUS, data, a);
+    check(data == 0, $sformatf("POOL_STATUS reads 0x%08h after the second token, expected 0", data));
+    read_at(REG_POOL_LIMIT, data, a);
+    check(data == 20000, $sformatf("POOL_LIMIT reads %0d after the rejoin, expected 20000", data));
+    inject_flit(other, at);
+    check_forwarded("flit of type 0 or 2", other, at, tokens + 1);
+    idle(8);
+    for (int i = 0; i < 8; i++) begin
+      int expected = i == 0 ? 2 : i == 6 || i == 7 ? 1 : 0;
+      read_at(REG_POOL_TOKENS + 12'(4 * i), data, a);
+      check(data == expected, $sformatf("%s reads %0d after two tokens and another flit, expected %0d",
+                                        reg_name(REG_POOL_TOKENS + 12'(4 * i)), data, expected));
+    end
+    check(first_cycle + rejoin_cycles > tb.cycle, "the rejoin tokens came too late to be told from the time-out");
+  end
 endtask

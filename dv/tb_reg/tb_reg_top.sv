@@ -56,8 +56,8 @@ module tb_reg_top;
     .PREADY          (apb.pready),
     .PSLVERR         (apb.pslverr),
     .irq_o           (tb.irq),
-    .pool_valid_i    (tb.ring_loop && tb.pool_valid_out),
-    .pool_data_i     (tb.ring_loop ? tb.pool_data_out : '0),
+    .pool_valid_i    (tb.inject_valid || (tb.ring_loop && tb.pool_valid_out)),
+    .pool_data_i     (tb.inject_valid ? tb.inject_data : tb.ring_loop ? tb.pool_data_out : '0),
     .pool_valid_o    (tb.pool_valid_out),
     .pool_data_o     (tb.pool_data_out)
   );

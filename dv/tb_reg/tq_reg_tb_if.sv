@@ -23,10 +23,19 @@ interface tq_reg_tb_if
   // The ring input is tied to 0, as in a standalone channel, unless ring_loop feeds the output
   // straight back to the input, a ring of one instance with no hop stages.
   bit                ring_loop = 1'b0;
+  logic              inject_valid = 1'b0;  // a flit from the testbench, ahead of the loop
+  logic [FLIT_W-1:0] inject_data = '0;
   logic              pool_valid_out;
   logic [FLIT_W-1:0] pool_data_out;
   int                flits_out = 0;
-  always @(negedge clk) if (pool_valid_out === 1'b1) flits_out++;
+  longint            flit_out_cycle = -1;
+  logic [FLIT_W-1:0] flit_out_data;
+  always @(negedge clk)
+    if (pool_valid_out === 1'b1) begin
+      flits_out++;
+      flit_out_cycle = cycle;
+      flit_out_data  = pool_data_out;
+    end
 
   // CYCLE COUNT
   // Reads the index of the current cycle both at its rising edge and at its falling edge
