@@ -2838,7 +2838,9 @@ keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
 
 - in the first cycle with ``Q >= Lease`` since ``Q`` was last cleared, sets ``B = 0`` and raises
-  a lease expiry (POOL_EXPIRIES, event code 7, INT_STATUS.POOL_LEASE);
+  a lease expiry (POOL_EXPIRIES, event code 7, INT_STATUS.POOL_LEASE). The expiry is raised with or
+  without a loan, so every instance raises one when pooling starts, before the master's first token
+  arrives, and after every master change;
 - in the first cycle with ``Q >= Lease + Round`` since then, sets ``Lt = 0`` and ``C = 0``.
 
 The borrower drops its loan first. A lender lets a round more pass, because a borrower downstream
@@ -3302,6 +3304,10 @@ Interrupts
      - COUNTER_WRAP: a statistics counter wrapped
    * - 9
      - LOG_OVERFLOW: the event log dropped an event
+   * - 10
+     - POOL_LEASE: the pool's lease ran out
+   * - 11
+     - POOL_REGEN: the pool issued a token as master
 
 Timebase
 ~~~~~~~~

@@ -51,6 +51,10 @@ module tb_gate_x;
   logic pready;
   logic pslverr;
   logic irq;
+  logic pool_valid_in;
+  logic [31:0] pool_data_in;
+  logic pool_valid_out;
+  logic [31:0] pool_data_out;
 
   tq_top dut (
       .clk             (clk),
@@ -88,7 +92,11 @@ module tb_gate_x;
       .PRDATA          (prdata),
       .PREADY          (pready),
       .PSLVERR         (pslverr),
-      .irq_o           (irq)
+      .irq_o           (irq),
+      .pool_valid_i    (pool_valid_in),
+      .pool_data_i     (pool_data_in),
+      .pool_valid_o    (pool_valid_out),
+      .pool_data_o     (pool_data_out)
   );
 
   int errors = 0;
@@ -115,6 +123,7 @@ module tb_gate_x;
       if (hint_powerdown !== '0) fail($sformatf("hint_powerdown_o=%b in reset", hint_powerdown));
       if (pready !== 1'b0) fail($sformatf("PREADY=%b in reset", pready));
       if (irq !== 1'b0) fail($sformatf("irq_o=%b in reset", irq));
+      if (pool_valid_out !== 1'b0) fail($sformatf("pool_valid_o=%b in reset", pool_valid_out));
     end else begin
       run_checks++;
       if ($isunknown(sched_accept)) fail($sformatf("sched_accept_o=%b", sched_accept));
@@ -126,6 +135,7 @@ module tb_gate_x;
       if ($isunknown(pready)) fail($sformatf("PREADY=%b", pready));
       if ($isunknown(pslverr)) fail($sformatf("PSLVERR=%b", pslverr));
       if ($isunknown(irq)) fail($sformatf("irq_o=%b", irq));
+      if ($isunknown(pool_valid_out)) fail($sformatf("pool_valid_o=%b", pool_valid_out));
     end
   end
 
@@ -177,6 +187,8 @@ module tb_gate_x;
     temp_sample = '0;
     temp_status = '0;
     emergency = 1'b0;
+    pool_valid_in = 1'b0;
+    pool_data_in = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

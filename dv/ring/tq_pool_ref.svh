@@ -284,8 +284,9 @@ class tq_pool_ref;
       in_use_q = 1'b1;
       loop_rejoin_q = 1'b1;
       clear_state();
-      last_active = active;
-      last_enable = cfg.enable;
+      // The edge flops reset to 1, so a set configuration is no edge when reset ends
+      last_active = 1'b1;
+      last_enable = 1'b1;
       last_reset_end = cycle + 1;
       return;
     end

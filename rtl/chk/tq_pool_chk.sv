@@ -69,8 +69,13 @@ module tq_pool_chk
   assign master_rise = master && !master_q;
 
   always_ff @(posedge clk) begin
-    enable_q <= enable;
-    master_q <= master;
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+      master_q <= 1'b1;
+    end else begin
+      enable_q <= enable;
+      master_q <= master;
+    end
   end
 
   // THRESHOLDS

@@ -128,11 +128,16 @@ module tq_pool
     end
   end
 
-  // The edges are taken against the configuration held through reset, so a reset of the unit
-  // alone does not count as a commit that set POOL_CTRL.ENABLE.
+  // The edge flops reset to 1, so a configuration that is already set when a reset of the unit
+  // alone ends is no commit that set POOL_CTRL.ENABLE.
   always_ff @(posedge clk) begin
-    enable_q <= enable;
-    master_q <= master;
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+      master_q <= 1'b1;
+    end else begin
+      enable_q <= enable;
+      master_q <= master;
+    end
   end
 
   // REJOIN, EPOCH AND MASTER
