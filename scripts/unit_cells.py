@@ -12,6 +12,7 @@ UNITS = [
     "tq_act_budget",
     "tq_cas_limit",
     "tq_cap_loop",
+    "tq_pool",
     "tq_telem",
     "tq_energy_est",
     "tq_thermal",

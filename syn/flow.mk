@@ -85,7 +85,7 @@ synth: $(SYNTH_LIBS)
 # The reduced build is still too large for a layout to finish here in a few hours, so make pnr lays
 # it out partition by partition. The decision-to-permit units share one partition, so their loop is
 # timed whole, and every other unit is a partition of its own.
-PNR_PARTS       := decide csr stats loop telem energy thermal
+PNR_PARTS       := decide csr stats loop telem energy thermal pool
 PNR_TOP_decide  := tq_decide
 PNR_TOP_csr     := tq_csr
 PNR_TOP_stats   := tq_stats
@@ -93,6 +93,7 @@ PNR_TOP_loop    := tq_cap_loop
 PNR_TOP_telem   := tq_telem
 PNR_TOP_energy  := tq_energy_est
 PNR_TOP_thermal := tq_thermal
+PNR_TOP_pool    := tq_pool
 PNR_TARGETS     := $(addprefix pnr_,$(PNR_PARTS))
 
 # The thermal unit is small and has the configuration bus on its ports, so at the usual
