@@ -305,3 +305,91 @@ How the tests fail on the plan as first written:
 - ``test_top_credit_burst`` leaves the power cap twice and fails in the same way in the cycles after
   each exit, since its monitor keeps the credit in force until the ramped refill reaches the peak.
   Its emergency phase checks the depth term, which the first plan already had.
+
+Review of budget pooling
+------------------------
+
+The same reviewer read the pooling plan with the requirements (findings B1 and B2). The Murphi model
+and the ring testbench then found four more cases in the plan and in our first specification (P1 to
+P4). The tests named below run each case against ``tq_pool`` and also run the plan's rule in the
+ring testbench's own reference model, which must break the sum or stay stuck where the unit does
+not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Twelve 10 W bases. Channel 0 lends 5 W to channel 6, then software disables pooling on
+       channel 0, which returns to its base while channel 6 keeps the loan: 125 W of limits
+       against 120 W for good. Or the token is lost just after a lender, whose lease ends a round
+       before the borrower's.
+     - high
+     - Disabling is a drain. On a lease expiry the borrower drops its loan at once and the lender
+       restores only POOL_ROUND later, and the master waits POOL_LEASE plus twice POOL_ROUND.
+     - ``ring_b1_disable``; ``ring_b1_loss``; model variants ``pool_disable_plan`` and
+       ``pool_lease_plan``; ``ring_case_pool_disable_drain``; ``ring_case_pool_lease_restore``
+   * - B2
+     - Channels 0 to 5 lend 5 W each to 6 to 11, then the load moves. All twelve are bound, the
+       token is empty, and 0 to 5 stay at half their base for good. A base written below what is
+       lent drives the effective limit negative.
+     - medium
+     - The token carries a recall amount. A bound or short lender adds to it and borrowers pay from
+       their loan, a step per visit, before anyone borrows again. A base written below the loan
+       raises a recall instead of a clamp.
+     - ``ring_b2_move``; ``ring_b2_base``; model variant ``pool_recall_plan``;
+       ``ring_case_pool_recall_bound``
+   * - P1
+     - Re-enabling a borrower in drain, or making it the master, cleared its idle counter while the
+       token was lost. Its lease started again, while its lender restored on the old one: 5 W over
+       for 76 cycles in the ring testbench.
+     - high
+     - An instance in drain keeps its idle counter when it is enabled again, and a new master
+       drops its borrowed budget.
+     - ``ring_lease_restart``; model variant ``pool_enable_spec``; ``ring_case_pool_enable_drain``
+   * - P2
+     - The master waited POOL_LEASE plus one POOL_ROUND after its reset, or for regeneration. A
+       lender that saw the old token after the master meets the new token before its restore, and
+       its loan is stranded with a claim that the new token does not carry.
+     - medium
+     - The master waits POOL_LEASE plus twice POOL_ROUND in both cases.
+     - model variants ``pool_master_reset_plan`` and ``pool_regen_plan``;
+       ``ring_case_pool_master_reset_wait``; ``ring_case_pool_regen_wait``; ``ring_master_reset``
+   * - P3
+     - An instance leaving reset waited for a token of a newer epoch. A master reset restarts the
+       epochs, so after a reset of both the master and a lender the lender forwards the new token
+       for good and stays at its floor.
+     - medium
+     - After dropping its first token an instance rejoins at the next token whatever its epoch, or
+       after POOL_LEASE plus twice POOL_ROUND without one.
+     - model variant ``pool_epoch_plan``; ``ring_case_pool_rejoin_epoch``; ``ring_unit_reset``
+   * - P4
+     - A reset instance that takes its base at once. Its lent budget is still held downstream, so
+       the sum is over by the loan until the borrower's lease ends.
+     - high
+     - An instance leaving reset holds its floor and drops the first token it sees.
+     - model variant ``pool_rejoin_plan``; ``ring_case_pool_reset_rejoin``; ``ring_unit_reset``
+
+How the ring tests fail on the plan as first written, from the runs of the ring testbench's
+reference model with the plan's rule switched on (seed 1):
+
+- ``ring_b1_disable``: the disable returns unit 0 to its base at once while unit 6 keeps its 5 W,
+  and the sum is 125 W against 120 W from cycle 3,757.
+- ``ring_b1_loss``: with the lender restoring at the lease, the sum is 125 W for 44 cycles from
+  cycle 6,885. The test runs both loss positions, because a loss just after the lender does not
+  break the plan read literally, and a loss just after the borrower does.
+- ``ring_b2_move``: without a recall, units 0 to 5 stay at 5 W for good. The unit brings all of them
+  back to 10 W.
+- ``ring_b2_base``: without a recall, unit 0 stays at -2 W. The unit brings it to its 2 W floor. The
+  same test resets the short unit and checks that the sum is over by at most its shortfall, as the
+  specification allows.
+
+The case that a base written while an instance rejoins can leave the sum over, by at most the
+floor less the new base plus the forgotten loan, until the leases end, is stated in the
+specification and replayed by ``ring_case_pool_rejoin_base_write``. It has no fix, because the
+instance no longer knows its loan.
