@@ -150,6 +150,32 @@ from flops two cycles after the request. ``tq_stats_log`` registers every event 
 one pending event per source with its time, and writes one per cycle, in round-robin order, into a
 64 x 64 ``tq_ram_2p``.
 
+Budget pooling
+--------------
+
+``tq_pool`` sits beside the power loop and gives it its limit. The ring input goes straight into
+the token decision, which looks at the type, the epoch and the unit's rejoin and master state in
+the arrival cycle and puts the flit, or a token that the master issues, into the first of three
+pipeline registers. Unknown flits and forwarded tokens go through the same three registers, so
+every flit leaves exactly three cycles after it arrives and there is never a collision at the
+output. A visit is split over the two cycles after the arrival (``tq_pool_visit``):
+
+- In the first cycle every difference that the case table needs is formed from registered operands
+  in parallel (surplus, the gaps to the floor, ``R - F``, ``F - R``, the room under the maximum
+  borrow and each comparison against the three terms of a take-back), the case is chosen, and the
+  terms of the minimum are clamped to 0..8191 and registered. It holds about two dozen adders of at
+  most 20 bits, none behind another.
+- In the second cycle a four-input minimum of 13-bit terms selects the amount, and one add or
+  subtract per field writes ``B``, ``Lt``, ``C`` and the outgoing token together.
+
+Only one visit can be in progress, because a token that meets a visit is dropped, so no state
+bypass is needed. The idle counter and its three thresholds are compared by subtraction in the
+arrival cycle. The limit, ``in_use`` and ``rejoin`` are registered one cycle after the state and
+reach the loop together. In the loop, ``tq_cap_pi`` takes the pool's limit as the setpoint target,
+steps straight down to it while pooling is in use, and follows it in every cycle of a rejoin.
+``tq_csr`` holds the five pool registers after CREDIT_CFG in the shadow range, and ``tq_stats``
+has the readouts, the eight counters and two more pending-event sources for the log.
+
 Timing
 ------
 
