@@ -41,6 +41,7 @@ all: lint elab test
 -include dv/tb/stats.mk
 -include dv/tb/therm.mk
 -include dv/tb/credit.mk
+-include dv/tb/pool.mk
 -include dv/tb/reduced.mk
 -include syn/flow.mk
 -include dv/model/model.mk

@@ -1,0 +1,31 @@
+# SEEDS OF THE BUDGET POOLING TESTS
+# pool_loss drops the token on the hop just after the block on odd seeds and on another hop, drawn
+# from the seed, on even seeds.
+TOP_SEEDS_pool_borrow := 1 2
+TOP_SEEDS_pool_recall := 1
+TOP_SEEDS_pool_loss   := 1 2
+TOP_SEEDS_pool_lend   := 1
+TOP_SEEDS_pool_regs   := 1
+
+POOL_NAMES   := pool_borrow pool_recall pool_loss pool_lend pool_regs
+POOL_TARGETS := $(addprefix test_top_,$(POOL_NAMES))
+TOP_TESTS    += $(POOL_TARGETS)
+
+# tb_top.sv names these packages, so it stays last. The prerequisites of TOP_SIM were expanded in
+# top.mk, so the new sources are added to them here.
+POOL_ENV    := dv/env/pool/tq_ring_if.sv dv/env/pool/tq_pool_env_pkg.sv
+POOL_DEPS   := $(POOL_ENV) $(wildcard dv/env/pool/*.svh) dv/tb/tq_pool_tests.sv
+TOP_TB_SRCS := $(filter-out dv/tb/tb_top.sv $(POOL_ENV),$(TOP_TB_SRCS)) $(POOL_ENV) dv/tb/tq_pool_tests.sv \
+               dv/tb/tb_top.sv
+TOP_DEPS    += $(POOL_DEPS)
+$(TOP_SIM): $(POOL_DEPS)
+
+.PHONY: $(POOL_TARGETS)
+
+$(POOL_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
+	@mkdir -p $(TOP_LOGS) $(TOP_DIR)/cov
+	@fail=0; for s in $(TOP_SEEDS_$*); do \
+	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
+	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
+	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
+	done; exit $$fail
