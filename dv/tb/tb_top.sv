@@ -80,12 +80,14 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     tq_top_test_pkg::pwr_vif = pwr;
+    tq_pool_test_pkg::ring_vif = ring;
     test = tq_top_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_ref_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_pwr_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_stats_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_therm_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_credit_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_pool_test_pkg::create(name, cif, apb, seed);
     if (test == null) begin
       $display("FAIL %s seed=%0d: no such test", name, seed);
       $fatal(1);
