@@ -28,12 +28,15 @@ package tq_pool_test_pkg;
 
     // readouts against the account
     bit polling;
-    longint poll_reads[3], poll_mismatches;
+    longint poll_reads[3], poll_mismatches, drain_reads;
     longint first_base_read = -1, loss_watch = -1;
+    longint loss_bound = -1, late_reads;
+    int unknown_offset;        // what software loaded into POOL_UNKNOWN, less the flits before
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
       ring = new(ring_vif);
+      ring.dut.trace = $test$plusargs("pool_trace");
       shadow = new();
     endfunction
 
@@ -137,6 +140,7 @@ package tq_pool_test_pkg;
       bit ok = 1'b0;
       ring.dut.states(a0 - 1, a1 + 1, found);
       poll_reads[what]++;
+      if (what == READ_STATUS && data[5]) drain_reads++;
       foreach (found[i]) begin
         ok |= snap_matches(what, data, found[i]);
         states = {states, $sformatf(" [from %0d: B=%0d Lt=%0d C=%0d E=%0d epoch=%0d rejoin=%0d drain=%0d]",
@@ -146,6 +150,12 @@ package tq_pool_test_pkg;
       if (what == READ_LIMIT && loss_watch >= 0 && first_base_read < 0 && a0 > loss_watch &&
           $signed(data[17:0]) == ring.dut.cfg.base)
         first_base_read = a0;
+      if (what == READ_LIMIT && loss_bound >= 0 && a0 > loss_bound + 1 && $signed(data[17:0]) != ring.dut.cfg.base) begin
+        late_reads++;
+        if (late_reads <= 5)
+          fail($sformatf("POOL_LIMIT read in cycles %0d..%0d shows %0d, not the base %0d, after cycle %0d", a0, a1,
+                         $signed(data[17:0]), ring.dut.cfg.base, loss_bound));
+      end
       if (!ok) begin
         poll_mismatches++;
         if (poll_mismatches <= 20)
@@ -215,8 +225,8 @@ package tq_pool_test_pkg;
                        borrow_max, 24 * period));
         return;
       end
-      $display("MEASURED pool_borrow first_borrow_cycle=%0d full_borrow_cycle=%0d rounds_to_max_borrow=%0d cycles_to_max_borrow=%0d max_borrow=%0d base=%0d",
-               ring.dut.first_borrow, reached, ring.dut.full_borrow_tokens - ring.dut.first_borrow_tokens + 1,
+      $display("MEASURED %s first_borrow_cycle=%0d full_borrow_cycle=%0d rounds_to_max_borrow=%0d cycles_to_max_borrow=%0d max_borrow=%0d base=%0d",
+               name, ring.dut.first_borrow, reached, ring.dut.full_borrow_tokens - ring.dut.first_borrow_tokens + 1,
                reached - ring.dut.first_borrow, borrow_max, base);
     endtask
 
@@ -234,9 +244,41 @@ package tq_pool_test_pkg;
       analyze(index, label, t0, target, dir);
     endtask
 
+    // Each counter against the events the ring saw, over the cycles of its read
+    task check_counters(int offset);
+      string names[8] = '{"POOL_TOKENS", "POOL_LENDS", "POOL_BORROWS", "POOL_RECALLS", "POOL_EXPIRIES", "POOL_REGENS",
+                          "POOL_DROPPED", "POOL_UNKNOWN"};
+      for (int k = 0; k < 8; k++) begin
+        bit [31:0] data;
+        longint a0, a1, ev[$];
+        bit ok = 1'b0;
+        longint lo = -1, hi = -1;
+        read_main(REG_POOL_TOKENS + 12'(4 * k), data, a0, a1);
+        case (k)
+          0: ev = ring.dut.ev_token;
+          1: ev = ring.dut.ev_lend;
+          2: ev = ring.dut.ev_borrow;
+          3: ev = ring.dut.ev_recall;
+          4: ev = ring.dut.ev_expiry;
+          5: ev = ring.dut.ev_issue;
+          6: ev = ring.dut.ev_dropped;
+          default: ev = ring.dut.ev_unknown;
+        endcase
+        for (longint x = a0 - 2; x <= a1 + 2; x++) begin
+          longint n = tq_pool_inst::count_upto(ev, x) + (k == 7 ? offset : 0);
+          if (lo < 0) lo = n;
+          hi = n;
+          ok |= data == 32'(n);
+        end
+        $display("MEASURED %s %s=%0d ring=%0d..%0d", name, names[k], data, lo, hi);
+        if (!ok) fail($sformatf("%s reads %0d, the ring saw %0d..%0d over the read", names[k], data, lo, hi));
+      end
+    endtask
     // RESULTS
     task finish_pool(string figures);
       bit [31:0] fallbacks;
+      wait_cycles(4 * ring.round_trip());
+      check_counters(unknown_offset);
       polling = 1'b0;
       wait_cycles(16);
       errors += ring.errors + ring.dut.errors;
@@ -256,6 +298,11 @@ package tq_pool_test_pkg;
       wait_traffic();
       check_model();
     endtask
+
+    function string verdict(bit met);
+      if (met) return "met";
+      return "missed";
+    endfunction
 
     // No lease of the block may end while the token goes round
     function void no_expiry(string phase);
@@ -297,7 +344,7 @@ package tq_pool_test_pkg;
       finish_pool($sformatf(" base=%0d max_borrow=%0d rounds_to_max_borrow=%0d cycles_to_max_borrow=%0d settling_cycles=%0d overshoot_pct=%0.2f target=%s",
                             base, borrow_max, reached < 0 ? -1 : ring.dut.full_borrow_tokens - ring.dut.first_borrow_tokens + 1,
                             reached < 0 ? -1 : reached - ring.dut.first_borrow, step_settling[1],
-                            100.0 * step_overshoot[1], step_met[1] ? "met" : "missed"));
+                            100.0 * step_overshoot[1], verdict(step_met[1])));
     endtask
   endclass
 
@@ -350,7 +397,7 @@ package tq_pool_test_pkg;
       no_expiry("recall");
       finish_pool($sformatf(" base=%0d max_borrow=%0d cycles_to_block_paid=%0d cycles_to_every_recall_paid=%0d settling_cycles=%0d overshoot_pct=%0.2f target=%s",
                             base, borrow_max, block_paid < 0 ? -1 : block_paid - rise, all_paid < 0 ? -1 : all_paid - rise,
-                            step_settling[0], 100.0 * step_overshoot[0], step_met[0] ? "met" : "missed"));
+                            step_settling[0], 100.0 * step_overshoot[0], verdict(step_met[0])));
     endtask
 
     function int recalls_of_nodes();
@@ -361,31 +408,53 @@ package tq_pool_test_pkg;
   endclass
 
   // LOSS: the token is dropped on one hop, and the master's new tokens are dropped at its output
-  // until the block's power has settled at its base; then the ring is whole again
+  // until the block's power has settled at its base; then the ring is whole again. Seeds 1 and 2
+  // lose the token with the block capped and borrowing, seed 3 with the block idle and lending.
   class test_pool_loss extends tq_pool_test;
+    bit lender;
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
 
     virtual task body();
       longint reached, loss, bound, back, limit;
-      int target, lost_hop, epoch0, held;
-      string reach = "";
+      int target, lost_hop, held;
+      longint visits;
+      string reach = "", role;
+      lender = seed % 3 == 0;
+      role = lender ? "lender" : "borrower";
       prepare();
-      base = l_lo;
-      borrow_max = l_up - l_lo;
+      if (lender) begin
+        base = l_up;
+        borrow_max = 2 * shadow.step;
+        shadow.floor_mw = base - 3 * shadow.step - 50;
+      end else begin
+        base = l_lo;
+        borrow_max = l_up - l_lo;
+      end
       shadow.max_borrow = borrow_max;
       master_pos = $urandom_range(11, 1);
       place_nodes(base);
       cap_on(base);
       wait_cycles(6 * period);
+      if (lender) begin
+        cfg.req_rate = 0;
+        peers(140);
+      end
       start_ring();
       join_pool();
-      borrow_full(reached);
-      wait_cycles(3 * period);
+      if (lender) begin
+        limit = now() + 24 * period;
+        while (ring.dut.limit() > shadow.floor_mw && now() < limit) wait_cycles(16);
+        wait_cycles(period);
+      end else begin
+        borrow_full(reached);
+        wait_cycles(3 * period);
+      end
 
-      // odd seeds drop the token just after the block, even seeds on another hop
-      lost_hop = seed % 2 == 1 ? 0 : $urandom_range(11, 1);
+      // the token is lost just after the block on seeds 1 and 3, on another hop on seed 2
+      lost_hop = seed % 3 == 2 ? $urandom_range(11, 1) : 0;
       ring.drop_next = lost_hop;
       limit = now() + 4 * ring.round_trip();
       while (ring.loss_cycle < 0 && now() < limit) wait_cycles(1);
@@ -397,11 +466,13 @@ package tq_pool_test_pkg;
       end
       ring.cut[master_pos] = 1'b1;
       loss_watch = loss;
-      held = ring.dut.borrowed;
+      held = lender ? ring.dut.lent : ring.dut.borrowed;
       bound = loss + shadow.lease + shadow.round;
-      $display("INFO %s token lost on hop %0d in cycle %0d with %0d mW free; block B=%0d Lt=%0d; instances lend %0d and borrow %0d mW",
-               name, lost_hop, loss, ring.lost_free, ring.dut.borrowed, ring.dut.lent, ring.lent_by_nodes(),
+      loss_bound = bound;
+      $display("INFO %s token lost on hop %0d in cycle %0d with %0d mW free; block (%s) B=%0d Lt=%0d; instances lend %0d and borrow %0d mW",
+               name, lost_hop, loss, ring.lost_free, role, ring.dut.borrowed, ring.dut.lent, ring.lent_by_nodes(),
                ring.borrowed_by_nodes());
+      if (held == 0) fail($sformatf("the block held no loan at the loss, so its lease proves nothing (%s)", role));
       wait_cycles(shadow.lease + 2 * shadow.round + 200);
 
       for (int p = 1; p < ring.N; p++) begin
@@ -411,36 +482,47 @@ package tq_pool_test_pkg;
           fail($sformatf("model instance %0d was not back at its base %0d within POOL_LEASE + POOL_ROUND of the loss (at %0d)",
                          p, ring.node[p].cfg.base, at));
       end
-      $display("MEASURED pool_loss cycles_to_base_after_loss block=%0d block_read=%0d%s (bound POOL_LEASE + POOL_ROUND = %0d)",
-               ring.dut_at_base < 0 ? -1 : ring.dut_at_base - loss, first_base_read < 0 ? -1 : first_base_read - loss,
+      $display("MEASURED pool_loss %s cycles_to_base_after_loss block=%0d block_read=%0d%s (bound POOL_LEASE + POOL_ROUND = %0d)",
+               role, ring.dut_at_base < 0 ? -1 : ring.dut_at_base - loss, first_base_read < 0 ? -1 : first_base_read - loss,
                reach, shadow.lease + shadow.round);
       if (ring.dut_at_base < 0 || ring.dut_at_base > bound)
         fail($sformatf("the account of the block reaches its base in cycle %0d, after cycle %0d", ring.dut_at_base, bound));
-      if (first_base_read < 0 || first_base_read > bound)
-        fail($sformatf("POOL_LIMIT first read the base %0d in cycle %0d; the bound is cycle %0d (loss in %0d)", base,
-                       first_base_read, bound, loss));
-      if (held == 0) fail("the block held no borrowed budget at the loss, so its lease proves nothing");
-      if (ring.dut.ev_expiry.size() == 0 || ring.dut.expiry_value[0] != held)
+      if (first_base_read < 0) fail($sformatf("POOL_LIMIT never read the base %0d after the loss", base));
+      if (late_reads > 0)
+        fail($sformatf("%0d reads of POOL_LIMIT after cycle %0d did not show the base %0d", late_reads, bound, base));
+      if (!lender && (ring.dut.ev_expiry.size() == 0 || ring.dut.expiry_value[0] != held))
         fail($sformatf("the account expects one lease expiry of the block dropping B=%0d", held));
 
-      settle(1, "loss", ring.dut_at_base, -1, target);
+      // a capped block settles at its base; an idle one stays below it
+      if (lender) begin
+        real worst = 0.0;
+        wait_cycles(4 * period);
+        for (int k = 0; k < 4; k++) begin
+          real m = pwr.dram.mean_mw(ring.dut_at_base + k * period, ring.dut_at_base + (k + 1) * period);
+          if (m > worst) worst = m;
+        end
+        $display("MEASURED pool_loss lender highest_period_mean_after_base=%0.1f mW base=%0d", worst, base);
+        if (worst > 1.03 * base) fail($sformatf("the idle block drew %0.1f mW in a period, above its base %0d", worst, base));
+        target = ring.dut.limit();
+      end else
+        settle(1, "loss", ring.dut_at_base, -1, target);
       if (target != base) fail($sformatf("the block's limit ended at %0d mW, not its base %0d", target, base));
 
       // the ring is whole again and a new token reaches the block
-      epoch0 = ring.dut.epoch;
+      loss_bound = -1;
+      visits = ring.dut.tokens_seen;
       ring.cut[master_pos] = 1'b0;
       back = now();
       limit = now() + shadow.lease + 2 * shadow.round + 4 * ring.round_trip();
-      while (ring.dut.epoch == epoch0 && now() < limit) wait_cycles(4);
-      $display("MEASURED pool_loss new_token_at_block_cycles_after_repair=%0d epoch %0d to %0d", now() - back, epoch0,
-               ring.dut.epoch);
-      if (ring.dut.epoch == epoch0) fail("no new token reached the block after the ring was repaired");
+      while (ring.dut.tokens_seen == visits && now() < limit) wait_cycles(4);
+      $display("MEASURED pool_loss new_token_at_block_cycles_after_repair=%0d epoch=%0d", now() - back, ring.dut.epoch);
+      if (ring.dut.tokens_seen == visits) fail("no new token reached the block after the ring was repaired");
       wait_cycles(8 * ring.round_trip());
 
-      finish_pool($sformatf(" base=%0d max_borrow=%0d lost_hop=%0d loss_cycle=%0d block_to_base_cycles=%0d block_read_base_cycles=%0d bound=%0d instances_to_base_cycles%s settling_cycles=%0d target=%s",
-                            base, borrow_max, lost_hop, loss, ring.dut_at_base < 0 ? -1 : ring.dut_at_base - loss,
+      finish_pool($sformatf(" role=%s base=%0d held=%0d lost_hop=%0d loss_cycle=%0d block_to_base_cycles=%0d block_read_base_cycles=%0d bound=%0d instances_to_base_cycles%s settling_cycles=%0d target=%s",
+                            role, base, held, lost_hop, loss, ring.dut_at_base < 0 ? -1 : ring.dut_at_base - loss,
                             first_base_read < 0 ? -1 : first_base_read - loss, shadow.lease + shadow.round, reach,
-                            step_settling[1], step_met[1] ? "met" : "missed"));
+                            lender ? -1 : step_settling[1], lender ? "idle" : verdict(step_met[1])));
     endtask
   endclass
 
@@ -505,7 +587,9 @@ package tq_pool_test_pkg;
       $display("MEASURED pool_lend drain lent_at_disable=%0d cycles_to_drained=%0d recalls=%0d takebacks=%0d tokens_forwarded_after=%0d",
                lent_at_off, drained < 0 ? -1 : drained - off_at, ring.dut.ev_recall.size(), ring.dut.n_takebacks,
                ring.dut.n_forwards - forwards);
+      $display("MEASURED pool_lend POOL_STATUS_reads_with_DRAIN=%0d", drain_reads);
       if (lent_at_off == 0) fail("nothing was lent when pooling was disabled, so the drain proves nothing");
+      if (drain_reads == 0) fail("no read of POOL_STATUS showed DRAIN during the drain");
       if (drained < 0) fail($sformatf("the block still lends %0d mW %0d cycles after pooling was disabled", ring.dut.lent, 24 * period));
       if (ring.dut.n_forwards == forwards) fail("the disabled block forwarded no token after its drain");
       no_expiry("lend");
@@ -673,7 +757,7 @@ package tq_pool_test_pkg;
         $display("MEASURED pool_regs %s", read_image(tq_pool_read_e'(k == 0 ? READ_LOAN : k == 1 ? READ_LIMIT : READ_STATUS), data));
         void'(check_read(tq_pool_read_e'(k == 0 ? READ_LOAN : k == 1 ? READ_LIMIT : READ_STATUS), data, a0, a1));
       end
-      check_counters(1000 - unknown_mark);
+      unknown_offset = 1000 - unknown_mark;
       finish_pool($sformatf(" first_issue=%0d expiry=%0d expiry_value=%0d second_issue=%0d tokens=%0d lends=%0d borrows=%0d recalls=%0d expiries=%0d regens=%0d dropped=%0d unknown=%0d",
                             first_issue, expiry_at, ring.dut.expiry_value[0], issue_at, ring.dut.ev_token.size(),
                             ring.dut.ev_lend.size(), ring.dut.ev_borrow.size(), ring.dut.ev_recall.size(),
@@ -748,36 +832,6 @@ package tq_pool_test_pkg;
       if (seen != n) fail($sformatf("%s: %0d log entries of code %0d, expected %0d", what, seen, code, n));
     endfunction
 
-    // Each counter against the events the ring saw, over the cycles of its read
-    task check_counters(int unknown_offset);
-      string names[8] = '{"POOL_TOKENS", "POOL_LENDS", "POOL_BORROWS", "POOL_RECALLS", "POOL_EXPIRIES", "POOL_REGENS",
-                          "POOL_DROPPED", "POOL_UNKNOWN"};
-      for (int k = 0; k < 8; k++) begin
-        bit [31:0] data;
-        longint a0, a1, ev[$];
-        bit ok = 1'b0;
-        longint lo = -1, hi = -1;
-        read_main(REG_POOL_TOKENS + 12'(4 * k), data, a0, a1);
-        case (k)
-          0: ev = ring.dut.ev_token;
-          1: ev = ring.dut.ev_lend;
-          2: ev = ring.dut.ev_borrow;
-          3: ev = ring.dut.ev_recall;
-          4: ev = ring.dut.ev_expiry;
-          5: ev = ring.dut.ev_issue;
-          6: ev = ring.dut.ev_dropped;
-          default: ev = ring.dut.ev_unknown;
-        endcase
-        for (longint x = a0 - 2; x <= a1 + 2; x++) begin
-          longint n = tq_pool_inst::count_upto(ev, x) + (k == 7 ? unknown_offset : 0);
-          if (lo < 0) lo = n;
-          hi = n;
-          ok |= data == 32'(n);
-        end
-        $display("MEASURED pool_regs %s=%0d ring=%0d..%0d", names[k], data, lo, hi);
-        if (!ok) fail($sformatf("%s reads %0d, the ring saw %0d..%0d over the read", names[k], data, lo, hi));
-      end
-    endtask
   endclass
 
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,

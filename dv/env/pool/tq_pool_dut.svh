@@ -28,6 +28,7 @@ class tq_pool_dut extends tq_pool_inst;
   int most_borrowed, most_lent;
   longint tokens_seen;         // tokens that left the block tok_out a visit
   longint floor_checked;
+  bit trace;                   // print every visit
 
   function void err(longint c, string msg);
     errors++;
@@ -245,6 +246,9 @@ class tq_pool_dut extends tq_pool_inst;
     end
 
     epoch = tq_flit_epoch(tok_in);
+    if (trace)
+      $display("%s TRACE cycle=%0d visit F %0d to %0d, R %0d to %0d; B %0d to %0d, Lt %0d to %0d, C %0d to %0d, E %0d to %0d",
+               tag, c, f0, f1, r0, r1, b0, borrowed, l0, lent, c0, claim, e0, limit());
     if (claim > lent) err(c, $sformatf("claim %0d above the lent %0d", claim, lent));
     if (borrowed > 0 && lent > 0) err(c, $sformatf("holds B=%0d and Lt=%0d together", borrowed, lent));
     if (borrowed > most_borrowed) most_borrowed = borrowed;

@@ -223,16 +223,17 @@ class tq_pool_inst;
     return epoch;
   endfunction
 
-  // Software makes it the active master, or sets ENABLE, in a commit active from cycle c
+  // Software makes it the active master, or sets ENABLE, in a commit active from cycle c. It
+  // becomes the active master in c, so Q is 0 in c+1.
   function void configure(longint c, tq_pool_cfg next);
     bit was_master = active_master();
     bit was_enabled = cfg.enable;
     cfg = next.copy();
     if (active_master() && !was_master) begin
       issued = 1'b0;
-      clear_q(c - 1);
+      clear_q(c);
     end
-    if (cfg.enable && !was_enabled) clear_q(c - 1);
+    if (cfg.enable && !was_enabled) clear_q(c);
   endfunction
 
   static function longint count_upto(longint ev[$], longint c);
