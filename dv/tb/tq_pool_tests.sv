@@ -111,7 +111,7 @@ package tq_pool_test_pkg;
         reg_read(what == READ_LIMIT ? REG_POOL_LIMIT : what == READ_LOAN ? REG_POOL_LOAN : REG_POOL_STATUS, data);
         a1 = now();
         lull_apb = 1'b0;
-        check_read(what, data, a0, a1);
+        void'(check_read(what, data, a0, a1));
         k++;
         wait_cycles(2);
       end
@@ -274,9 +274,9 @@ package tq_pool_test_pkg;
         if (!ok) fail($sformatf("%s reads %0d, the ring saw %0d..%0d over the read", names[k], data, lo, hi));
       end
     endtask
+
     // RESULTS
     task finish_pool(string figures);
-      bit [31:0] fallbacks;
       wait_cycles(4 * ring.round_trip());
       check_counters(unknown_offset);
       polling = 1'b0;
