@@ -2828,8 +2828,9 @@ arriving token counts in POOL_TOKENS and every dropped one in POOL_DROPPED.
 
 The idle counter ``Q`` (21 bits, saturating) is 0 in the cycle after the instance takes a token,
 issues one, drops its first token in rejoin while it is not the active master, becomes the active
-master, or has POOL_CTRL.ENABLE set by a commit while it holds no loan, and after reset. In every
-other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.ENABLE is set again, so
+master, or has POOL_CTRL.ENABLE set by a commit while it holds no loan, and after reset. For a
+commit in cycle ``c`` the new POOL_CTRL value is active from ``c+1``, and ``Q`` is 0 in ``c+2``. In
+every other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.ENABLE is set again, so
 that its lease still runs from its last token, as its lender's restore does. An instance that
 becomes the active master drops what it borrowed in the same cycle (``B = 0``, no lease expiry is
 raised), because its lease starts again with ``Q``. A token that comes back after exactly
