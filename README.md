@@ -20,6 +20,7 @@ subchannel, in order, three cycles later. The contract at the ports and register
   emergency ---->|   tq_thermal (emergency qualifier, steps, power-down hints)    |
   APB4 <-------->|   tq_csr (shadow/active registers, sanitizer, timebase)        |
                  |   tq_stats (counters, event log, interrupt causes)            |--> irq
+  pool ring ---->|   tq_pool (token visits, lease, rejoin) -> limit of the loop  |--> pool ring
                  +---------------------------------------------------------------+
 ```
 
@@ -78,13 +79,24 @@ subchannel, in order, three cycles later. The contract at the ports and register
   EST_RECIP computed from the sanitized period, interrupts, and the bucket and estimation-period
   timebase. Statistics counters that software can load (so a wrap can be tested), read-only
   readouts, a 64-entry event log and every interrupt cause.
+- Budget pooling with the other channel instances of a CPU over a one-way sideband ring
+  (`tq_pool`). One token carries the free budget and a recall amount; each instance lends measured
+  surplus less a margin down to its floor, returns borrowed budget first, borrows a step per visit
+  while its energy credit bound in the last period, and pays recalls before anyone borrows again.
+  Its effective limit (base plus borrowed less lent) is the limit of its power loop. Leases drop a
+  loan when the token stops coming, lent budget is restored a round later, the master issues a new
+  token of the next epoch after POOL_LEASE plus two rounds, an instance leaving reset holds its
+  floor until it rejoins, and disabling is a drain. The sum of every instance's effective limit and
+  the budget in flight never exceeds the sum of the bases. Registers on the shadow and commit
+  rules with five sanitizer flags, readouts, eight counters, two event-log codes and two interrupt
+  causes.
 - A C register header, `sw/tq_regs.h`, generated from the register table in the specification by
   `scripts/gen_regs_h.py` and checked against the RTL by `test_csr`.
 - Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH` and `TQ_BANK_GROUPS` (default 4 and 8)
   set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`. The layout
   runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate budgets
   and column credits, so the decision-to-permit loop is laid out whole) and each of the other
-  units alone. A partition port that joins two partitions splits the period between the sending
+  units alone, `tq_pool` included. A partition port that joins two partitions splits the period between the sending
   and the receiving side, early for registered unit outputs and late for the issue bus
   (`syn/tq.sdc`).
 
@@ -98,13 +110,13 @@ python3-venv), checks the tools, and calls it with one make job per core.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests, and 11 runs of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
 | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
-| `make model` | rumur model check of the offer and replay rule | no |
+| `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
 | `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; three top-level tests on the netlist at the reduced sizes, seed 1 each: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding) and `throttle_credit` (the energy credit binding on top); `make gate_top_rtl` runs the same on the RTL | no |
@@ -136,6 +148,11 @@ if it starts to pass.
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
+| Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 21 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 10 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 11 top-level runs | `make test` (`ring_*`, `test_top_pool_*`) |
+| Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,561 and 1,416 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
+| Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 1,001 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
+| Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,852 and 2,672 cycles after the peers' load rose | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `test_top_pool_recall`) |
+| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (24,576 cycles, 2.12 % overshoot), both recall seeds (30,720 and 36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +302.7 ps | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1202.4 ps into the activate tracker and +1298.2 ps into the energy credit's lane weights | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
@@ -147,6 +164,7 @@ if it starts to pass.
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
+| Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 7 runs (up to 1.9 million states and 58 s each), and 8 variants with a rule of the plan or of the first specification put back each give their counterexample, which a case file replays against the unit | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | missed on two cores: a clean clone pinned to two cores, with layouts on the other six, passed 176 checks with 0 failures and 2 known failures in its first 95 minutes and was then still running the mutant table, so the whole run would pass the two-hour limit there. 48 minutes on eight cores for the previous change set | `.ci/run` |
 
 ## Known issues
