@@ -169,6 +169,24 @@ if it starts to pass.
 
 ## Known issues
 
+- Budget pooling has no dead band between a surplus and a want. A borrower whose limit runs more
+  than POOL_MARGIN above its measurement, which changes once per period, returns a few milliwatts
+  at one visit and borrows them back at the next (55 lends and 55 borrows in one period of
+  `test_top_pool_borrow` seed 1), and a busy lender drops and raises its claim in turn, so a recall
+  then proceeds by about one margin per period. The sum holds throughout. A hysteresis of one
+  margin would stop it and is not built.
+- `top_pool_borrow_2` settles at 67,584 cycles after the last borrow, over the 64,000 of the
+  power-cap target, because one period dips 4.3 % where the traffic falls below the budget, as in
+  `top_pwr_cap_acts_clean_1`. The block's limit held at base plus borrowed throughout.
+- A lease expiry is raised whenever the lease runs out, with or without a loan, so every instance
+  raises one when pooling starts, before the master's first token, and after a master change.
+  With FREE at 8191 a borrower cannot return budget until the token has room.
+- The top-level pooling tests keep POOL_LEASE and POOL_ROUND at their reset values and do not reset
+  the block in mid-run or make it rejoin by a dropped first token; the ring testbench covers those.
+  The unit bench has no directed case for a re-enable in drain or a new master dropping its loan;
+  `ring_lease_restart` and `ring_case_pool_enable_drain` cover both. The cycles of the protocol
+  model's case files were laid out by hand from the specification's timing, so each check sits at
+  least 10 cycles from the event it depends on.
 - The power-cap target is missed in two of the seven power-cap runs, and the test stays listed in
   `dv/known_issues.txt`. The power cap now acts through the channel energy credit with one gain
   rule for every mix (KI 0x0800, KP 0x0100), and one tuning round of the test settings (estimation
