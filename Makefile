@@ -10,19 +10,27 @@ RTL_F      := rtl/tq_top.f
 CHK_F      := rtl/tq_chk.f
 TOP        := tq_top
 
-# Verilator compiles through ccache where it is installed, so the mutant copies and the coverage
-# build reuse the objects of the modules they share with the plain build.
+# Verilator compiles through ccache where it is installed, so the mutant copies reuse the objects
+# of every file their mutant leaves unchanged. Paths are hashed relative to the tree, so a copy
+# under build/mutants hits the objects of the repository's own build, while the tools outside the
+# tree keep their absolute paths.
 CCACHE     := $(shell command -v ccache 2> /dev/null)
 ifneq ($(CCACHE),)
 export OBJCACHE         := $(CCACHE)
 export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
-export CCACHE_BASEDIR   := /
+export CCACHE_BASEDIR   := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 endif
 
-# Common Verilator options for testbenches; -march=native is never used
-VL_SIM_FLAGS := --binary --timing --assert --coverage-user -Wno-fatal -O2 -j $(VL_JOBS) \
-                --x-assign unique --x-initial unique -CFLAGS -O1
+# Common Verilator options for testbenches; -march=native is never used. Verilator groups its
+# output files by the number of build jobs unless told otherwise, so VL_GROUPS fixes the grouping
+# and the generated files are the same at any VL_JOBS. A unit model is not grouped, so a mutant
+# changes only the files it touches. A model of the whole block compiles each file against a
+# header of every module, which makes it about three times as slow ungrouped, so top.mk and
+# reg.mk group it in two.
+VL_GROUPS    ?= 0
+VL_SIM_FLAGS  = --binary --timing --assert --coverage-user -Wno-fatal -O2 -j $(VL_JOBS) \
+                --output-groups $(VL_GROUPS) --x-assign unique --x-initial unique -CFLAGS -O1
 
 UNIT_TESTS :=
 TOP_TESTS  :=
@@ -52,7 +60,18 @@ all: lint elab test
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@test -n "$(strip $^)" || { echo "FAIL: test (no unit or top-level test is defined)"; exit 1; }
 
-ci: lint elab test formal coverage mutants-ci
+# ORDER OF make ci
+# The mutant copies compile through the ccache of this build, so every model that a target of
+# their rows builds is made here before .WAIT, and the copies then compile only what their mutant
+# changes. The power-cap runs are the longest, so they start first after it.
+MUTANT_CI_TARGETS := $(shell awk -F '\t' 'NR == FNR { if ($$1 !~ /^\#/ && NF) units[$$1]; next } \
+                       ($$2 in units) { print $$8 }' dv/mutants/ci_units.txt dv/mutants/table.tsv)
+MUTANT_CI_MODELS  := $(if $(filter test_top_%,$(MUTANT_CI_TARGETS)),$(TOP_SIM)) \
+                     $(filter $(UNIT_TESTS),$(sort $(MUTANT_CI_TARGETS))) \
+                     $(if $(filter test_reg%,$(MUTANT_CI_TARGETS)),build_reg)
+CI_LONG_RUNS      := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_corner_stuck)
+
+ci: $(MUTANT_CI_MODELS) lint elab .WAIT mutants-ci $(CI_LONG_RUNS) test formal coverage
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -114,26 +115,36 @@ def run_target(folder, target, timeout):
     environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     command = ["make", "--no-print-directory", "-C", str(folder), target, "VL_JOBS=1"]
     start = time.monotonic()
-    process = subprocess.Popen(command, env=environment, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        status = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        status = None
-    return status, output, time.monotonic() - start
+    # The output goes to a file and the process is reaped with wait4, so its CPU time is kept
+    with tempfile.TemporaryFile(mode="w+") as output_file:
+        process = subprocess.Popen(command, env=environment, stdin=subprocess.DEVNULL, stdout=output_file,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        timed_out = False
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, wait_status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.5)
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+        output_file.seek(0)
+        output = output_file.read()
+    status = None if timed_out else process.returncode
+    return status, output, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
 def baseline(target, timeout, keep):
     folder = WORK / f"baseline_{target}"
     copy_tree(folder)
-    status, output, _ = run_target(folder, target, timeout)
+    status, output, _, cpu = run_target(folder, target, timeout)
     (WORK / f"baseline_{target}.log").write_text(output)
     if not keep:
         shutil.rmtree(folder)
-    return status == 0
+    return status == 0, cpu
 
 
 # Edits above a row move its line, so the old text is looked for at the row's line first and then
@@ -157,13 +168,13 @@ def mutant(row, claims, timeout, keep):
     index = locate(lines, int(row["line"]), row["old"])
     if index is None:
         shutil.rmtree(folder)
-        return "not-applied", 0.0
+        return "not-applied", 0.0, 0.0
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
 
-    status, output, seconds = run_target(folder, row["target"], timeout)
+    status, output, seconds, cpu = run_target(folder, row["target"], timeout)
     verdict = "killed" if status != 0 else "survived"
     if status is None:
         verdict = "timeout"
@@ -178,7 +189,7 @@ def mutant(row, claims, timeout, keep):
     (WORK / f"{row['id']}.log").write_text(output)
     if not keep:
         shutil.rmtree(folder)
-    return verdict, seconds
+    return verdict, seconds, cpu
 
 
 def main():
@@ -214,8 +225,9 @@ def main():
     # An unmodified copy must pass each target, or no mutant of it can be judged
     targets = sorted({row["target"] for row in rows})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        passing = dict(zip(targets, pool.map(lambda target: baseline(target, args.timeout, args.keep),
-                                             targets)))
+        baselines = dict(zip(targets, pool.map(lambda target: baseline(target, args.timeout, args.keep),
+                                               targets)))
+    passing = {target: baselines[target][0] for target in targets}
     broken = [target for target in targets if not passing[target]]
     for target in broken:
         print(f"FAIL: mutants baseline {target} fails without any mutant (build/mutants/baseline_{target}.log)")
@@ -226,13 +238,16 @@ def main():
 
     counts = {}
     with (WORK / "results.tsv").open("w") as results:
-        results.write("id\tunit\ttarget\tstatus\tseconds\tlog\n")
-        for row, (status, seconds) in zip(rows, outcomes):
+        results.write("id\tunit\ttarget\tstatus\tseconds\tcpu_seconds\tlog\n")
+        for target in targets:
+            results.write(f"baseline\t-\t{target}\t{'passed' if passing[target] else 'failed'}\t-\t"
+                          f"{baselines[target][1]:.0f}\tbuild/mutants/baseline_{target}.log\n")
+        for row, (status, seconds, cpu) in zip(rows, outcomes):
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
             counts[status] = counts.get(status, 0) + 1
             log = f"build/mutants/{row['id']}.log" if status != "not-applied" else "-"
-            results.write(f"{row['id']}\t{row['unit']}\t{row['target']}\t{status}\t{seconds:.0f}\t{log}\n")
+            results.write(f"{row['id']}\t{row['unit']}\t{row['target']}\t{status}\t{seconds:.0f}\t{cpu:.0f}\t{log}\n")
             label = f"mutant {row['id']} {row['file']}:{row['line']}"
             if status == "killed":
                 print(f"PASS: {label} killed by {row['target']}")

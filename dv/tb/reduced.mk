@@ -25,6 +25,7 @@ RED_TARGETS := $(addprefix test_reduced_,$(RED_NAMES))
 
 top_reduced_sim: $(RED_SIM)
 
+$(RED_SIM): VL_GROUPS := 2
 $(RED_SIM): $(TOP_DEPS) syn/reduced.mk
 	@mkdir -p $(RED_DIR)
 	$(call top_build,$(RED_DIR),$(RED_DEFINES))

@@ -46,6 +46,7 @@ top_sim: $(TOP_SIM)
 top_build = $(VERILATOR) $(VL_SIM_FLAGS) $(2) --top-module tb_top -Mdir $(1) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
 
+$(TOP_SIM): VL_GROUPS := 2
 $(TOP_SIM): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	$(call top_build,$(TOP_DIR),--coverage-line)

@@ -11,6 +11,7 @@ reg_build = $(VERILATOR) $(VL_SIM_FLAGS) $(2) --timescale 1ns/1ps +incdir+dv/env
 	  --top-module tb_reg_top -Mdir $(1) -o sim -f $(RTL_F) -f $(CHK_F) $(REG_FILES)
 
 .PHONY: test_reg build_reg
+build_reg: VL_GROUPS := 2
 build_reg:
 	@mkdir -p $(REG_DIR)
 	$(call reg_build,$(REG_DIR))
@@ -45,6 +46,7 @@ RED_REG_TARGETS := $(addprefix test_reduced_,$(REG_TESTS))
 
 .PHONY: $(RED_REG_TARGETS)
 
+$(RED_REG_SIM): VL_GROUPS := 2
 $(RED_REG_SIM): $(REG_FILES) $(wildcard dv/env/apb/*.svh dv/tb_reg/*.svh) $(wildcard rtl/*/*.sv rtl/*.f rtl/*/*.f) \
                 syn/reduced.mk
 	@mkdir -p $(RED_REG_DIR)

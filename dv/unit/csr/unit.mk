@@ -5,6 +5,10 @@ CSR_CHK := rtl/chk/tq_csr_chk.sv rtl/chk/tq_csr_bind.sv
 CSR_TB := dv/unit/csr/tb_csr_ref.sv dv/unit/csr/tb_csr.sv
 CSR_SEEDS ?= 1 2 3
 
+# The generated code of this testbench takes about 480 s of CPU to compile at -O1, while a run takes
+# 2 s, so the model is compiled at -O0 (about 220 s to build and 15 s a run).
+CSR_VL_FLAGS := $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+
 # The reduced build of syn/reduced.mk, whose map has rank slots without a rank
 CSR_RED_BUILD := $(BUILD)/unit_csr_reduced
 CSR_RED_DEFINES = $(addprefix -D,$(TQ_REDUCED_DEFINES))
@@ -17,7 +21,7 @@ test_csr:
 	python3 scripts/gen_regs_h.py --check
 	$(CC) -std=c99 -Wall -Wextra -Werror -Isw dv/unit/csr/regs_dump.c -o $(CSR_BUILD)/regs_dump
 	$(CSR_BUILD)/regs_dump > $(CSR_BUILD)/regs.txt
-	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_csr -Mdir $(CSR_BUILD) -o sim \
+	$(VERILATOR) $(CSR_VL_FLAGS) --top-module tb_csr -Mdir $(CSR_BUILD) -o sim \
 	  $(CSR_RTL) $(CSR_CHK) $(CSR_TB)
 	@fail=0; for seed in $(CSR_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_csr_seed$$seed $(CSR_BUILD)/sim +seed=$$seed \
@@ -35,7 +39,7 @@ test_csr_reduced:
 	@test -n "$(TQ_REDUCED_DEFINES)" || { echo "FAIL: test_csr_reduced (syn/reduced.mk not read)"; exit 1; }
 	$(CC) -std=c99 -Wall -Wextra -Werror -Isw dv/unit/csr/regs_dump.c -o $(CSR_RED_BUILD)/regs_dump
 	$(CSR_RED_BUILD)/regs_dump > $(CSR_RED_BUILD)/regs.txt
-	$(VERILATOR) $(VL_SIM_FLAGS) $(CSR_RED_DEFINES) --top-module tb_csr -Mdir $(CSR_RED_BUILD) -o sim \
+	$(VERILATOR) $(CSR_VL_FLAGS) $(CSR_RED_DEFINES) --top-module tb_csr -Mdir $(CSR_RED_BUILD) -o sim \
 	  $(CSR_RTL) $(CSR_CHK) $(CSR_TB)
 	@fail=0; for seed in $(CSR_SEEDS); do \
 	  scripts/run_test.sh $(TEST_LOGS) test_csr_reduced_seed$$seed $(CSR_RED_BUILD)/sim +seed=$$seed \
