@@ -7,7 +7,7 @@ CSR_SEEDS ?= 1 2 3
 
 # The generated code of this testbench takes about 480 s of CPU to compile at -O1, while a run takes
 # 2 s, so the model is compiled at -O0 (about 220 s to build and 15 s a run).
-CSR_VL_FLAGS := $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+CSR_VL_FLAGS  = $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
 
 # The reduced build of syn/reduced.mk, whose map has rank slots without a rank
 CSR_RED_BUILD := $(BUILD)/unit_csr_reduced

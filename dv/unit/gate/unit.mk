@@ -9,6 +9,11 @@ GATE_CASES      := $(wildcard dv/tests/cases/protocol_*.txt) \
                    $(wildcard $(addprefix dv/tests/cases/,top_hold_alternates.txt top_hold_order.txt \
                      top_reset_rd_pre.txt top_faw_reset.txt top_decode_classes.txt))
 
+# The model takes about 300 s of CPU to compile at -O1 and a mutant that ties a lane field to zero
+# recompiles nearly all of it, while a run takes 7 s, so it is compiled at -O0 (about 190 s to
+# build and 40 s a run).
+GATE_VL_FLAGS    = $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+
 # Assertion errors are counted by the testbench, so every run goes on to its summary line
 GATE_RUN_ARGS    = +verilator+error+limit+1000 +verilator+coverage+file+$(GATE_BUILD)/coverage_$(1).dat
 
@@ -17,7 +22,7 @@ UNIT_TESTS += test_gate
 
 test_gate:
 	mkdir -p $(GATE_BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_gate -Mdir $(GATE_BUILD) -o sim \
+	$(VERILATOR) $(GATE_VL_FLAGS) --top-module tb_gate -Mdir $(GATE_BUILD) -o sim \
 	  $(GATE_RTL) $(GATE_CHK) $(GATE_TB)
 	printf '%s\n' $(GATE_CASES) > $(GATE_BUILD)/cases.txt
 	@status=0; \
