@@ -143,11 +143,11 @@ if it starts to pass.
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | missed: three of seven partitions passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps) and `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps); `tq_thermal`, `tq_cap_loop`, `tq_csr` and `tq_stats` had not finished (see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
-| Line and branch coverage of the RTL | 90 % each | not measured on the RTL of the energy credit yet (the two-core `.ci/run` had not reached it); 99.2 % lines, 96.4 % branches and all 648 test-plan bins before it | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each | 99.2 % of lines and 96.6 % of branches, and all 648 test-plan bins, merged from 94 top-level runs with the 2 known failures left out | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | missed on two cores: a clean clone pinned to two cores, with layouts on the other six, passed 176 checks with 0 failures and 2 known failures in its first 95 minutes and was then still running the mutant table, so the whole run would pass the two-hour limit there. 48 minutes on eight cores for the previous change set | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | estimated, not run pinned to two cores: 64 to 72 minutes. `make ci` at `-j4` with `MUTANT_JOBS=4` used 8,573 CPU seconds (user and system of every child, the gate test and its mutant rows from a separate run after they moved to -O0) while layouts loaded all eight threads, and half of that plus a minute of serial tail gives 72 minutes. The identical top-level build and runs took 13 % more CPU time than in the same measurement of the previous suite (12,476 CPU seconds, about 104 minutes on two cores), which gives 64 minutes at that load. 83 minutes on eight cores at `-j4` with the layouts running | `.ci/run` |
 
 ## Known issues
 
@@ -176,13 +176,13 @@ if it starts to pass.
   now leaves without the reset gate and only that port splits early, and the unit was being laid
   out again. `tq_cap_loop`, `tq_csr` and `tq_stats` had not finished, because each detailed router
   of the larger partitions needs 9 to 13 GB and at most two ran at once.
-- `.ci/run` is too slow for a two-core machine. A clean clone pinned to two cores with `taskset`,
-  while layouts ran on the other six, passed 176 checks with no failure in its first 95 minutes
-  and was still running the mutant table, so the whole run would pass the two-hour limit there.
-  That clone still held the table rows M013 and M023, which the mutant runner could not apply and
-  which have since been mended. The seven power-cap runs, the credit tests, the six seeds of the
-  loop check and the reduced register test are the largest additions. The suite must be cut (fewer
-  seeds of the long runs, or the mutant table split across runs) before CI runs on two cores.
+- The two-core time of `.ci/run` is an estimate from CPU time, not a run pinned to two cores, and
+  it leaves little margin under the 70 minutes we aim for. The mutant copies reuse the objects of
+  the repository's own build through ccache (the models of their targets are built first in
+  `make ci`), and the register and gate unit testbenches compile at -O0. The other mutant rows still
+  rebuild about a third of a model or more when the mutant ties a signal to a constant (M008,
+  M009, M018, M020 and M031 use about 1,270 CPU seconds together), and the eight power-cap runs take
+  about 1,600 CPU seconds. Every check still runs on every commit.
 - The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
