@@ -321,13 +321,19 @@ flow's run time and the peak memory of its largest process in the report:
   at BC, 7,470 cells, 0.73 h, 3.5 GB.
 - ``tq_thermal`` first failed setup by −119.5 ps at WC, from ``rst_n`` through the reset gate of
   its outputs to ``therm_if.pd_req``, when every thermal output split at a tenth of the cycle. The
-  emergency level now leaves without the reset gate and only that port splits early, so the unit
-  was queued to be laid out again.
+  emergency level now leaves without the reset gate and only that port splits early. Laid out
+  again on that RTL, it passed every criterion: +167.0 ps and +47.1 ps at WC, +246.4 ps and
+  +22.1 ps at BC, 2,476 cells, 0.25 h, 2.4 GB.
 - ``tq_telem`` passed every criterion: +743.6 ps and +14.2 ps at WC, +852.5 ps and +6.1 ps at BC,
   13,264 cells, 0.94 h, 5.0 GB.
-- ``tq_cap_loop``, ``tq_csr`` and ``tq_stats`` had not finished when these figures were taken. A
-  detailed router of ``tq_csr`` was stopped at 9.6 GB to keep memory for ``tq_decide`` and started
-  again once it finished.
+- ``tq_cap_loop`` passed every criterion: +563.3 ps and +20.5 ps at WC, +840.8 ps and +9.5 ps at
+  BC, 15,371 cells, 3.2 h, 6.0 GB. Its detailed router took four passes and three tile passes from
+  3,611 violations to 0 on a machine that the other layouts and the test runs shared.
+- ``tq_csr`` (27,792 cells after synthesis) and ``tq_stats`` (27,255) were started again on the
+  release RTL, with at most three layouts at a time, and were still in detailed routing when these
+  figures were taken: ``tq_csr`` in its first pass and ``tq_stats`` in its second, both with their
+  violations still falling. Their global routing alone took about an hour each on the shared
+  machine.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
