@@ -330,10 +330,11 @@ flow's run time and the peak memory of its largest process in the report:
   BC, 15,371 cells, 3.2 h, 6.0 GB. Its detailed router took four passes and three tile passes from
   3,611 violations to 0 on a machine that the other layouts and the test runs shared.
 - ``tq_csr`` (27,792 cells after synthesis) and ``tq_stats`` (27,255) were started again on the
-  release RTL, with at most three layouts at a time, and were still in detailed routing when these
-  figures were taken: ``tq_csr`` in its first pass and ``tq_stats`` in its second, both with their
-  violations still falling. Their global routing alone took about an hour each on the shared
-  machine.
+  release RTL, with up to three layouts and the test runs at a time, and did not finish. Their
+  global routing alone took about an hour each. The detailed router of ``tq_stats`` was killed by
+  the kernel for lack of memory at 9.5 GB in its second pass, with 5,528 violations left, and the
+  one of ``tq_csr`` was stopped at 90 % of its first pass with 5,106, because it could not finish
+  in the time left. Each needs the machine to itself.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
