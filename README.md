@@ -153,10 +153,10 @@ if it starts to pass.
 | Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 1,001 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
 | Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,852 and 2,672 cycles after the peers' load rose | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `test_top_pool_recall`) |
 | Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (24,576 cycles, 2.12 % overshoot), both recall seeds (30,720 and 36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +302.7 ps | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1202.4 ps into the activate tracker and +1298.2 ps into the energy credit's lane weights | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +382.3 ps with budget pooling (+234.2 ps at the reduced sizes); +302.7 ps on the release RTL before it | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1264.1 ps into the activate tracker and +1330.1 ps into the energy credit's lane weights with budget pooling; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 197,872; cells per unit in `doc/architecture.rst` | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 210,158 with budget pooling (`tq_pool` 5,339 in the hierarchical run), 119,194 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
@@ -203,7 +203,9 @@ if it starts to pass.
   depth while it is itself a known failure. That the plan's first rule fails it is argued in
   `doc/design_review.rst`, not run.
 - Release 1.0 is not tagged, because `make pnr` has not passed on every partition of the release
-  RTL. Five of the seven partitions pass every criterion on it: `tq_decide`, `tq_telem` and
+  RTL. The release is the tree of commit fa84c21, the last before budget pooling, and the tag goes
+  there once `tq_csr` and `tq_stats` pass on its RTL, so the release does not carry pooling, which
+  changed the RTL of both. Five of the seven partitions pass every criterion on it: `tq_decide`, `tq_telem` and
   `tq_energy_est`, and now `tq_thermal` (laid out again after the emergency level left its reset
   gate) and `tq_cap_loop`. `tq_csr` and `tq_stats` were laid out again but did not finish. Their
   global routing alone took about an hour each on a machine that the other layouts and the test
