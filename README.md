@@ -169,6 +169,16 @@ if it starts to pass.
 
 ## Known issues
 
+- Budget pooling is not finished. The SymbiYosys proof of the conservation sum on a ring of three
+  `tq_pool` units with free hop delays, lost flits and resets is not on main: a first harness
+  (with a proof of one unit's checks assumed in the ring) had not closed by induction at the stop.
+  The sum is checked every cycle by the ring testbench's model and by a concurrent assertion on it
+  (`tb_ring.sv`), and by the Murphi model at three instances. The first layout of the `tq_pool`
+  partition misses timing (see the layout row): the event and state records leave the unit straight
+  from its configuration and ring inputs, so a path from a partition input to a partition output
+  has to fit in the part of the cycle that the constraints give neither side. Those records must
+  be registered at the unit's boundary, which moves the counts, the log entries and the readouts
+  of the pool one cycle later in the specification and the testbenches.
 - Budget pooling has no dead band between a surplus and a want. A borrower whose limit runs more
   than POOL_MARGIN above its measurement, which changes once per period, returns a few milliwatts
   at one visit and borrows them back at the next (55 lends and 55 borrows in one period of
