@@ -157,7 +157,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1264.1 ps into the activate tracker and +1330.1 ps into the energy credit's lane weights with budget pooling; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 210,158 with budget pooling (`tq_pool` 5,339 in the hierarchical run), 119,194 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`) | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) routed with 0 DRC violations and positive hold but missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events` (6,833 cells, 0.83 h) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 99.2 % of lines and 96.6 % of branches, and all 648 test-plan bins, merged from 94 top-level runs with the 2 known failures left out | `make coverage` |
