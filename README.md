@@ -162,7 +162,7 @@ if it starts to pass.
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.3 % of lines and 95.4 % of branches, and all 648 test-plan bins, merged from 104 top-level runs with budget pooling, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 43 rows: the four drawn for `tq_pool` (M042 to M045) are killed by `test_pool`, and the last `.ci/run` ran every row (40 killed, M019 equivalent, M030 and M036 waived). On the release RTL, 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 7 runs (up to 1.9 million states and 58 s each), and 8 variants with a rule of the plan or of the first specification put back each give their counterexample, which a case file replays against the unit | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | estimated, not run pinned to two cores: 64 to 72 minutes. `make ci` at `-j4` with `MUTANT_JOBS=4` used 8,573 CPU seconds (user and system of every child, the gate test and its mutant rows from a separate run after they moved to -O0) while layouts loaded all eight threads, and half of that plus a minute of serial tail gives 72 minutes. The identical top-level build and runs took 13 % more CPU time than in the same measurement of the previous suite (12,476 CPU seconds, about 104 minutes on two cores), which gives 64 minutes at that load. 83 minutes on eight cores at `-j4` with the layouts running. With budget pooling, a clean clone of this tree with an empty HOME passed 266 checks with 0 failures and 3 known failures in 55 minutes (pinned to four cores for its first 17 minutes while two layouts ran, then on all eight), and every mutant row gave its verdict (40 killed, 1 equivalent, 2 waived) | `.ci/run` |
