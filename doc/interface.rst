@@ -2753,8 +2753,14 @@ that step's measurement and ``K`` takes ``WC(s) != 0``, the credit withheld some
 them the visit derives, with ``E`` as at the visit:
 
 - the instance *wants* budget when ``V``, ``K`` and ``M + POOL_MARGIN >= E``;
-- it has a *surplus* when ``V`` and ``M + POOL_MARGIN < E``, of ``S = E - POOL_MARGIN - M``;
+- it has a *surplus* when ``V`` and ``M + 2 x POOL_MARGIN < E``, of ``S = E - 2 x POOL_MARGIN - M``;
 - it is *short* when ``E < POOL_FLOOR``.
+
+Between a want and a surplus lies a dead band one margin wide. A surplus lends or returns down to
+the top of the band, so the next measurement, which moves by less than a margin from one period to
+the next under steady traffic, finds the instance in the band and it makes no move. Without the
+band a borrower that returned down to ``M + POOL_MARGIN`` wanted the same budget back at its next
+visit.
 
 Visit
 ~~~~~
@@ -2764,7 +2770,9 @@ reads the instance's state and the pool registers in cycle ``t+1``, writes the n
 of cycle ``t+2`` and sends the token on in ``t+3`` with EPOCH unchanged. Each visit does at most one
 of the moves below, chosen in this order from the state at its start. A case whose condition
 holds makes no move when its amount is 0, and the visit ends there. ``D`` is POOL_STEP, ``G``
-POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments.
+POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments. ``H = 8191 - D``
+is the level up to which an instance lends its own budget into the token, so that a token always
+has room for a step handed back by a borrower, unless the hand-backs themselves filled it.
 
 .. list-table::
    :header-rows: 1
@@ -2784,16 +2792,18 @@ POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments.
      - Hand back ``p = min(D, B, R - F)``: ``B -= p``, ``F += p``.
    * - Return and lend
      - ``Lt = 0``, surplus
-     - ``x = min(D, S, E - G, 8191 - F)`` when positive: ``F += x``, ``B`` falls by ``min(x, B)``
-       and ``Lt`` rises by the rest. Counts as a lend.
+     - ``x = min(D, S, E - G, U - F)`` when positive, with ``U = 8191`` when ``B > 0`` and ``U =
+       H`` when ``B = 0``: ``F += x``, ``B`` falls by ``min(x, B)`` and ``Lt`` rises by the rest.
+       Counts as a lend.
    * - Borrow
      - ``Lt = 0``, wants, ``R <= F``
      - ``y = min(D, F - R, X - B)`` when positive: ``B += y``, ``F -= y``. Counts as a borrow.
-   * - Lend more
-     - ``Lt > 0``, surplus, not short
-     - ``x = min(D, S, E - G, 8191 - F)`` when positive: ``Lt += x``, ``F += x``. The claim is
-       dropped, whether or not ``x`` is positive: ``R -= min(C, R)``, ``C = 0``. Counts as a lend
-       when ``x > 0``.
+   * - Keep
+     - ``Lt > 0``, not wanting, not short
+     - The claim is dropped: ``R -= min(C, R)``, ``C = 0``. Then, when ``F > max(H, R)``, the
+       instance takes back ``w = min(D, Lt, F - max(H, R))``: ``Lt -= w``, ``F -= w``. Otherwise,
+       with a surplus, it lends ``x = min(D, S, E - G, H - F)`` when positive: ``Lt += x``, ``F +=
+       x``, which counts as a lend.
    * - Recall
      - ``Lt > 0``, wants or short
      - Take back and recall with target ``T = Lt`` when it wants, else ``T = min(Lt, G - E)``.
@@ -2805,6 +2815,11 @@ toward what is still missing: ``z = min(T - y - C, 8191 - R)`` when positive, ``
 
 A visit of a token taken while enabled, in which POOL_CTRL.ENABLE is 0 in cycle ``t+1`` and
 nothing is lent or borrowed, makes no move, and the token leaves unchanged.
+
+The take-back of the Keep case empties a token that lenders filled while no instance borrowed. A
+full token would otherwise hold back every hand-back of a draining or paying borrower, which then
+kept its borrowed budget for as long as the lenders kept their surplus. Lenders only take back what
+is above both ``H`` and ``R``, so they never take free budget kept for a recall.
 
 Free budget paid toward a recall stays in ``F`` and is covered by ``R``, so only the recalling
 instances can take it. An instance that recalls takes ``F`` whoever paid it in, and its claim falls
@@ -2838,10 +2853,10 @@ POOL_ROUND cycles finds ``Q = POOL_ROUND - 1``, so a lease of POOL_ROUND does no
 keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
 
-- in the first cycle with ``Q >= Lease`` since ``Q`` was last cleared, sets ``B = 0`` and raises
-  a lease expiry (POOL_EXPIRIES, event code 7, INT_STATUS.POOL_LEASE). The expiry is raised with or
-  without a loan, so every instance raises one when pooling starts, before the master's first token
-  arrives, and after every master change;
+- in the first cycle with ``Q >= Lease`` since ``Q`` was last cleared, sets ``B = 0``, and raises
+  a lease expiry (POOL_EXPIRIES, event code 7, INT_STATUS.POOL_LEASE) when ``B`` was not 0. An
+  instance without a loan raises none, so neither the start of pooling nor a master change raises
+  one;
 - in the first cycle with ``Q >= Lease + Round`` since then, sets ``Lt = 0`` and ``C = 0``.
 
 The borrower drops its loan first. A lender lets a round more pass, because a borrower downstream
@@ -2918,11 +2933,13 @@ Statistics and events
 ~~~~~~~~~~~~~~~~~~~~~
 
 The statistics unit counts POOL_TOKENS, POOL_LENDS, POOL_BORROWS, POOL_RECALLS, POOL_EXPIRIES,
-POOL_REGENS, POOL_DROPPED and POOL_UNKNOWN (see `Statistics and event log`_). A visit's lend,
-borrow or recall counts in the cycle its state is written (``t+2``), a token, a dropped token or an
-unknown flit in the cycle it arrives, and an expiry or an issue in its own cycle. The two events go
-to the event log (code 7, lease expiry, with the dropped ``B`` as value; code 8, token issued, with
-the new EPOCH as value) and to INT_STATUS.POOL_LEASE and POOL_REGEN two cycles later.
+POOL_REGENS, POOL_DROPPED and POOL_UNKNOWN (see `Statistics and event log`_). The pool registers
+its events at its boundary, so each reaches the statistics one cycle after it happens: a visit's
+lend, borrow or recall counts in cycle ``t+3`` (its state is written at the end of ``t+2``), a
+token, a dropped token or an unknown flit in the cycle after it arrives, and an expiry or an issue
+in the cycle after its own. The two events go to the event log (code 7, lease expiry, with the
+dropped ``B`` as value; code 8, token issued, with the new EPOCH as value) and to INT_STATUS.POOL_LEASE
+and POOL_REGEN two cycles after the statistics see them, three after the event.
 
 Unit ports
 ~~~~~~~~~~
@@ -2955,10 +2972,13 @@ The ring testbench drives ``tq_pool`` on its own, so its ports are part of this 
      - out, 1 and 32
      - Flit out, registered.
 
-``state`` gives ``B``, ``Lt``, ``C``, ``E``, the epoch and the rejoin and drain flags as they are
-in the current cycle. ``events`` carries one-cycle pulses: ``token``, ``dropped`` and ``unknown``
-in the arrival cycle, ``lend``, ``borrow`` and ``recall`` in cycle ``t+2`` of the visit, and
-``expiry`` (with the dropped ``B``) and ``issue`` (with the new epoch) in their cycle.
+``state`` and ``events`` leave the unit from registers. ``state`` gives ``B``, ``Lt``, ``C``,
+``E``, the epoch and the rejoin and drain flags as they were in the previous cycle, so the readouts
+of the statistics block show the state one cycle late. ``events`` carries one-cycle pulses one
+cycle after their events: ``token``, ``dropped`` and ``unknown`` in the cycle after the arrival,
+``lend``, ``borrow`` and ``recall`` in cycle ``t+3`` of the visit, and ``expiry`` (with the dropped
+``B``) and ``issue`` (with the new epoch) in the cycle after theirs. The registers keep every path
+from the partition's inputs (the active registers and the ring) off its event and state outputs.
 
 Registers
 ---------
@@ -3376,7 +3396,9 @@ Interrupt causes
 
 The statistics unit raises FALLBACK, EMERGENCY, TELEM_REJECT, THERM_STEP, REF_URGENT, STARVE,
 COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE and POOL_REGEN. Each sets its INT_STATUS bit two cycles after the event
-(``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three.
+(``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three. For the
+two pool causes the event is the pulse on the pool's ``events`` record, one cycle after the pool's
+own event (see `Statistics and events`_).
 
 .. list-table::
    :header-rows: 1
@@ -3532,7 +3554,12 @@ Changes from the plan
   restores on the old one, which breaks the sum (protocol model, run pool_enable_spec).
 - Budget paid toward a recall stays in the token's free budget, covered by the recall amount, so
   only the part above the recall amount can be borrowed and a recalling instance takes the rest.
-  A lender with a surplus drops its claim.
+  A lender that no longer wants budget, and is not short, drops its claim.
+- A surplus starts a margin above a want, so a borrower does not return budget at one visit and
+  borrow it back at the next. Lenders fill the token only to 8191 less a step and take back what is
+  above that level, so a full token does not hold back a borrower's hand-back.
+- A lease expiry is raised only when a loan is dropped, and the pool's events and state leave the
+  unit from registers, one cycle after they happen, to keep the partition's inputs off its outputs.
 - While pooling is in use a step lowers the setpoint to the limit at once, and the setpoint follows
   the limit in every cycle of a rejoin.
 
