@@ -15,8 +15,10 @@ module tq_pool_chk
     input logic        [   MW_W-1:0] limit_out,
     input logic                      in_use,
     input logic                      rejoin_out,
-    input pool_event_t               events,
+    input pool_event_t               events,         // of the current cycle
     input pool_state_t               state,
+    input pool_event_t               events_out,
+    input pool_state_t               state_out,
     input logic        [ POOL_W-1:0] borrowed,
     input logic        [ LENT_W-1:0] lent,
     input logic        [ LENT_W-1:0] claim,
@@ -382,6 +384,23 @@ module tq_pool_chk
   else begin
     failures++;
     $error("state record differs from the loan state");
+  end
+
+  // BOUNDARY REGISTERS
+  a_events_out :
+  assert property (@(posedge clk) disable iff (!rst_n) events_out == ((live == '0) ? '0 : $past(
+      events
+  )))
+  else begin
+    failures++;
+    $error("event record out %0h, not the events of the cycle before", events_out);
+  end
+
+  a_state_out :
+  assert property (@(posedge clk) disable iff (!rst_n) live != '0 |-> state_out == $past(state))
+  else begin
+    failures++;
+    $error("state record out %0h, not the state of the cycle before", state_out);
   end
 
   // IDLE COUNTER

@@ -113,8 +113,8 @@ module tq_pool
   assign idle_clear    = take || issue || rejoin_drop || master_rise ||
                          (enable_rise && borrowed_q == '0 && lent_q == '0);
   assign participating = (enable || drain) && !rejoin_q;
-  assign expiry        = participating && past_lease && !lease_seen_q;
-  assign restore       = participating && past_restore && !restore_seen_q;
+  assign expiry = participating && past_lease && !lease_seen_q;
+  assign restore = participating && past_restore && !restore_seen_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle_clear) begin
@@ -293,29 +293,46 @@ module tq_pool
   assign pool_if.rejoin = rejoin_out_q;
 
   // EVENTS AND STATE
+  pool_event_t events;
+  pool_state_t state;
+  pool_event_t events_q;
+  pool_state_t state_q;
+
   always_comb begin
-    pool_if.events                 = '0;
-    pool_if.events.token           = rst_n && is_token;
-    pool_if.events.dropped         = rst_n && dropped;
-    pool_if.events.unknown         = rst_n && is_other;
-    pool_if.events.lend            = rst_n && lend;
-    pool_if.events.borrow          = rst_n && borrow;
-    pool_if.events.recall          = rst_n && recall_raised;
-    pool_if.events.expiry          = rst_n && expiry;
-    pool_if.events.issue           = rst_n && issue;
-    pool_if.events.expiry_borrowed = borrowed_q;
-    pool_if.events.issue_epoch     = new_token.epoch;
+    events                 = '0;
+    events.token           = is_token;
+    events.dropped         = dropped;
+    events.unknown         = is_other;
+    events.lend            = lend;
+    events.borrow          = borrow;
+    events.recall          = recall_raised;
+    events.expiry          = expiry;
+    events.issue           = issue;
+    events.expiry_borrowed = borrowed_q;
+    events.issue_epoch     = new_token.epoch;
   end
 
   always_comb begin
-    pool_if.state          = '0;
-    pool_if.state.borrowed = borrowed_q;
-    pool_if.state.lent     = lent_q;
-    pool_if.state.claim    = (claim_q > LENT_W'(POOL_MAX)) ? POOL_MAX : claim_q[POOL_W-1:0];
-    pool_if.state.limit    = limit;
-    pool_if.state.epoch    = epoch_q;
-    pool_if.state.rejoin   = rejoin_q;
-    pool_if.state.drain    = drain;
+    state          = '0;
+    state.borrowed = borrowed_q;
+    state.lent     = lent_q;
+    state.claim    = (claim_q > LENT_W'(POOL_MAX)) ? POOL_MAX : claim_q[POOL_W-1:0];
+    state.limit    = limit;
+    state.epoch    = epoch_q;
+    state.rejoin   = rejoin_q;
+    state.drain    = drain;
   end
+
+  // BOUNDARY REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) events_q <= '0;
+    else events_q <= events;
+  end
+
+  // The state record loads in reset as well, so it always shows exactly the cycle before.
+  always_ff @(posedge clk) state_q <= state;
+
+  assign pool_if.events = events_q;
+  assign pool_if.state  = state_q;
 
 endmodule

@@ -39,14 +39,31 @@ module tb_pool;
   always #5 clk = ~clk;
 
   // BOOKKEEPING
-  int                       cyc;  // the current cycle, counted from the start of the run
-  int                       errors;
-  int                       checks;
-  int unsigned              seed;
-  string                    test_name;
+  int          cyc;  // the current cycle, counted from the start of the run
+  int          errors;
+  int          checks;
+  int unsigned seed;
+  string       test_name;
 
-  logic        [FLIT_W-1:0] exp_flit                                                     [int];
-  pool_event_t              exp_event                                                    [int];
+  // Expected state of a cycle, each group checked only when set
+  typedef struct {
+    bit loan_set;
+    int borrowed;
+    int lent;
+    int claim;
+    bit limit_set;
+    int limit;
+    bit flags_set;
+    bit rejoin;
+    bit drain;
+    bit epoch_set;
+    int epoch;
+  } state_check_t;
+
+  // Expectations are booked by the cycle of the event or state they describe.
+  logic         [FLIT_W-1:0] exp_flit [int];
+  pool_event_t               exp_event[int];
+  state_check_t              exp_state[int];
 
   task automatic fail(string what);
     errors++;
@@ -148,12 +165,14 @@ module tb_pool;
     return {e.token, e.dropped, e.unknown, e.lend, e.borrow, e.recall, e.expiry, e.issue};
   endfunction
 
-  // Every cycle the ring output and every event pulse must be exactly as booked.
+  // Every cycle the ring output must be exactly as booked for this cycle, and the event and state
+  // records exactly as booked for the cycle before, because both leave the unit from registers.
   always @(negedge clk) begin
-    logic                     want_valid;
-    logic        [FLIT_W-1:0] want_flit;
-    pool_event_t              want;
-    pool_event_t              seen;
+    logic                      want_valid;
+    logic         [FLIT_W-1:0] want_flit;
+    pool_event_t               want;
+    pool_event_t               seen;
+    state_check_t              state;
 
     want_valid = exp_flit.exists(cyc);
     want_flit  = want_valid ? exp_flit[cyc] : '0;
@@ -165,7 +184,7 @@ module tb_pool;
     if (!rst_n && ring_data_o !== '0) fail("ring data driven in reset");
     if (want_valid) exp_flit.delete(cyc);
 
-    want = exp_event.exists(cyc) ? exp_event[cyc] : '0;
+    want = exp_event.exists(cyc - 1) ? exp_event[cyc-1] : '0;
     seen = pool_if.events;
     if (pulses(seen) !== pulses(want)) begin
       fail($sformatf("event pulses %b, expected %b (token to issue)", pulses(seen), pulses(want)));
@@ -176,51 +195,94 @@ module tb_pool;
     if (want.issue && seen.issue_epoch !== want.issue_epoch) begin
       fail($sformatf("issue epoch %0d, expected %0d", seen.issue_epoch, want.issue_epoch));
     end
-    if (exp_event.exists(cyc)) exp_event.delete(cyc);
+    if (exp_event.exists(cyc - 1)) exp_event.delete(cyc - 1);
+
+    if (exp_state.exists(cyc - 1)) begin
+      state = exp_state[cyc-1];
+      exp_state.delete(cyc - 1);
+      check_state(state);
+    end
   end
 
-  // CHECKS OF THE CURRENT CYCLE
-  task automatic check_loan(int borrowed, int lent, int claim);
-    #1;
+  // STATE CHECKS
+  // The state record is compared by the monitor in the cycle after the one booked here.
+  function automatic state_check_t booked();
+    state_check_t want;
+    if (exp_state.exists(cyc)) want = exp_state[cyc];
+    else want = '{default: 0};
+    return want;
+  endfunction
+
+  task automatic check_state(state_check_t want);
     checks++;
-    if (int'(pool_if.state.borrowed) != borrowed || int'(pool_if.state.lent) != lent ||
-        int'(pool_if.state.claim) != claim) begin
+    if (want.loan_set && (int'(pool_if.state.borrowed) != want.borrowed ||
+        int'(pool_if.state.lent) != want.lent || int'(pool_if.state.claim) != want.claim)) begin
       fail($sformatf(
            "B %0d Lt %0d C %0d, expected %0d %0d %0d",
            pool_if.state.borrowed,
            pool_if.state.lent,
            pool_if.state.claim,
-           borrowed,
-           lent,
-           claim
+           want.borrowed,
+           want.lent,
+           want.claim
            ));
+    end
+    if (want.limit_set && int'(pool_if.state.limit) != want.limit) begin
+      fail($sformatf("E %0d, expected %0d", int'(pool_if.state.limit), want.limit));
+    end
+    if (want.flags_set && (pool_if.state.rejoin !== want.rejoin ||
+        pool_if.state.drain !== want.drain)) begin
+      fail($sformatf(
+           "rejoin %0b drain %0b, expected %0b %0b",
+           pool_if.state.rejoin,
+           pool_if.state.drain,
+           want.rejoin,
+           want.drain
+           ));
+    end
+    if (want.epoch_set && int'(pool_if.state.epoch) != want.epoch) begin
+      fail($sformatf("epoch %0d, expected %0d", pool_if.state.epoch, want.epoch));
     end
   endtask
 
+  task automatic check_loan(int borrowed, int lent, int claim);
+    state_check_t want;
+    want           = booked();
+    want.loan_set  = 1'b1;
+    want.borrowed  = borrowed;
+    want.lent      = lent;
+    want.claim     = claim;
+    exp_state[cyc] = want;
+  endtask
+
+  // E of this cycle, and the loop limit, which shows the clipped E of the cycle before
   task automatic check_limit(int effective, int loop_limit);
+    state_check_t want;
+    want           = booked();
+    want.limit_set = 1'b1;
+    want.limit     = effective;
+    exp_state[cyc] = want;
     #1;
     checks++;
-    if (int'(pool_if.state.limit) != effective) begin
-      fail($sformatf("E %0d, expected %0d", pool_if.state.limit, effective));
-    end
     if (int'(pool_if.limit) != loop_limit) begin
       fail($sformatf("loop limit %0d, expected %0d", pool_if.limit, loop_limit));
     end
   endtask
 
   task automatic check_flags(bit rejoin, bit drain, bit in_use, bit rejoin_out);
+    state_check_t want;
+    want           = booked();
+    want.flags_set = 1'b1;
+    want.rejoin    = rejoin;
+    want.drain     = drain;
+    exp_state[cyc] = want;
     #1;
     checks++;
-    if (pool_if.state.rejoin !== rejoin || pool_if.state.drain !== drain ||
-        pool_if.in_use !== in_use || pool_if.rejoin !== rejoin_out) begin
+    if (pool_if.in_use !== in_use || pool_if.rejoin !== rejoin_out) begin
       fail($sformatf(
-           "rejoin %0b drain %0b in_use %0b rejoin out %0b, expected %0b %0b %0b %0b",
-           pool_if.state.rejoin,
-           pool_if.state.drain,
+           "in_use %0b rejoin out %0b, expected %0b %0b",
            pool_if.in_use,
            pool_if.rejoin,
-           rejoin,
-           drain,
            in_use,
            rejoin_out
            ));
@@ -228,11 +290,11 @@ module tb_pool;
   endtask
 
   task automatic check_epoch(int epoch);
-    #1;
-    checks++;
-    if (int'(pool_if.state.epoch) != epoch) begin
-      fail($sformatf("epoch %0d, expected %0d", pool_if.state.epoch, epoch));
-    end
+    state_check_t want;
+    want           = booked();
+    want.epoch_set = 1'b1;
+    want.epoch     = epoch;
+    exp_state[cyc] = want;
   endtask
 
   // SET-UP
@@ -268,10 +330,11 @@ module tb_pool;
 
   task automatic begin_test(string name, bit master = 1'b0);
     test_name = name;
-    if (exp_flit.size() != 0 || exp_event.size() != 0) begin
+    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
       fail("expectations left over from the last test");
       exp_flit.delete();
       exp_event.delete();
+      exp_state.delete();
     end
     defaults();
     cfg.pool_master = master;
@@ -280,11 +343,16 @@ module tb_pool;
 
   task automatic end_test(int settle = 6);
     tick(settle);
-    if (exp_flit.size() != 0 || exp_event.size() != 0) begin
+    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
       fail($sformatf(
-           "%0d flits and %0d events expected but never due", exp_flit.size(), exp_event.size()));
+           "%0d flits, %0d events and %0d states expected but never due",
+           exp_flit.size(),
+           exp_event.size(),
+           exp_state.size()
+           ));
       exp_flit.delete();
       exp_event.delete();
+      exp_state.delete();
     end
   endtask
 
@@ -424,6 +492,7 @@ module tb_pool;
     measure(0, 1, 0);
     visit(7, 30, 0, 0, 20, EV_RECALL, 1, 0, 420, 20);
     check_limit(1980, 1950);
+    tick();
 
     // Neither short, wanting nor with a surplus: no move.
     cfg.pwr_limit = 16'd10000;
@@ -1054,29 +1123,10 @@ module tb_pool;
         end
       end
 
-      // Effective limit of this cycle and the loop limit from the cycle before
+      // State of this cycle, and the loop limit from the cycle before
       e = int'(cfg.pwr_limit) + s.borrowed - s.lent;
-      #1;
-      checks++;
-      if (int'(pool_if.state.borrowed) != s.borrowed || int'(pool_if.state.lent) != s.lent ||
-          int'(pool_if.state.claim) != min2(
-              s.claim, TOP
-          ) || int'(pool_if.state.limit) != e || int'(pool_if.limit) != ((e_before < 0) ? 0 : min2(
-              e_before, 65535
-          ))) begin
-        fail($sformatf(
-             "state B %0d Lt %0d C %0d E %0d limit %0d, model %0d %0d %0d %0d",
-             pool_if.state.borrowed,
-             pool_if.state.lent,
-             pool_if.state.claim,
-             pool_if.state.limit,
-             pool_if.limit,
-             s.borrowed,
-             s.lent,
-             s.claim,
-             e
-             ));
-      end
+      check_loan(s.borrowed, s.lent, min2(s.claim, TOP));
+      check_limit(e, (e_before < 0) ? 0 : min2(e_before, 65535));
       e_before = e;
       tick();
     end
