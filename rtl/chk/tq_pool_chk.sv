@@ -450,7 +450,7 @@ module tq_pool_chk
 
   a_expiry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    events.expiry == (participating && past_lease && !lease_seen_q))
+    events.expiry == (participating && past_lease && !lease_seen_q && borrowed != '0))
   else begin
     failures++;
     $error("lease expiry %0b at idle count %0d", events.expiry, idle);

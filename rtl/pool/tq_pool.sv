@@ -306,7 +306,7 @@ module tq_pool
     events.lend            = lend;
     events.borrow          = borrow;
     events.recall          = recall_raised;
-    events.expiry          = expiry;
+    events.expiry          = expiry && borrowed_q != '0;
     events.issue           = issue;
     events.expiry_borrowed = borrowed_q;
     events.issue_epoch     = new_token.epoch;

@@ -37,14 +37,15 @@ module tq_pool_visit
   localparam int unsigned SUM_W = 20;  // signed differences of the first cycle
   localparam logic signed [SUM_W-1:0] TOP = SUM_W'(POOL_MAX);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MOVE_NONE,
     MOVE_DRAIN_BORROWED,
     MOVE_DRAIN_LENT,
     MOVE_PAY,
     MOVE_LEND,
     MOVE_BORROW,
-    MOVE_LEND_MORE,
+    MOVE_KEEP_TAKE,  // Keep, taking back above max(H, R)
+    MOVE_KEEP_LEND,  // Keep, lending a surplus up to H
     MOVE_RECALL
   } move_e;
 
@@ -82,7 +83,11 @@ module tq_pool_visit
   // DIFFERENCES
   // Each is one sum of registered operands, so that no add waits for another. The terms in G - E
   // stand for the target T of a short recall, those in Lt for every other target.
+  logic signed [SUM_W-1:0] want_sum;  // E - POOL_MARGIN - M
   logic signed [SUM_W-1:0] surplus_sum;  // S
+  logic signed [SUM_W-1:0] room;  // H - F
+  logic signed [SUM_W-1:0] over_room;  // F - H
+  logic signed [SUM_W-1:0] free_over_recall;  // F - R + C
   logic signed [SUM_W-1:0] above_floor;  // E - G
   // A short target G - E lies below Lt, so only its low bits are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,7 +115,11 @@ module tq_pool_visit
   logic signed [SUM_W-1:0] claim_over_top;  // C + 8191
 
   always_comb begin
-    surplus_sum             = p + b - l - mg - m;
+    want_sum                = p + b - l - mg - m;
+    surplus_sum             = p + b - l - (mg <<< 1) - m;
+    room                    = TOP - d - f;
+    over_room               = f + d - TOP;
+    free_over_recall        = f - r + c;
     above_floor             = p + b - l - g;
     below_floor             = g - p - b + l;
     floor_gap               = g - p - b;
@@ -140,12 +149,14 @@ module tq_pool_visit
   logic  surplus;
   logic  short_now;
   logic  drain;
+  logic  full;  // F > max(H, R - min(C, R))
   move_e move;
 
   assign surplus   = meas_valid && surplus_sum > 0;
-  assign wants     = meas_valid && bound && surplus_sum <= 0;
+  assign wants     = meas_valid && bound && want_sum <= 0;
   assign short_now = above_floor < 0;
   assign drain     = !enable && (borrowed != '0 || lent != '0);
+  assign full      = over_room > 0 && free_over_recall > 0;
 
   always_comb begin
     if (!enable) begin
@@ -155,8 +166,8 @@ module tq_pool_visit
     end else if (borrowed != '0 && recall > free) move = MOVE_PAY;
     else if (lent == '0 && surplus) move = MOVE_LEND;
     else if (lent == '0 && wants && recall <= free) move = MOVE_BORROW;
-    else if (lent != '0 && surplus && !short_now) move = MOVE_LEND_MORE;
-    else if (lent != '0 && (wants || short_now)) move = MOVE_RECALL;
+    else if (lent != '0 && !wants && !short_now) move = full ? MOVE_KEEP_TAKE : MOVE_KEEP_LEND;
+    else if (lent != '0) move = MOVE_RECALL;
     else move = MOVE_NONE;
   end
 
@@ -244,10 +255,22 @@ module tq_pool_visit
         term_a = borrowed;
         term_b = clamp(recall_less_free);
       end
-      MOVE_LEND, MOVE_LEND_MORE: begin
+      // A lender without a loan keeps a step of room in the token for hand-backs.
+      MOVE_LEND: begin
         term_a = clamp(surplus_sum);
         term_b = clamp(above_floor);
-        term_c = ~free;
+        term_c = (borrowed != '0) ? ~free : clamp(room);
+      end
+      MOVE_KEEP_LEND: begin
+        term_a = surplus ? clamp(surplus_sum) : '0;
+        term_b = clamp(above_floor);
+        term_c = clamp(room);
+      end
+      // F - max(H, R - min(C, R)) is the least of F - H and F - R + C whenever both are positive.
+      MOVE_KEEP_TAKE: begin
+        term_a = clamp(l);
+        term_b = clamp(over_room);
+        term_c = clamp(free_over_recall);
       end
       MOVE_BORROW: begin
         term_a = clamp(free_less_recall);
@@ -295,7 +318,7 @@ module tq_pool_visit
       recall_raised_q <= 1'b0;
     end else begin
       write_q <= 1'b1;
-      lend_q <= (move == MOVE_LEND || move == MOVE_LEND_MORE) && moves;
+      lend_q <= (move == MOVE_LEND || move == MOVE_KEEP_LEND) && moves;
       borrow_q <= move == MOVE_BORROW && moves;
       recall_raised_q <= (move == MOVE_DRAIN_LENT || move == MOVE_RECALL) && missing &&
                          !recall_full;
@@ -393,10 +416,16 @@ module tq_pool_visit
         borrowed_next = borrowed_q + amount;
         free_sum      = free_down;
       end
-      MOVE_LEND_MORE: begin
+      MOVE_KEEP_LEND: begin
         lent_next  = lent_q + LENT_W'(amount);
         claim_next = '0;
         free_sum   = free_up;
+        recall_sum = {1'b0, recall_left_q};
+      end
+      MOVE_KEEP_TAKE: begin
+        lent_next  = lent_q - LENT_W'(amount);
+        claim_next = '0;
+        free_sum   = free_down;
         recall_sum = {1'b0, recall_left_q};
       end
       MOVE_DRAIN_LENT, MOVE_RECALL: begin

@@ -4,7 +4,7 @@ module tb_pool;
 
   localparam int TOP = 8191;
   localparam int REPORT_LIMIT = 40;
-  localparam int SWEEP_CYCLES = 40_000;
+  localparam int SWEEP_CYCLES = 80_000;
 
   logic              clk;
   logic              rst_n;
@@ -458,13 +458,13 @@ module tb_pool;
     join_ring(7);
     measure(1000, 1, 0);
 
-    // Return and lend: x = min(250, 8500, 8000, 8091)
+    // Return and lend: x = min(250, 8000, 8000, 7941 - 100)
     visit(7, 100, 0, 350, 0, EV_LEND, 1, 0, 250, 0);
     check_limit(9750, 10000);
     tick();
     check_limit(9750, 9750);
 
-    // Lend more: x = min(250, 8250, 7750, 8191)
+    // Keep with a surplus: x = min(250, 7750, 7750, 7941)
     visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 500, 0);
 
     // Recall while bound: T = Lt = 500, y = min(250, 500, 100), z = min(400, 8191)
@@ -479,7 +479,7 @@ module tb_pool;
     visit(7, 150, 150, 0, 0, EV_RECALL, 0, 0, 0, 0);
     check_limit(10000, 9850);
 
-    // Lend, then recall, then lend more, which drops the claim: R = 230 - min(200, 230).
+    // Lend, then recall, then keep, which drops the claim: R = 230 - min(200, 230).
     measure(1000, 1, 0);
     visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
     measure(10000, 1, 1);
@@ -494,10 +494,10 @@ module tb_pool;
     check_limit(1980, 1950);
     tick();
 
-    // Neither short, wanting nor with a surplus: no move.
+    // Neither short, wanting nor with a surplus: Keep drops the claim and moves nothing.
     cfg.pwr_limit = 16'd10000;
     measure(0, 0, 0);
-    visit(7, 60, 20, 60, 20, EV_RECALL, 0, 0, 420, 20);
+    visit(7, 60, 20, 60, 0, EV_RECALL, 0, 0, 420, 0);
     end_test();
   endtask
 
@@ -690,9 +690,8 @@ module tb_pool;
     tick(3);
     send_visit(token(1, 20, 0), token(1, 20, 0));  // r + 103, Q = 0 in r + 104
     tick();
-    tick(64);
-    expect_event(cyc, EV_EXPIRY, 0);  // r + 168
-    tick(16);
+    // The lease ends in r + 168 without a loan, so no expiry is raised.
+    tick(80);
     check_loan(0, 0, 0);  // r + 184, restore of nothing
     tick(16);
     // r + 200: a flit delays the issue by one cycle.
@@ -713,9 +712,7 @@ module tb_pool;
     cfg.pool_master = 1'b1;  // r + 24, Q = 0 in r + 25
     tick(2);
     send_dropped(token(4, 0, 0));  // r + 26
-    tick(63);
-    expect_event(cyc, EV_EXPIRY, 0);  // r + 89
-    tick(32);
+    tick(95);
     expect_event(cyc, EV_ISSUE, 5);  // r + 121
     expect_flit(cyc + 3, token(5, 0, 0));
     end_test();
@@ -727,9 +724,7 @@ module tb_pool;
     r = cyc;
     tick(120);
     cfg.pool_enable = 1'b1;  // r + 120, Q = 120 now and 0 in r + 121
-    tick(64);
-    expect_event(cyc + 1, EV_EXPIRY, 0);  // r + 185
-    tick(33);
+    tick(97);
     expect_event(cyc, EV_ISSUE, 1);  // r + 217
     expect_flit(cyc + 3, token(1, 0, 0));
     tick();
@@ -765,9 +760,7 @@ module tb_pool;
     measure(10000, 1, 1);
     t = cyc;
     visit(8, 0, 0, 0, 250, EV_RECALL, 1, 0, 250, 250);  // taken in t
-    tick(62);
-    expect_event(cyc, EV_EXPIRY, 0);  // t + 65
-    tick(16);
+    tick(78);
     check_loan(0, 250, 250);  // t + 81: Q = 80
     check_limit(9750, 9750);
     tick();
@@ -777,17 +770,21 @@ module tb_pool;
     check_limit(10000, 10000);
     end_test();
 
-    // A disabled instance counts but takes no part; enabling it clears Q.
+    // Enabling an instance without a loan clears Q, which here delays the end of rejoin.
     begin_test("enable clears the idle count");
-    join_ring(8);
-    cfg.pool_enable = 1'b0;
-    tick(150);
-    cfg.pool_enable = 1'b1;  // Q = 0 in the next cycle
     t = cyc;
-    tick(64);
-    check_loan(0, 0, 0);
-    expect_event(cyc + 1, EV_EXPIRY, 0);  // t + 65
-    end_test(20);
+    cfg.pool_enable = 1'b0;
+    tick(50);
+    cfg.pool_enable = 1'b1;  // t + 50, Q = 0 in t + 51
+    tick(96);
+    check_flags(1, 0, 1, 1);  // t + 146: Q = 95
+    tick();
+    check_flags(1, 0, 1, 1);  // Q = 96, rejoin ends with this cycle
+    tick();
+    check_flags(0, 0, 1, 1);
+    check_limit(10000, 2000);
+    if (cyc != t + 148) fail("enable test lost its cycle count");
+    end_test();
   endtask
 
   // The loop limit is clip(E, 0, 65535) one cycle after E.
@@ -881,6 +878,9 @@ module tb_pool;
   int claims_over_take;  // C >= y with R < y
   int targets_taken;  // y = T
   int short_targets;  // T = G - E below Lt
+  int full_takes;  // Keep takes back above max(H, R)
+  int band_visits;  // measured inside the dead band
+  int room_lends;  // a lend of a step less than D, held to H
 
   function automatic int min2(int a, int b);
     return (a < b) ? a : b;
@@ -930,17 +930,22 @@ module tb_pool;
     int x;
     int y;
     int p;
+    int h;
+    int w;
+    int kept;
     e          = int'(k.pwr_limit) + s.borrowed - s.lent;
     d          = int'(k.pool_step);
     g          = int'(k.pool_floor);
-    surplus_mw = e - int'(k.pool_margin) - m;
+    h          = TOP - d;
+    surplus_mw = e - 2 * int'(k.pool_margin) - m;
     wants      = v && bound && m + int'(k.pool_margin) >= e;
-    surplus    = v && m + int'(k.pool_margin) < e;
-    short_now  = e < g;
-    drain      = !k.pool_enable && (s.borrowed > 0 || s.lent > 0);
-    lend       = 1'b0;
-    borrow     = 1'b0;
-    recalled   = 1'b0;
+    surplus    = v && m + 2 * int'(k.pool_margin) < e;
+    if (v && m + int'(k.pool_margin) < e && !surplus) band_visits++;
+    short_now = e < g;
+    drain     = !k.pool_enable && (s.borrowed > 0 || s.lent > 0);
+    lend      = 1'b0;
+    borrow    = 1'b0;
+    recalled  = 1'b0;
     if (!k.pool_enable && !drain) return;
     if (drain && s.borrowed > 0) begin
       p = min2(d, min2(s.borrowed, TOP - free));
@@ -953,7 +958,8 @@ module tb_pool;
       s.borrowed -= p;
       free += p;
     end else if (s.lent == 0 && surplus) begin
-      x = min2(min2(d, surplus_mw), min2(e - g, TOP - free));
+      x = min2(min2(d, surplus_mw), min2(e - g, ((s.borrowed > 0) ? TOP : h) - free));
+      if (s.borrowed == 0 && x > 0 && x == h - free && x < d) room_lends++;
       if (x > 0) begin
         free += x;
         p = min2(x, s.borrowed);
@@ -968,16 +974,25 @@ module tb_pool;
         free -= y;
         borrow = 1'b1;
       end
-    end else if (s.lent > 0 && surplus && !short_now) begin
-      x = min2(min2(d, surplus_mw), min2(e - g, TOP - free));
-      if (x > 0) begin
-        s.lent += x;
-        free += x;
-        lend = 1'b1;
-      end
+    end else if (s.lent > 0 && !wants && !short_now) begin
       recall -= min2(s.claim, recall);
       s.claim = 0;
-    end else if (s.lent > 0 && (wants || short_now)) begin
+      kept = (h > recall) ? h : recall;
+      if (free > kept) begin
+        w = min2(min2(d, s.lent), free - kept);
+        s.lent -= w;
+        free -= w;
+        full_takes++;
+      end else if (surplus) begin
+        x = min2(min2(d, surplus_mw), min2(e - g, h - free));
+        if (x > 0 && x == h - free && x < d) room_lends++;
+        if (x > 0) begin
+          s.lent += x;
+          free += x;
+          lend = 1'b1;
+        end
+      end
+    end else if (s.lent > 0) begin
       if (!wants && g - e < s.lent) short_targets++;
       take_back(s, free, recall, d, wants ? s.lent : min2(s.lent, g - e), recalled);
     end
@@ -1060,6 +1075,9 @@ module tb_pool;
     claims_over_take = 0;
     targets_taken    = 0;
     short_targets    = 0;
+    full_takes       = 0;
+    band_visits      = 0;
+    room_lends       = 0;
     lends            = 0;
     borrows          = 0;
     recalls          = 0;
@@ -1135,8 +1153,11 @@ module tb_pool;
     $display(
         "sweep: %0d capped claims, %0d claims over the take, %0d whole targets, %0d short targets",
         capped_claims, claims_over_take, targets_taken, short_targets);
+    $display("sweep: %0d take-backs of a full token, %0d visits in the dead band, %0d lends to H",
+             full_takes, band_visits, room_lends);
     if (lends < 100 || borrows < 100 || recalls < 100 || drains < 10 || capped_claims < 5 ||
-        claims_over_take < 5 || targets_taken < 5 || short_targets < 5) begin
+        claims_over_take < 5 || targets_taken < 5 || short_targets < 5 || full_takes < 5 ||
+        band_visits < 5 || room_lends < 5) begin
       fail("sweep reached too few visits of some kind");
     end
     end_test();
