@@ -1,4 +1,4 @@
-// Bound checks of tq_pool: ring latency, loan state, effective limit, idle counter and rejoin.
+// Bound checks of tq_pool: ring latency, visit cases, loan state, limit, idle counter and rejoin.
 module tq_pool_chk
   import tq_pkg::*;
 (
@@ -24,6 +24,9 @@ module tq_pool_chk
     input logic        [ LENT_W-1:0] claim,
     input logic        [EPOCH_W-1:0] epoch,
     input logic        [ IDLE_W-1:0] idle,
+    input logic        [   MW_W-1:0] meas_mw,
+    input logic                      meas_valid,
+    input logic                      meas_bound,
     input logic                      rejoin,
     input logic                      first_dropped,
     input logic                      take,
@@ -281,6 +284,92 @@ module tq_pool_chk
     failures++;
     $error("visit took R - C from %0d - %0d to %0d - %0d", visit_token.recall, claim, recall_sum,
            claim_next);
+  end
+
+  // CASES OF A VISIT
+  // The visit reads the registers and the measurement in its first cycle, and B, Lt and C hold
+  // until its write, so the checks below compare the write with the state and token it started from.
+  logic signed [WIDE_W-1:0] limit_now;  // E outside rejoin
+  logic signed [WIDE_W-1:0] want_level;  // M + POOL_MARGIN
+  logic signed [WIDE_W-1:0] surplus_level;  // M + 2 x POOL_MARGIN
+  logic                     visit_enable;
+  logic                     visit_wants;
+  logic                     visit_surplus;
+  logic                     visit_short;
+  logic        [WIDE_W-1:0] visit_step;
+  logic        [WIDE_W-1:0] high;  // H = 8191 - D
+  logic        [WIDE_W-1:0] free_in;
+  logic        [WIDE_W-1:0] recall_in;
+  logic        [WIDE_W-1:0] recall_kept;  // R - min(C, R)
+  logic        [WIDE_W-1:0] keep_level;  // max(H, R - min(C, R))
+  logic        [WIDE_W-1:0] take_back;  // min(D, Lt, F - keep_level)
+
+  assign limit_now     = $signed(WIDE_W'(cfg.pwr_limit) + WIDE_W'(borrowed) - WIDE_W'(lent));
+  assign want_level    = $signed(WIDE_W'(meas_mw) + WIDE_W'(cfg.pool_margin));
+  assign surplus_level = $signed(WIDE_W'(meas_mw) + (WIDE_W'(cfg.pool_margin) << 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      visit_enable  <= 1'b0;
+      visit_wants   <= 1'b0;
+      visit_surplus <= 1'b0;
+      visit_short   <= 1'b0;
+      visit_step    <= '0;
+    end else if (visit_start) begin
+      visit_enable  <= cfg.pool_enable;
+      visit_wants   <= meas_valid && meas_bound && want_level >= limit_now;
+      visit_surplus <= meas_valid && surplus_level < limit_now;
+      visit_short   <= limit_now < $signed(WIDE_W'(cfg.pool_floor));
+      visit_step    <= WIDE_W'(cfg.pool_step);
+    end
+  end
+
+  always_comb begin
+    high        = WIDE_W'(POOL_MAX) - visit_step;
+    free_in     = WIDE_W'(visit_token.free);
+    recall_in   = WIDE_W'(visit_token.recall);
+    recall_kept = (WIDE_W'(claim) < recall_in) ? recall_in - WIDE_W'(claim) : '0;
+    keep_level  = (high > recall_kept) ? high : recall_kept;
+    take_back   = (free_in > keep_level) ? free_in - keep_level : '0;
+    if (take_back > visit_step) take_back = visit_step;
+    if (take_back > WIDE_W'(lent)) take_back = WIDE_W'(lent);
+  end
+
+  // Between a want and a surplus an instance without lent budget moves nothing, unless it pays a
+  // recall.
+  a_dead_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (visit_write && visit_enable && lent == '0 && !visit_wants && !visit_surplus &&
+      !(borrowed != '0 && recall_in > free_in)) |->
+      (borrowed_next == borrowed && lent_next == '0 && claim_next == claim &&
+        WIDE_W'(free_sum) == free_in && WIDE_W'(recall_sum) == recall_in))
+  else begin
+    failures++;
+    $error("visit in the dead band moved B %0d to %0d or F %0d to %0d", borrowed, borrowed_next,
+           free_in, free_sum);
+  end
+
+  // Keep drops the claim and takes back exactly what lies above both H and the remaining recall.
+  a_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (visit_write && visit_enable && lent != '0 && !visit_wants && !visit_short) |->
+      (claim_next == '0 && WIDE_W'(recall_sum) == recall_kept && borrowed_next == '0 &&
+        ((take_back != '0) ? (WIDE_W'(lent_next) == WIDE_W'(lent) - take_back &&
+          !events.lend) : (lent_next >= lent && WIDE_W'(free_sum) <= (
+          (free_in > high) ? free_in : high)))))
+  else begin
+    failures++;
+    $error("Keep took Lt %0d to %0d and F %0d to %0d, R %0d to %0d", lent, lent_next, free_in,
+           free_sum, recall_in, recall_sum);
+  end
+
+  // A lend without a loan fills the token up to H only.
+  a_lend_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (visit_write && events.lend && borrowed == '0) |-> WIDE_W'(free_sum) <= high)
+  else begin
+    failures++;
+    $error("lend without a loan filled the token to %0d, above %0d", free_sum, high);
   end
 
   // LOAN STATE

@@ -864,6 +864,191 @@ module tb_pool;
     end_test();
   endtask
 
+  // A borrower returns down to the top of the dead band and then makes no move, at both edges.
+  task automatic test_dead_band();
+    begin_test("dead band");
+    join_ring(3);
+
+    // Borrow: M + MARGIN = 10500 >= E = 10000
+    measure(10000, 1, 1);
+    visit(3, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+
+    // E = 10250, S = 10250 - 1000 - 9100 = 150 is returned.
+    measure(9100, 1, 1);
+    visit(3, 750, 0, 900, 0, EV_LEND, 1, 100, 0, 0);
+
+    // E = 10100 = M + 2 x MARGIN: no move at consecutive visits, bound or not.
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+    measure(9100, 1, 0);
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+
+    // Lower edge: M + MARGIN = 10099 is just short of a want, 10100 wants.
+    measure(9599, 1, 1);
+    visit(3, 900, 0, 900, 0, EV_BORROW, 0, 100, 0, 0);
+    measure(9600, 1, 1);
+    visit(3, 900, 0, 650, 0, EV_BORROW, 1, 350, 0, 0);
+
+    // Upper edge at E = 10350: M = 9350 is in the band, M = 9349 has a surplus of 1.
+    measure(9350, 1, 0);
+    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
+    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
+    measure(9349, 1, 0);
+    visit(3, 650, 0, 651, 0, EV_LEND, 1, 349, 0, 0);
+
+    // A recall is still paid from inside the band: p = min(250, 349, 400 - 100).
+    measure(9350, 1, 0);
+    visit(3, 100, 400, 350, 400, EV_LEND, 0, 99, 0, 0);
+    end_test();
+  endtask
+
+  // Keep takes back what lies above max(H, R - min(C, R)) before it lends, and never less.
+  task automatic test_keep_take();
+    begin_test("take-back of a full token");
+    join_ring(4);
+    measure(1000, 1, 0);
+    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+
+    // H = 7941 < F = 8000 < R = 8100: nothing lies above both, and there is no room to lend.
+    visit(4, 8000, 8100, 8000, 8100, EV_LEND, 0, 0, 250, 0);
+
+    // With a surplus a full token is still emptied first: w = min(250, 250, 8100 - 7941).
+    visit(4, 8100, 0, 7941, 0, EV_LEND, 0, 0, 91, 0);
+
+    // Above R when R > H: w = min(250, 91, 8191 - 8000)
+    measure(0, 0, 0);
+    visit(4, 8191, 8000, 8100, 8000, EV_LEND, 0, 0, 0, 0);
+
+    // Lend, then recall with T = Lt = 250: y = 50, z = 200.
+    measure(1000, 1, 0);
+    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+    measure(10000, 1, 1);
+    visit(4, 50, 0, 0, 200, EV_RECALL, 1, 0, 200, 200);
+
+    // In the band at E = 9800: the claim is dropped first, R = 8100 - 200 = 7900 < H, so
+    // w = min(250, 200, 8191 - 7941) = 200.
+    measure(8800, 1, 1);
+    visit(4, 8191, 8100, 7991, 7900, EV_LEND, 0, 0, 0, 0);
+    end_test();
+  endtask
+
+  // Without a loan a lend fills the token to H only; a return of borrowed budget goes up to 8191.
+  task automatic test_lend_room();
+    begin_test("lend up to H");
+    join_ring(5);
+    measure(1000, 1, 0);
+
+    // Return and lend with B = 0: x = min(250, 8000, 8000, 7941 - 7800)
+    visit(5, 7800, 0, 7941, 0, EV_LEND, 1, 0, 141, 0);
+
+    // Keep at H has neither room nor anything above H.
+    visit(5, 7941, 0, 7941, 0, EV_LEND, 0, 0, 141, 0);
+
+    // Keep below H: x = min(250, 7859, 7859, 7941 - 7850)
+    visit(5, 7850, 0, 7941, 0, EV_LEND, 1, 0, 232, 0);
+
+    // A larger step lowers H: D = 1000, H = 7191, x = min(1000, 7768, 7768, 7191 - 7000)
+    cfg.pool_step = 13'd1000;
+    visit(5, 7000, 0, 7191, 0, EV_LEND, 1, 0, 423, 0);
+    end_test();
+
+    begin_test("return up to 8191");
+    join_ring(5);
+    measure(10000, 1, 1);
+    visit(5, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    measure(1000, 1, 0);
+
+    // B > 0, so U = 8191: x = min(250, 8250, 8250, 8191 - 8000)
+    visit(5, 8000, 0, 8191, 0, EV_LEND, 1, 59, 0, 0);
+
+    // x = min(250, 8059, 8059, 291) returns the last 59 and lends 191, above H.
+    visit(5, 7900, 0, 8150, 0, EV_LEND, 1, 0, 191, 0);
+
+    // The next visit, Keep, takes back above H: w = min(250, 191, 209).
+    visit(5, 8150, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+
+    // With Lt = 0 and B = 0, Return and lend has no room above H: x = 7941 - 7959 < 0.
+    visit(5, 7959, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+    end_test();
+  endtask
+
+  // An expiry drops B and reports it, and an instance without a loan raises none.
+  task automatic test_expiry_loan();
+    int t;
+    begin_test("lease expiry with and without a loan");
+    join_ring(9);
+    t = cyc - 3;  // the second token was taken in t, so Q = 64 in t + 65
+    repeat (100) begin
+      #1;
+      checks++;
+      if (pool_if.events.expiry !== 1'b0) fail("lease expiry raised without a loan");
+      tick();
+    end
+    check_loan(0, 0, 0);
+
+    measure(10000, 1, 1);
+    t = cyc;
+    visit(9, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    tick(61);
+    expect_event(cyc + 1, EV_EXPIRY, 250);  // t + 65
+    tick();
+    #1;
+    checks++;
+    if (pool_if.events.expiry !== 1'b0) fail("lease expiry out in its own cycle");
+    tick();
+    #1;
+    checks++;
+    if (pool_if.events.expiry !== 1'b1 || int'(pool_if.events.expiry_borrowed) != 250) begin
+      fail($sformatf(
+           "lease expiry %0b with %0d out in t + 66, expected 1 with 250",
+           pool_if.events.expiry,
+           pool_if.events.expiry_borrowed
+           ));
+    end
+    check_loan(0, 0, 0);
+    if (cyc != t + 66) fail("expiry test lost its cycle count");
+    end_test();
+  endtask
+
+  // Nothing driven into the unit reaches its records, its loop outputs or its ring output
+  // within the cycle, and an arrival shows on the event record in the cycle after.
+  typedef logic [$bits(pool_event_t)+$bits(pool_state_t)+MW_W+3+FLIT_W-1:0] outputs_t;
+
+  function automatic outputs_t outputs();
+    return {
+      pool_if.events,
+      pool_if.state,
+      pool_if.limit,
+      pool_if.in_use,
+      pool_if.rejoin,
+      ring_valid_o,
+      ring_data_o
+    };
+  endfunction
+
+  task automatic test_boundary();
+    outputs_t snapshot;
+    begin_test("registered boundary");
+    join_ring(2);
+    #1;
+    snapshot = outputs();
+    send_visit(token(2, 300, 0), token(2, 300, 0));
+    cfg.pwr_limit  = 16'd12000;
+    cfg.pool_lease = 20'd1;
+    measure(100, 1, 1);
+    check_limit(12000, 10000);
+    checks++;
+    if (outputs() !== snapshot) fail("an input of the cycle reached an output");
+    if (pool_if.events.token !== 1'b0) fail("token event out in the arrival cycle");
+    measure(0, 0, 0);
+    cfg.pool_lease = 20'd64;
+    tick();
+    checks++;
+    if (pool_if.events.token !== 1'b1) fail("token event not out in the cycle after the arrival");
+    if (int'(pool_if.state.limit) != 12000) fail("state record not one cycle late");
+    end_test();
+  endtask
+
   // SWEEP
   // Random tokens, measurements and registers against a model written from the visit table.
   // The lease is long and tokens come often, so no lease runs out.
@@ -1039,27 +1224,28 @@ module tb_pool;
   endtask
 
   task automatic test_sweep();
-    loan_t               s;
-    loan_t               pending_s;
-    int                  pending_at;
-    int                  taken_at;
-    int                  free;
-    int                  recall;
-    int                  epoch;
-    int                  last_token;
-    bit                  lend;
-    bit                  borrow;
-    bit                  recalled;
-    bit                  drain;
-    int                  e;
-    int                  e_before;
-    int                  visits;
-    int                  lends;
-    int                  borrows;
-    int                  recalls;
-    int                  drains;
-    token_t              taken;
-    logic   [FLIT_W-1:0] flit;
+    loan_t                 s;
+    loan_t                 pending_s;
+    int                    pending_at;
+    int                    taken_at;
+    int                    free;
+    int                    recall;
+    int                    epoch;
+    int                    last_token;
+    bit                    lend;
+    bit                    borrow;
+    bit                    recalled;
+    bit                    drain;
+    int                    e;
+    int                    e_before;
+    int                    visits;
+    int                    lends;
+    int                    borrows;
+    int                    recalls;
+    int                    drains;
+    token_t                taken;
+    logic     [FLIT_W-1:0] flit;
+    outputs_t              snapshot;
 
     begin_test("visit sweep");
     cfg.pool_lease = 20'd100000;
@@ -1085,6 +1271,8 @@ module tb_pool;
     e_before         = int'(cfg.pwr_limit);
 
     repeat (SWEEP_CYCLES) begin
+      snapshot = outputs();
+
       // Results of the visit, written at the end of its second cycle
       if (pending_at == cyc) s = pending_s;
 
@@ -1145,6 +1333,8 @@ module tb_pool;
       e = int'(cfg.pwr_limit) + s.borrowed - s.lent;
       check_loan(s.borrowed, s.lent, min2(s.claim, TOP));
       check_limit(e, (e_before < 0) ? 0 : min2(e_before, 65535));
+      checks++;
+      if (outputs() !== snapshot) fail("an input of the cycle reached an output");
       e_before = e;
       tick();
     end
@@ -1188,6 +1378,11 @@ module tb_pool;
     test_master();
     test_lease();
     test_limit();
+    test_dead_band();
+    test_keep_take();
+    test_lend_room();
+    test_expiry_loan();
+    test_boundary();
     test_reset_visit();
     test_sweep();
 
