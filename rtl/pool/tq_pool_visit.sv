@@ -399,7 +399,7 @@ module tq_pool_visit
 
     borrowed_next = borrowed_q;
     lent_next     = lent_q;
-    claim_next    = claim_q;
+    claim_next    = '0;  // only a lender's moves keep a claim
     free_sum      = {1'b0, free_q};
     recall_sum    = {1'b0, recall_q};
     case (move_q)
