@@ -26,8 +26,4 @@ test_top_pwr_cap: $(addprefix test_top_,$(PWR_CAP_NAMES))
 
 $(PWR_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
 	@mkdir -p $(TOP_LOGS) $(TOP_DIR)/cov
-	@fail=0; for s in $(TOP_SEEDS_$*); do \
-	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
-	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
-	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; exit $$fail
+	@$(call top_runs,$*,$(TOP_SEEDS_$*))

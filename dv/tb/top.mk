@@ -47,6 +47,13 @@ top_sim: $(TOP_SIM)
 top_build = $(VERILATOR) $(VL_SIM_FLAGS) $(2) --top-module tb_top -Mdir $(1) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr $(TOP_TB_SRCS)
 
+# $(call top_runs,test,seeds) runs the test once per seed; a mutant run stops at the first failure
+top_runs = fail=0; for s in $(2); do \
+	  run="$(TOP_SIM) +test=$(1) +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
+	       +verilator+coverage+file+$(TOP_DIR)/cov/$(1)_$$s.dat"; \
+	  scripts/run_test.sh $(TOP_LOGS) top_$(1)_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
+	done; exit $$fail
+
 $(TOP_SIM): VL_GROUPS := 2
 $(TOP_SIM): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
@@ -59,11 +66,7 @@ $(TOP_DIR)/cases.txt: $(TOP_CASES)
 # One run per seed, named top_<test>_<seed>
 $(TOP_TARGETS): test_top_%: $(TOP_SIM) $(TOP_DIR)/cases.txt
 	@mkdir -p $(TOP_LOGS) $(TOP_DIR)/cov
-	@fail=0; for s in $(TOP_SEEDS_$*); do \
-	  run="$(TOP_SIM) +test=$* +seed=$$s +verilator+seed+$$s $(TOP_RUN_ARGS) \
-	       +verilator+coverage+file+$(TOP_DIR)/cov/$*_$$s.dat"; \
-	  scripts/run_test.sh $(TOP_LOGS) top_$*_$$s $$run || { fail=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; exit $$fail
+	@$(call top_runs,$*,$(TOP_SEEDS_$*))
 
 # COMMANDS DELAYED WITH NO LIMIT BINDING
 # ref.mk, pwr.mk, stats.mk and therm.mk add their tests to TOP_TESTS after this file is read, so
