@@ -90,6 +90,11 @@ def replace_first(code, pattern, new, region=None):
     return code[:match.start()] + replacement + code[match.end():]
 
 
+# Exchanges the first token of the pattern in the search region for its partner in swap
+def swap_first(code, pattern, swap):
+    return replace_first(code, pattern, lambda match: swap[match.group()], search_region(code))
+
+
 # MUTATION OPERATORS
 def invert_condition(code):
     span = condition(code)
@@ -100,19 +105,17 @@ def invert_condition(code):
 
 def swap_and_or(code):
     swap = {"&&": "||", "||": "&&"}
-    return replace_first(code, r"&&|\|\|", lambda match: swap[match.group()], search_region(code))
+    return swap_first(code, r"&&|\|\|", swap)
 
 
 def equal_not_equal(code):
     swap = {"==": "!=", "!=": "=="}
-    return replace_first(code, r"(?<![=!<>])(==|!=)(?!=)", lambda match: swap[match.group()],
-                         search_region(code))
+    return swap_first(code, r"(?<![=!<>])(==|!=)(?!=)", swap)
 
 
 def relational(code):
     swap = {"<": "<=", ">": ">=", "<=": "<", ">=": ">"}
-    return replace_first(code, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", lambda match: swap[match.group()],
-                         search_region(code))
+    return swap_first(code, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", swap)
 
 
 def drop_or_term(code):
@@ -147,7 +150,7 @@ def flip_bit(code):
     parts = assignment(code)
     if condition(code) is None and not (parts and parts[1].strip() in swap):
         return None
-    return replace_first(code, r"1'b[01]\b", lambda match: swap[match.group()], search_region(code))
+    return swap_first(code, r"1'b[01]\b", swap)
 
 
 def drop_not(code):
@@ -156,8 +159,7 @@ def drop_not(code):
 
 def plus_minus(code):
     swap = {"+": "-", "-": "+"}
-    return replace_first(code, r"(?<=[\w)\]] )[+-](?= [\w(']|\s*\d)", lambda match: swap[match.group()],
-                         search_region(code))
+    return swap_first(code, r"(?<=[\w)\]] )[+-](?= [\w(']|\s*\d)", swap)
 
 
 def off_by_one(code):
@@ -176,19 +178,17 @@ def off_by_one(code):
 
 def swap_index(code):
     swap = {"[0]": "[1]", "[1]": "[0]"}
-    return replace_first(code, r"\[[01]\]", lambda match: swap[match.group()], search_region(code))
+    return swap_first(code, r"\[[01]\]", swap)
 
 
 def swap_shift(code):
     swap = {"<<": ">>", ">>": "<<"}
-    return replace_first(code, r"(?<![<>])(<<|>>)(?![<>=])", lambda match: swap[match.group()],
-                         search_region(code))
+    return swap_first(code, r"(?<![<>])(<<|>>)(?![<>=])", swap)
 
 
 def swap_bitwise(code):
     swap = {"&": "|", "|": "&"}
-    return replace_first(code, r"(?<=[\w)\]] )(?<![&|])[&|](?![&|=])(?= )", lambda match: swap[match.group()],
-                         search_region(code))
+    return swap_first(code, r"(?<=[\w)\]] )(?<![&|])[&|](?![&|=])(?= )", swap)
 
 
 # A register holds its value, which suits any type. A combinational result is tied to zero, except
