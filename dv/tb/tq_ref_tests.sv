@@ -296,6 +296,16 @@ package tq_ref_test_pkg;
       env.wait_cycles(LATENCY + 1);
     endtask
 
+    // Read and write caps alike on both subchannels
+    static function void col_caps(tq_active_cfg c, int rate, int depth);
+      foreach (c.rd_rate[s]) begin
+        c.rd_rate[s] = rate;
+        c.rd_depth[s] = depth;
+        c.wr_rate[s] = rate;
+        c.wr_depth[s] = depth;
+      end
+    endfunction
+
     // Shadow writes, then a commit found by the environment through COMMIT_DONE
     task commit_cfg(tq_active_cfg next);
       reg_write(REG_INT_ENABLE, 32'h1 << INT_COMMIT_DONE);
@@ -383,12 +393,7 @@ package tq_ref_test_pkg;
         1: begin
           label = "bandwidth_cap";
           c.mode = 1 << MODE_BWCAP;
-          foreach (c.rd_rate[s]) begin
-            c.rd_rate[s] = 8;
-            c.rd_depth[s] = 2;
-            c.wr_rate[s] = 8;
-            c.wr_depth[s] = 2;
-          end
+          col_caps(c, 8, 2);
         end
         default: begin
           label = "emergency";
@@ -435,12 +440,7 @@ package tq_ref_test_pkg;
       c = reset_cfg();
       c.mode = 1 << MODE_BWCAP;
       c.pullin_timeout = seed % 2 ? 64 : 256;
-      foreach (c.rd_rate[s]) begin
-        c.rd_rate[s] = 16;
-        c.rd_depth[s] = 2;
-        c.wr_rate[s] = 16;
-        c.wr_depth[s] = 2;
-      end
+      col_caps(c, 16, 2);
       stop_traffic();
       write_limits(c);
       commit_cfg(c);
@@ -491,12 +491,7 @@ package tq_ref_test_pkg;
       c = reset_cfg();
       c.mode = 1 << MODE_BWCAP;
       c.pullin_timeout = 1;
-      foreach (c.rd_rate[s]) begin
-        c.rd_rate[s] = 4;
-        c.rd_depth[s] = 2;
-        c.wr_rate[s] = 4;
-        c.wr_depth[s] = 2;
-      end
+      col_caps(c, 4, 2);
       stop_traffic();
       write_limits(c);
       commit_cfg(c);
@@ -809,23 +804,9 @@ package tq_ref_test_pkg;
           for (int r = 0; r < NUM_RANKS; r++) if (mon.m.debt[s][r] >= 1) owed_at_reset++;
         env.reset_at(start, len);
         while (env.cycle < start + len) env.wait_cycles(1);
-        check_at_release();
+        read_at_release(REG_REF_CFG0 + ACTIVE_OFFSET, 32'h0044_04E0, "active REF_CFG0");
         env.wait_cycles($urandom_range(1100, 700));
       end
-    endtask
-
-    // Called at the falling edge of the last reset cycle: the read starts in the next cycle
-    task check_at_release();
-      bit [31:0] data;
-      fork
-        reg_read(REG_REF_CFG0 + ACTIVE_OFFSET, data);
-        begin
-          env.wait_cycles(1);
-          if (avif.psel !== 1'b1 || env.release_cycle != env.cycle - 1)
-            fail("the APB access did not start in the first cycle after reset");
-        end
-      join
-      if (data !== 32'h0044_04E0) fail($sformatf("active REF_CFG0 read right after reset returned %h", data));
     endtask
   endclass
 

@@ -115,21 +115,6 @@ package tq_stats_test_pkg;
       mon.expect_log(1, 0, 0, env.commit_cycle);
     endtask
 
-    task traffic_on();
-      foreach (env.sched[s]) begin
-        env.sched[s].enabled = 1'b1;
-        env.sched[s].traffic_on = 1'b1;
-        env.sched[s].park = 1'b0;
-      end
-      env.last_accept = env.cycle;
-    endtask
-
-    task traffic_off();
-      foreach (env.sched[s]) env.sched[s].traffic_on = 1'b0;
-      while (!env.stop && (env.pending() || env.in_flight() > 0)) env.wait_cycles(1);
-      env.wait_cycles(LATENCY + 4);
-    endtask
-
     // STATISTICS ACCESS
     // Every access to the block must have three wait states
     task stats_access(bit is_write, bit [11:0] addr, inout bit [31:0] data, output longint first,
@@ -565,12 +550,12 @@ package tq_stats_test_pkg;
       int hit = 0;
       start();
       throttle_setup(16 * $urandom_range(6, 3));
-      traffic_on();
+      env.start_traffic();
       repeat (150) begin
         env.wait_cycles($urandom_range(60, 10));
         check_counter($urandom_range(tq_stats_monitor::C_PT - 1), seen);
       end
-      traffic_off();
+      env.drain_traffic(4);
       check_all_counters();
       print_counters();
       for (int i = tq_stats_monitor::C_WITHHELD; i < tq_stats_monitor::C_PT; i++) hit += mon.total[i] != 0;
@@ -606,7 +591,7 @@ package tq_stats_test_pkg;
       longint a;
       start();
       throttle_setup(64);
-      traffic_on();
+      env.start_traffic();
       env.wait_cycles(200);
       repeat (300) begin
         int i = targets[$urandom_range(2)];
@@ -636,7 +621,7 @@ package tq_stats_test_pkg;
       stats_write(12'h814, 32'hFFFF_FFFF, a, 4'hF, 3'b001, 1'b1);
       check_credit_idle();
       check_absent_ranks();
-      traffic_off();
+      env.drain_traffic(4);
       check_all_counters();
 
       $display("MEASURED %s seed=%0d reads_with_increment_in_cycle_a=%0d reads_with_increment_in_a+1=%0d writes_with_increment_in_a+1=%0d writes_with_increment_in_a=%0d",
@@ -666,9 +651,9 @@ package tq_stats_test_pkg;
       for (int i = tq_stats_monitor::C_WITHHELD; i < tq_stats_monitor::C_PT; i++)
         load_counter(i, 32'hFFFF_FFFF - $urandom_range(2));
       first_wrap = -1;
-      traffic_on();
+      env.start_traffic();
       env.wait_cycles(3000);
-      traffic_off();
+      env.drain_traffic(4);
       check_all_counters();
       for (int i = 0; i < tq_stats_monitor::NUM_COUNTERS; i++)
         if (mon.wraps[i].size() > 0) begin
@@ -870,9 +855,9 @@ package tq_stats_test_pkg;
       // commit and forced passes
       clear_log();
       throttle_setup(64);
-      traffic_on();
+      env.start_traffic();
       env.wait_cycles(400);
-      traffic_off();
+      env.drain_traffic(4);
       env.wait_cycles(20);
       read_log(entries, count, overflow);
       compare_log(entries, overflow);
@@ -960,10 +945,10 @@ package tq_stats_test_pkg;
       irq_setup(INT_STARVE);
       throttle_setup(16);
       irq_setup(INT_STARVE);
-      traffic_on();
+      env.start_traffic();
       while (mon.cause_at[INT_STARVE].size() == 0 && !env.stop) env.wait_cycles(1);
       irq_check(INT_STARVE, "STARVE");
-      traffic_off();
+      env.drain_traffic(4);
 
       irq_setup(INT_COUNTER_WRAP);
       load_counter(tq_stats_monitor::C_EMERGENCY, 32'hFFFF_FFFF);
@@ -1009,7 +994,7 @@ package tq_stats_test_pkg;
         int len = $urandom_range(10, 1);
         longint start_cycle;
         throttle_setup(64);
-        traffic_on();
+        env.start_traffic();
         env.wait_cycles($urandom_range(2000, 800));
         for (int i = 0; i < tq_stats_monitor::C_FALLBACK; i++) nonzero += mon.value_at(i, now() - 2) != 0;
 
@@ -1024,7 +1009,7 @@ package tq_stats_test_pkg;
         regs.reset();
         after_reset();
         check_all_counters();
-        traffic_off();
+        env.drain_traffic(4);
         check_all_counters();
       end
       $display("MEASURED %s seed=%0d counters_nonzero_before_reset=%0d", name, seed, nonzero);

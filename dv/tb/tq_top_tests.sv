@@ -75,6 +75,20 @@ package tq_top_test_pkg;
       if (slverr) fail($sformatf("read of 0x%03h got PSLVERR", addr));
     endtask
 
+    // Called at the falling edge of the last reset cycle: the read starts in the next cycle
+    task read_at_release(bit [11:0] addr, bit [31:0] expected, string label);
+      bit [31:0] data;
+      fork
+        reg_read(addr, data);
+        begin
+          env.wait_cycles(1);
+          if (avif.psel !== 1'b1 || env.release_cycle != env.cycle - 1)
+            fail("the APB access did not start in the first cycle after reset");
+        end
+      join
+      if (data !== expected) fail($sformatf("%s read right after reset returned %h", label, data));
+    endtask
+
     // Commit the shadow set. The commit cycle is found from the ports: with only COMMIT_DONE
     // enabled, irq_o rises in the cycle after it. The model takes the sanitized set from there.
     task reg_commit();
@@ -549,23 +563,9 @@ package tq_top_test_pkg;
         longint start = env.cycle + 1;
         env.reset_at(start, len);
         while (env.cycle < start + len) env.wait_cycles(1);
-        check_apb_at_release();
+        read_at_release(REG_ID, ID_VALUE, "ID");
         env.wait_cycles($urandom_range(900, 300));
       end
-    endtask
-
-    // Called at the falling edge of the last reset cycle: the read starts in the next cycle
-    task check_apb_at_release();
-      bit [31:0] id;
-      fork
-        reg_read(REG_ID, id);
-        begin
-          env.wait_cycles(1);
-          if (avif.psel !== 1'b1 || env.release_cycle != env.cycle - 1)
-            fail("the APB access did not start in the first cycle after reset");
-        end
-      join
-      if (id !== ID_VALUE) fail($sformatf("ID read right after reset returned %h", id));
     endtask
   endclass
 
@@ -742,21 +742,6 @@ package tq_top_test_pkg;
       env.starve_bound = starve;
     endtask
 
-    task traffic_start();
-      foreach (env.sched[s]) begin
-        env.sched[s].enabled = 1'b1;
-        env.sched[s].traffic_on = 1'b1;
-        env.sched[s].park = 1'b0;
-      end
-      env.last_accept = env.cycle;
-    endtask
-
-    task traffic_stop();
-      foreach (env.sched[s]) env.sched[s].traffic_on = 1'b0;
-      while (!env.stop && (env.pending() || env.in_flight() > 0)) env.wait_cycles(1);
-      env.wait_cycles(LATENCY + 2);
-    endtask
-
     task run_for(longint cycles);
       longint stop_at = env.cycle + cycles;
       while (env.cycle < stop_at && !env.stop) env.wait_cycles(1);
@@ -829,7 +814,7 @@ package tq_top_test_pkg;
       reg_write(REG_MODE, 1 << MODE_BUDGET);
       reg_commit();
       c = ceiling_c();
-      traffic_start();
+      env.start_traffic();
       for (int level = 0; level < 3; level++) begin
         int rank_lim[NUM_SUBCH][NUM_RANKS];
         int subch_lim[NUM_SUBCH];
@@ -852,7 +837,7 @@ package tq_top_test_pkg;
         last = bucket_now() - 1;
         measure(level, rank_lim, subch_lim, chan_lim, share, first, last);
       end
-      traffic_stop();
+      env.drain_traffic();
       check_activity();
       if (forced(0) != 0) fail($sformatf("%0d activates were forced with the guard set to its longest bound", forced(0)));
     endtask
@@ -909,12 +894,12 @@ package tq_top_test_pkg;
       chan = 8 * share + $urandom_range(8);
       set_all_limits(c, 2 * c, chan, share);
       reg_write(REG_MODE, 1 << MODE_BUDGET);
-      traffic_start();
+      env.start_traffic();
       reg_commit();
       first = bucket_now() + NUM_BUCKETS + 1;
       run_for(12000);
       last = bucket_now() - 1;
-      traffic_stop();
+      env.drain_traffic();
       begin
         int total = max_window(-1, -1, first, last);
         $display("MEASURED %s seed=%0d chan_limit=%0d min_share=%0d chan_max_per_window=%0d", name, seed, chan,
@@ -959,9 +944,9 @@ package tq_top_test_pkg;
       light.rank_mask = 1 << $urandom_range(NUM_RANKS - 1);
       env.sched[1].cfg = light;
       env.model.budget.clear_counts();
-      traffic_start();
+      env.start_traffic();
       run_for(15000);
-      traffic_stop();
+      env.drain_traffic();
       $display("MEASURED %s seed=%0d uneven_splits_by_flag sub0=%0d sub1=%0d by_older_flag=%0d activates sub0=%0d sub1=%0d",
                name, seed, env.model.budget.flag_splits[0], env.model.budget.flag_splits[1],
                env.model.budget.older_splits, env.dram.count[0][CLS_ACT], env.dram.count[1][CLS_ACT]);
@@ -987,7 +972,7 @@ package tq_top_test_pkg;
       set_all_limits(24, 2 * c, 4 * c, 1);
       reg_write(REG_MODE, 1 << MODE_BUDGET);
       reg_commit();
-      traffic_start();
+      env.start_traffic();
       run_for(3000 + $urandom_range(200));
       idx = 4 * s + r;
       reg_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
@@ -996,7 +981,7 @@ package tq_top_test_pkg;
       commit = env.commit_cycle;
       run_for(16 * window_len() / 4 + 2000);
       last = bucket_now() - 1;
-      traffic_stop();
+      env.drain_traffic();
 
       reg_read(REG_RANK_ACT_LIMIT0 + ACTIVE_OFFSET + 12'(4 * idx), flags);
       if (flags !== 32'h1) fail($sformatf("active RANK_ACT_LIMIT%0d reads %0d, expected 1", idx, flags));
@@ -1047,7 +1032,7 @@ package tq_top_test_pkg;
     virtual task body();
       base_setup();
       reg_write(REG_MODE, 1 << MODE_BWCAP);
-      traffic_start();
+      env.start_traffic();
       run_for(200);
       for (int k = 0; k < 2; k++) begin
         int rate[NUM_SUBCH], depth[NUM_SUBCH];
@@ -1066,7 +1051,7 @@ package tq_top_test_pkg;
         stop = env.cycle - 2;
         for (int s = 0; s < NUM_SUBCH; s++) measure(s, k, rate[s], depth[s], start, stop);
       end
-      traffic_stop();
+      env.drain_traffic();
       if (!full_burst) fail("no read or write burst reached its credit depth");
       check_activity();
     endtask
@@ -1129,11 +1114,11 @@ package tq_top_test_pkg;
 
       reg_write(REG_MODE, mode_of(order[0]));
       reg_commit();
-      traffic_start();
+      env.start_traffic();
       run_for(phase_cycles);
       foreach (first_seen[i]) first_seen[i] = 1'b0;
       for (int i = 1; i < order.size() && !env.stop; i++) change(order[i-1], order[i]);
-      traffic_stop();
+      env.drain_traffic();
       check_activity();
     endtask
 
@@ -1235,7 +1220,7 @@ package tq_top_test_pkg;
       reg_commit();
       if (active(REG_STARVE_BOUND, 0, 16) != bound)
         fail($sformatf("active STARVE_BOUND reads %0d, programmed %0d", active(REG_STARVE_BOUND, 0, 16), bound));
-      traffic_start();
+      env.start_traffic();
       for (int phase = 0; phase < 5 && !env.stop; phase++) begin
         longint forced_before[3], over_before = env.over_bound;
         foreach (forced_before[k]) begin
@@ -1270,7 +1255,7 @@ package tq_top_test_pkg;
         if (env.over_bound != over_before)
           fail($sformatf("%0d commands throttled past the bound under the %s throttle", env.over_bound - over_before, names[phase]));
       end
-      traffic_stop();
+      env.drain_traffic();
       check_activity();
       $display("MEASURED %s seed=%0d credit_leave_outs=%0d credit_errors=%0d pass_errors=%0d share_checked=%0d share_errors=%0d",
                name, seed, env.model.credit_left_total(), env.model.credit_errors, env.model.pass_errors,
@@ -1305,9 +1290,9 @@ package tq_top_test_pkg;
       reg_write(REG_THERM_CFG, {13'h0, 3'd0, 16'h0020});
       reg_write(REG_MODE, 4'hF);
       reg_commit();
-      traffic_start();
+      env.start_traffic();
       run_for(8000);
-      traffic_stop();
+      env.drain_traffic();
       thr = throttled(0) + throttled(1) + throttled(2) + forced(0) + forced(1) + forced(2);
       $display("MEASURED %s seed=%0d mode=F delayed=%0d throttled_by_model=%0d passes=%0d", name, seed,
                env.sb.delayed, thr, env.e2e.accepted);
@@ -1391,10 +1376,10 @@ package tq_top_test_pkg;
       env.model.clear_columns();
       first = bucket_now() + NUM_BUCKETS + 1;
       start = env.cycle;
-      traffic_start();
+      env.start_traffic();
       run_for(10000);
       stop = env.cycle - 2;
-      traffic_stop();
+      env.drain_traffic();
       foreach (leave[k]) begin
         leave[k] = throttled(k) - leave[k];
         forced_n[k] = forced(k) - forced_n[k];

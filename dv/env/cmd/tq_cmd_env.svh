@@ -362,16 +362,25 @@ class tq_cmd_env;
   // closed and every rank is left active, ready for a directed case
   task run_traffic(longint cycles, bit park = 0);
     longint stop_at = cycle + cycles;
+    start_traffic(park);
+    while (cycle < stop_at && !stop) wait_cycles(1);
+    drain_traffic();
+  endtask
+
+  task start_traffic(bit park = 0);
     foreach (sched[s]) begin
       sched[s].enabled = 1'b1;
       sched[s].traffic_on = 1'b1;
       sched[s].park = park;
     end
     last_accept = cycle;
-    while (cycle < stop_at && !stop) wait_cycles(1);
+  endtask
+
+  // Traffic off and drained, then settle cycles
+  task drain_traffic(int settle = 2);
     foreach (sched[s]) sched[s].traffic_on = 1'b0;
     while (!stop && (pending() || in_flight() > 0)) wait_cycles(1);
-    wait_cycles(LATENCY + 2);
+    wait_cycles(LATENCY + settle);
   endtask
 
   // One case file, after a reset of the block unless with_reset is 0. A case that breaks the
