@@ -2800,8 +2800,8 @@ has room for a step handed back by a borrower, unless the hand-backs themselves 
      - ``y = min(D, F - R, X - B)`` when positive: ``B += y``, ``F -= y``. Counts as a borrow.
    * - Keep
      - ``Lt > 0``, not wanting, not short
-     - The claim is dropped: ``R -= min(C, R)``, ``C = 0``. Then, when ``F > max(H, R)``, the
-       instance takes back ``w = min(D, Lt, F - max(H, R))``: ``Lt -= w``, ``F -= w``. Otherwise,
+     - The claim is dropped: ``R -= min(C, R)``, ``C = 0``. Then, with ``R`` as the drop left it,
+       when ``F > max(H, R)`` the instance takes back ``w = min(D, Lt, F - max(H, R))``: ``Lt -= w``, ``F -= w``. Otherwise,
        with a surplus, it lends ``x = min(D, S, E - G, H - F)`` when positive: ``Lt += x``, ``F +=
        x``, which counts as a lend.
    * - Recall
@@ -2848,7 +2848,8 @@ commit in cycle ``c`` the new POOL_CTRL value is active from ``c+1``, and ``Q`` 
 every other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.ENABLE is set again, so
 that its lease still runs from its last token, as its lender's restore does. An instance that
 becomes the active master drops what it borrowed in the same cycle (``B = 0``, no lease expiry is
-raised), because its lease starts again with ``Q``. A token that comes back after exactly
+raised), because its lease starts again with ``Q``. When its lease runs out in that same cycle, the
+expiry is raised with the ``B`` it drops. A token that comes back after exactly
 POOL_ROUND cycles finds ``Q = POOL_ROUND - 1``, so a lease of POOL_ROUND does not end on a ring that
 keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
