@@ -2772,7 +2772,9 @@ of the moves below, chosen in this order from the state at its start. A case who
 holds makes no move when its amount is 0, and the visit ends there. ``D`` is POOL_STEP, ``G``
 POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments. ``H = 8191 - D``
 is the level up to which an instance lends its own budget into the token, so that a token always
-has room for a step handed back by a borrower, unless the hand-backs themselves filled it.
+has room for a step handed back by a borrower, unless the hand-backs themselves filled it. With
+POOL_STEP above 8190 ``H`` is 0 and only borrowed budget goes back into the token. With POOL_MARGIN
+0 there is no dead band (see `Measurement`_).
 
 .. list-table::
    :header-rows: 1
@@ -2792,9 +2794,10 @@ has room for a step handed back by a borrower, unless the hand-backs themselves 
      - Hand back ``p = min(D, B, R - F)``: ``B -= p``, ``F += p``.
    * - Return and lend
      - ``Lt = 0``, surplus
-     - ``x = min(D, S, E - G, U - F)`` when positive, with ``U = 8191`` when ``B > 0`` and ``U =
-       H`` when ``B = 0``: ``F += x``, ``B`` falls by ``min(x, B)`` and ``Lt`` rises by the rest.
-       Counts as a lend.
+     - ``x = min(D, S, E - G, U - F)`` when positive, with ``U = min(8191, max(H, F + B))``:
+       ``F += x``, ``B`` falls by ``min(x, B)`` and ``Lt`` rises by the rest. Counts as a lend.
+       The whole of ``B`` can be returned up to 8191, and the instance's own budget only up to
+       ``H``.
    * - Borrow
      - ``Lt = 0``, wants, ``R <= F``
      - ``y = min(D, F - R, X - B)`` when positive: ``B += y``, ``F -= y``. Counts as a borrow.
