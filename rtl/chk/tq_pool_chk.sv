@@ -296,6 +296,8 @@ module tq_pool_chk
   logic                     visit_wants;
   logic                     visit_surplus;
   logic                     visit_short;
+  logic signed [WIDE_W-1:0] visit_surplus_mw;  // S
+  logic signed [WIDE_W-1:0] visit_above_floor;  // E - G
   logic        [WIDE_W-1:0] visit_step;
   logic        [WIDE_W-1:0] high;  // H = 8191 - D
   logic        [WIDE_W-1:0] free_in;
@@ -303,6 +305,10 @@ module tq_pool_chk
   logic        [WIDE_W-1:0] recall_kept;  // R - min(C, R)
   logic        [WIDE_W-1:0] keep_level;  // max(H, R - min(C, R))
   logic        [WIDE_W-1:0] take_back;  // min(D, Lt, F - keep_level)
+  logic        [WIDE_W-1:0] return_top;  // U = min(8191, max(H, F + B))
+  logic signed [WIDE_W-1:0] return_cap;  // min(D, S, E - G, U - F)
+  logic        [WIDE_W-1:0] returned;  // x when positive, else 0
+  logic        [WIDE_W-1:0] returned_loan;  // min(x, B)
 
   assign limit_now     = $signed(WIDE_W'(cfg.pwr_limit) + WIDE_W'(borrowed) - WIDE_W'(lent));
   assign want_level    = $signed(WIDE_W'(meas_mw) + WIDE_W'(cfg.pool_margin));
@@ -310,17 +316,21 @@ module tq_pool_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      visit_enable  <= 1'b0;
-      visit_wants   <= 1'b0;
-      visit_surplus <= 1'b0;
-      visit_short   <= 1'b0;
-      visit_step    <= '0;
+      visit_enable      <= 1'b0;
+      visit_wants       <= 1'b0;
+      visit_surplus     <= 1'b0;
+      visit_short       <= 1'b0;
+      visit_surplus_mw  <= '0;
+      visit_above_floor <= '0;
+      visit_step        <= '0;
     end else if (visit_start) begin
-      visit_enable  <= cfg.pool_enable;
-      visit_wants   <= meas_valid && meas_bound && want_level >= limit_now;
-      visit_surplus <= meas_valid && surplus_level < limit_now;
-      visit_short   <= limit_now < $signed(WIDE_W'(cfg.pool_floor));
-      visit_step    <= WIDE_W'(cfg.pool_step);
+      visit_enable      <= cfg.pool_enable;
+      visit_wants       <= meas_valid && meas_bound && want_level >= limit_now;
+      visit_surplus     <= meas_valid && surplus_level < limit_now;
+      visit_short       <= limit_now < $signed(WIDE_W'(cfg.pool_floor));
+      visit_surplus_mw  <= limit_now - surplus_level;
+      visit_above_floor <= limit_now - $signed(WIDE_W'(cfg.pool_floor));
+      visit_step        <= WIDE_W'(cfg.pool_step);
     end
   end
 
@@ -333,6 +343,16 @@ module tq_pool_chk
     take_back   = (free_in > keep_level) ? free_in - keep_level : '0;
     if (take_back > visit_step) take_back = visit_step;
     if (take_back > WIDE_W'(lent)) take_back = WIDE_W'(lent);
+
+    return_top = free_in + WIDE_W'(borrowed);
+    if (return_top < high) return_top = high;
+    if (return_top > WIDE_W'(POOL_MAX)) return_top = WIDE_W'(POOL_MAX);
+    return_cap = $signed(return_top - free_in);
+    if ($signed(visit_step) < return_cap) return_cap = $signed(visit_step);
+    if (visit_surplus_mw < return_cap) return_cap = visit_surplus_mw;
+    if (visit_above_floor < return_cap) return_cap = visit_above_floor;
+    returned      = (return_cap > 0) ? $unsigned(return_cap) : '0;
+    returned_loan = (returned < WIDE_W'(borrowed)) ? returned : WIDE_W'(borrowed);
   end
 
   // Between a want and a surplus an instance without lent budget moves nothing, unless it pays a
@@ -363,13 +383,29 @@ module tq_pool_chk
            free_sum, recall_in, recall_sum);
   end
 
-  // A lend without a loan fills the token up to H only.
-  a_lend_room :
+  // Return and lend moves exactly x, of which B goes first.
+  a_return_lend :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (visit_write && events.lend && borrowed == '0) |-> WIDE_W'(free_sum) <= high)
+    (visit_write && visit_enable && lent == '0 && visit_surplus &&
+      !(borrowed != '0 && recall_in > free_in)) |->
+      (WIDE_W'(free_sum) == free_in + returned &&
+        WIDE_W'(borrowed_next) == WIDE_W'(borrowed) - returned_loan &&
+        WIDE_W'(lent_next) == returned - returned_loan && WIDE_W'(recall_sum) == recall_in &&
+        claim_next == '0 && events.lend == (returned != '0)))
   else begin
     failures++;
-    $error("lend without a loan filled the token to %0d, above %0d", free_sum, high);
+    $error("Return and lend moved F %0d to %0d and B %0d to %0d, Lt to %0d, expected x = %0d",
+           free_in, free_sum, borrowed, borrowed_next, lent_next, returned);
+  end
+
+  // Every lend of the instance's own budget, with or without a loan, fills the token up to H only.
+  a_lend_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (visit_write && lent_next > lent) |-> (events.lend && WIDE_W'(free_sum) <= high))
+  else begin
+    failures++;
+    $error("lend of %0d own budget filled the token to %0d, above %0d", lent_next - lent, free_sum,
+           high);
   end
 
   // LOAN STATE

@@ -87,6 +87,8 @@ module tq_pool_visit
   logic signed [SUM_W-1:0] surplus_sum;  // S
   logic signed [SUM_W-1:0] room;  // H - F
   logic signed [SUM_W-1:0] over_room;  // F - H
+  logic signed [SUM_W-1:0] room_less_borrowed;  // H - F - B
+  logic signed [SUM_W-1:0] return_over_top;  // F + B - 8191
   logic signed [SUM_W-1:0] free_over_recall;  // F - R + C
   logic signed [SUM_W-1:0] above_floor;  // E - G
   // A short target G - E lies below Lt, so only its low bits are read.
@@ -119,6 +121,8 @@ module tq_pool_visit
     surplus_sum             = p + b - l - (mg <<< 1) - m;
     room                    = TOP - d - f;
     over_room               = f + d - TOP;
+    room_less_borrowed      = TOP - d - f - b;
+    return_over_top         = f + b - TOP;
     free_over_recall        = f - r + c;
     above_floor             = p + b - l - g;
     below_floor             = g - p - b + l;
@@ -235,6 +239,17 @@ module tq_pool_visit
     end
   end
 
+  // ROOM FOR A RETURN
+  // U - F = min(8191 - F, max(H - F, B)), picked by the signs of two sums of the first cycle
+  // rather than by a compare of H - F with B after it.
+  logic [POOL_W-1:0] return_room;
+
+  always_comb begin
+    if (room_less_borrowed >= 0) return_room = clamp(room);
+    else if (return_over_top > 0) return_room = ~free;
+    else return_room = borrowed;
+  end
+
   // TERMS OF THE MIN
   // Every term is limited to 0..8191, which leaves the min unchanged because D is at most 8191.
   logic [POOL_W-1:0] term_a;
@@ -255,11 +270,11 @@ module tq_pool_visit
         term_a = borrowed;
         term_b = clamp(recall_less_free);
       end
-      // A lender without a loan keeps a step of room in the token for hand-backs.
+      // Borrowed budget goes back up to 8191, the instance's own only up to H.
       MOVE_LEND: begin
         term_a = clamp(surplus_sum);
         term_b = clamp(above_floor);
-        term_c = (borrowed != '0) ? ~free : clamp(room);
+        term_c = return_room;
       end
       MOVE_KEEP_LEND: begin
         term_a = surplus ? clamp(surplus_sum) : '0;

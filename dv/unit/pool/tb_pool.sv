@@ -932,7 +932,8 @@ module tb_pool;
     end_test();
   endtask
 
-  // Without a loan a lend fills the token to H only; a return of borrowed budget goes up to 8191.
+  // A lend of the instance's own budget fills the token to H only, and a return of borrowed budget
+  // goes up to 8191.
   task automatic test_lend_room();
     begin_test("lend up to H");
     join_ring(5);
@@ -958,17 +959,28 @@ module tb_pool;
     visit(5, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
     measure(1000, 1, 0);
 
-    // B > 0, so U = 8191: x = min(250, 8250, 8250, 8191 - 8000)
+    // U = min(8191, max(7941, 8250)): x = min(250, 8250, 8250, 8191 - 8000)
     visit(5, 8000, 0, 8191, 0, EV_LEND, 1, 59, 0, 0);
 
-    // x = min(250, 8059, 8059, 291) returns the last 59 and lends 191, above H.
-    visit(5, 7900, 0, 8150, 0, EV_LEND, 1, 0, 191, 0);
-
-    // The next visit, Keep, takes back above H: w = min(250, 191, 209).
-    visit(5, 8150, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+    // B = 59 > H - F = 41: U = 7959, x = min(250, 8059, 8059, 59) returns exactly B and lends
+    // nothing.
+    visit(5, 7900, 0, 7959, 0, EV_LEND, 1, 0, 0, 0);
 
     // With Lt = 0 and B = 0, Return and lend has no room above H: x = 7941 - 7959 < 0.
     visit(5, 7959, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+
+    // A loan of 100 at F = H: U = 8041, x = min(250, 8100, 8100, 100).
+    cfg.pool_max_borrow = 13'd100;
+    measure(10000, 1, 1);
+    visit(5, 1000, 0, 900, 0, EV_BORROW, 1, 100, 0, 0);
+    measure(1000, 1, 0);
+    visit(5, 7941, 0, 8041, 0, EV_LEND, 1, 0, 0, 0);
+
+    // B = 100 < H - F = 141: U = H, x = min(250, 8100, 8100, 141) returns B and lends 41 up to H.
+    measure(10000, 1, 1);
+    visit(5, 1000, 0, 900, 0, EV_BORROW, 1, 100, 0, 0);
+    measure(1000, 1, 0);
+    visit(5, 7800, 0, 7941, 0, EV_LEND, 1, 0, 41, 0);
     end_test();
   endtask
 
@@ -1066,9 +1078,15 @@ module tb_pool;
   int full_takes;  // Keep takes back above max(H, R)
   int band_visits;  // measured inside the dead band
   int room_lends;  // a lend of a step less than D, held to H
+  int loan_returns;  // x = B < D with B > H - F, held by U - F
+  int loan_lends;  // a return that also lends, held to H
 
   function automatic int min2(int a, int b);
     return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
   endfunction
 
   function automatic void take_back(inout loan_t s, inout int free, inout int recall, input int d,
@@ -1118,6 +1136,7 @@ module tb_pool;
     int h;
     int w;
     int kept;
+    int top;
     e          = int'(k.pwr_limit) + s.borrowed - s.lent;
     d          = int'(k.pool_step);
     g          = int'(k.pool_floor);
@@ -1143,8 +1162,15 @@ module tb_pool;
       s.borrowed -= p;
       free += p;
     end else if (s.lent == 0 && surplus) begin
-      x = min2(min2(d, surplus_mw), min2(e - g, ((s.borrowed > 0) ? TOP : h) - free));
+      top = min2(TOP, max2(h, free + s.borrowed));
+      x   = min2(min2(d, surplus_mw), min2(e - g, top - free));
       if (s.borrowed == 0 && x > 0 && x == h - free && x < d) room_lends++;
+      if (s.borrowed > h - free && h >= free && x == s.borrowed && x < min2(
+              d, min2(surplus_mw, e - g)
+          )) begin
+        loan_returns++;
+      end
+      if (s.borrowed > 0 && x > s.borrowed && x == h - free && x < d) loan_lends++;
       if (x > 0) begin
         free += x;
         p = min2(x, s.borrowed);
@@ -1195,6 +1221,12 @@ module tb_pool;
     endcase
   endfunction
 
+  // F below H by up to twice the loan, where a return meets both of its caps
+  function automatic int pick_free(int loan);
+    if (loan == 0 || $urandom_range(2) != 0) return pick_amount();
+    return max2(TOP - int'(cfg.pool_step) - int'($urandom_range(2 * loan + 20)), 0);
+  endfunction
+
   task automatic randomize_registers();
     int pwr;
     case ($urandom_range(
@@ -1243,6 +1275,7 @@ module tb_pool;
     int                    borrows;
     int                    recalls;
     int                    drains;
+    int                    sweep_end;
     token_t                taken;
     logic     [FLIT_W-1:0] flit;
     outputs_t              snapshot;
@@ -1264,11 +1297,14 @@ module tb_pool;
     full_takes       = 0;
     band_visits      = 0;
     room_lends       = 0;
+    loan_returns     = 0;
+    loan_lends       = 0;
     lends            = 0;
     borrows          = 0;
     recalls          = 0;
     drains           = 0;
     e_before         = int'(cfg.pwr_limit);
+    sweep_end        = cyc + SWEEP_CYCLES;
 
     repeat (SWEEP_CYCLES) begin
       snapshot = outputs();
@@ -1300,8 +1336,9 @@ module tb_pool;
       end
 
       // A flit: mostly tokens, some arriving during a visit
+      // The last cycles send none, because the model of a visit runs only inside the loop.
       drain = !cfg.pool_enable && (s.borrowed > 0 || s.lent > 0);
-      if ($urandom_range(3) == 0 || cyc - last_token > 60) begin
+      if (cyc < sweep_end - 3 && ($urandom_range(3) == 0 || cyc - last_token > 60)) begin
         if ($urandom_range(19) == 0) begin
           flit = other(
               FLIT_TYPE_W'($urandom_range(
@@ -1314,7 +1351,7 @@ module tb_pool;
           send_through(flit);
         end else begin
           if ($urandom_range(7) == 0) epoch = int'($urandom_range(15));
-          flit = token(epoch, pick_amount(), pick_amount());
+          flit = token(epoch, pick_free(s.borrowed), pick_amount());
           last_token = cyc;
           if (cyc - taken_at <= 2) begin
             send_dropped(flit);
@@ -1345,9 +1382,11 @@ module tb_pool;
         capped_claims, claims_over_take, targets_taken, short_targets);
     $display("sweep: %0d take-backs of a full token, %0d visits in the dead band, %0d lends to H",
              full_takes, band_visits, room_lends);
+    $display("sweep: %0d returns of the whole loan above H, %0d returns lending up to H",
+             loan_returns, loan_lends);
     if (lends < 100 || borrows < 100 || recalls < 100 || drains < 10 || capped_claims < 5 ||
         claims_over_take < 5 || targets_taken < 5 || short_targets < 5 || full_takes < 5 ||
-        band_visits < 5 || room_lends < 5) begin
+        band_visits < 5 || room_lends < 5 || loan_returns < 5 || loan_lends < 5) begin
       fail("sweep reached too few visits of some kind");
     end
     end_test();
