@@ -22,7 +22,7 @@ class tq_pool_dut extends tq_pool_inst;
   string tag = "POOL";
 
   // moves seen, for the reports
-  longint n_pays, n_handbacks, n_takebacks, n_forwards, n_claim_drops;
+  longint n_pays, n_handbacks, n_takebacks, n_keeps, n_forwards, n_claim_drops;
   longint last_move = -1, last_borrow = -1, first_borrow = -1, full_borrow = -1;
   longint first_borrow_tokens, full_borrow_tokens;
   int most_borrowed, most_lent;
@@ -154,6 +154,7 @@ class tq_pool_dut extends tq_pool_inst;
     int f1 = tq_flit_free(tok_out), r1 = tq_flit_recall(tok_out);
     int df = f1 - f0;
     int d = cfg.step, g = cfg.floor_mw;
+    int h = 8191 - d;
     int e0 = limit();
     int b0 = borrowed, l0 = lent, c0 = claim;
     bit dr = drain();
@@ -176,7 +177,9 @@ class tq_pool_dut extends tq_pool_inst;
         if (r1 != r0) err(c, $sformatf("paying a recall changed R from %0d to %0d", r0, r1));
       end else begin
         if (dr) err(c, $sformatf("lent %0d mW in drain", df));
-        ev_lend.push_back(c - 1);
+        if (b0 == 0 && f1 > h)
+          err(c, $sformatf("lent %0d mW of its own budget and left F=%0d, above 8191 - POOL_STEP = %0d", df, f1, h));
+        ev_lend.push_back(c);
         if (l0 > 0 && e0 < g) err(c, $sformatf("lent more with E=%0d below the floor %0d", e0, g));
         if (l0 > 0) begin
           int want_r = r0 - tq_min(c0, r0);
@@ -195,7 +198,14 @@ class tq_pool_dut extends tq_pool_inst;
       last_move = c;
     end else if (df < 0) begin
       int y = -df;
-      if (l0 > 0) begin
+      int r_keep = r0 - tq_min(c0, r0);
+      if (l0 > 0 && !dr && e0 >= g && f0 > tq_max(h, r_keep) && r1 == r_keep &&
+          y == tq_min(tq_min(d, l0), f0 - tq_max(h, r_keep))) begin
+        // Keep: the lender takes back what lies above both H and the lowered R, and drops its claim
+        n_keeps++;
+        lent = l0 - y;
+        claim = 0;
+      end else if (l0 > 0) begin
         int cut, z, r_mid;
         n_takebacks++;
         if (y > l0) err(c, $sformatf("took back %0d mW with only %0d lent", y, l0));
@@ -210,7 +220,7 @@ class tq_pool_dut extends tq_pool_inst;
         end
         if (z > 0) begin
           claim += z;
-          ev_recall.push_back(c - 1);
+          ev_recall.push_back(c);
         end
       end else begin
         if (dr) err(c, $sformatf("borrowed %0d mW in drain", y));
@@ -220,7 +230,7 @@ class tq_pool_dut extends tq_pool_inst;
           err(c, $sformatf("borrowed up to %0d mW, above POOL_MAX_BORROW %0d", b0 + y, cfg.max_borrow));
         if (r1 != r0) err(c, $sformatf("a borrow changed R from %0d to %0d", r0, r1));
         borrowed = b0 + y;
-        ev_borrow.push_back(c - 1);
+        ev_borrow.push_back(c);
         if (first_borrow < 0) begin
           first_borrow = c;
           first_borrow_tokens = tokens_seen;
@@ -235,7 +245,7 @@ class tq_pool_dut extends tq_pool_inst;
     end else if (r1 > r0) begin
       if (l0 == 0) err(c, $sformatf("R rose from %0d to %0d with nothing lent", r0, r1));
       claim = c0 + r1 - r0;
-      ev_recall.push_back(c - 1);
+      ev_recall.push_back(c);
       last_move = c;
     end else if (r1 < r0) begin
       if (l0 > 0 && r1 == r0 - tq_min(c0, r0)) begin

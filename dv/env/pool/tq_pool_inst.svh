@@ -25,6 +25,10 @@ function automatic int tq_min(int a, int b);
   return a < b ? a : b;
 endfunction
 
+function automatic int tq_max(int a, int b);
+  return a > b ? a : b;
+endfunction
+
 // FLIT ON THE RING
 class tq_pool_flit;
   bit [FLIT_W-1:0] data;
@@ -75,6 +79,8 @@ endclass
 // STATE AND TOKEN RULES OF ONE INSTANCE
 // Shared by the model's instances and by the account the testbench keeps of the block. A state
 // change made by a visit of a token that arrived in t is applied in t+3, with the token's exit.
+// Events are kept by the cycle in which their pulse reaches the statistics, one cycle after the
+// pool's own event, because the pool registers them at its boundary.
 class tq_pool_inst;
   tq_pool_cfg cfg;
   int borrowed, lent, claim;
@@ -86,7 +92,7 @@ class tq_pool_inst;
   bit lease_done, lent_done;
   longint visit_end = -100;    // last cycle of the visit in progress
 
-  // events, by cycle
+  // events, by the cycle the statistics see them
   longint ev_token[$], ev_dropped[$], ev_unknown[$], ev_lend[$], ev_borrow[$], ev_recall[$];
   longint ev_expiry[$], ev_issue[$];
   int expiry_value[$], issue_epoch[$];
@@ -143,8 +149,8 @@ class tq_pool_inst;
     rejoin = 1'b0;
   endfunction
 
-  // Q runs out in cycle c: lease expiry, lent budget restored, rejoin left. Returns 1 when the
-  // lease expired in this cycle. The change is seen from c+1.
+  // Q runs out in cycle c: borrowed budget dropped, lent budget restored, rejoin left. Returns 1
+  // when a lease expiry is raised in this cycle, which needs a loan. The change is seen from c+1.
   function bit lease_step(longint c, output int dropped);
     bit expired = 1'b0;
     dropped = 0;
@@ -157,9 +163,11 @@ class tq_pool_inst;
       lease_done = 1'b1;
       dropped = borrowed;
       borrowed = 0;
-      expired = 1'b1;
-      ev_expiry.push_back(c);
-      expiry_value.push_back(dropped);
+      if (dropped != 0) begin
+        expired = 1'b1;
+        ev_expiry.push_back(c + 1);
+        expiry_value.push_back(dropped);
+      end
     end
     if (!lent_done && q(c) >= cfg.lease + cfg.round) begin
       lent_done = 1'b1;
@@ -172,10 +180,10 @@ class tq_pool_inst;
   // What the instance does with a flit that arrives in t, from its state in t
   function tq_arrive_e arrive(longint t, bit [FLIT_W-1:0] data);
     if (!tq_is_token(data)) begin
-      ev_unknown.push_back(t);
+      ev_unknown.push_back(t + 1);
       return ARRIVE_FORWARD;
     end
-    ev_token.push_back(t);
+    ev_token.push_back(t + 1);
     tokens_since_reset++;
     if (active_master()) begin
       if (!issued || tq_flit_epoch(data) != epoch || t <= visit_end) return dropped(t);
@@ -196,7 +204,7 @@ class tq_pool_inst;
   endfunction
 
   local function tq_arrive_e dropped(longint t);
-    ev_dropped.push_back(t);
+    ev_dropped.push_back(t + 1);
     return ARRIVE_DROP;
   endfunction
 
@@ -218,22 +226,25 @@ class tq_pool_inst;
     rejoin = 1'b0;
     clear_q(c);
     visit_end = c + 2;
-    ev_issue.push_back(c);
+    ev_issue.push_back(c + 1);
     issue_epoch.push_back(epoch);
     return epoch;
   endfunction
 
   // Software makes it the active master, or sets ENABLE, in a commit active from cycle c. It
-  // becomes the active master in c, so Q is 0 in c+1.
+  // becomes the active master in c, so Q is 0 in c+1. A new master drops its loan without an
+  // expiry, and an instance enabled again in drain keeps Q.
   function void configure(longint c, tq_pool_cfg next);
     bit was_master = active_master();
     bit was_enabled = cfg.enable;
+    bit had_loan = borrowed > 0 || lent > 0;
     cfg = next.copy();
     if (active_master() && !was_master) begin
       issued = 1'b0;
+      borrowed = 0;
       clear_q(c);
     end
-    if (cfg.enable && !was_enabled) clear_q(c);
+    if (cfg.enable && !was_enabled && !had_loan) clear_q(c);
   endfunction
 
   static function longint count_upto(longint ev[$], longint c);

@@ -41,9 +41,10 @@ class tq_pool_node extends tq_pool_inst;
     int f = tq_flit_free(data), r = tq_flit_recall(data);
     int e = limit();
     int d = cfg.step, g = cfg.floor_mw, x = cfg.max_borrow;
+    int h = 8191 - d;
     bit wants = meas_valid && bound && meas + cfg.margin >= e;
-    bit surplus = meas_valid && meas + cfg.margin < e;
-    int s = e - cfg.margin - meas;
+    bit surplus = meas_valid && meas + 2 * cfg.margin < e;
+    int s = e - 2 * cfg.margin - meas;
     bit short_of = e < g;
     int b = borrowed, l = lent, cl = claim;
     int amount;
@@ -59,30 +60,37 @@ class tq_pool_node extends tq_pool_inst;
       b -= amount;
       f += amount;
     end else if (l == 0 && surplus) begin
-      amount = tq_min(tq_min(d, s), tq_min(e - g, 8191 - f));
+      amount = tq_min(tq_min(d, s), tq_min(e - g, (b > 0 ? 8191 : h) - f));
       if (amount > 0) begin
         f += amount;
         l += amount - tq_min(amount, b);
         b -= tq_min(amount, b);
-        ev_lend.push_back(t + 2);
+        ev_lend.push_back(t + 3);
       end
     end else if (l == 0 && wants && r <= f) begin
       amount = tq_min(d, tq_min(f - r, x - b));
       if (amount > 0) begin
         b += amount;
         f -= amount;
-        ev_borrow.push_back(t + 2);
+        ev_borrow.push_back(t + 3);
       end
-    end else if (l > 0 && surplus && !short_of) begin
-      amount = tq_min(tq_min(d, s), tq_min(e - g, 8191 - f));
-      if (amount > 0) begin
-        l += amount;
-        f += amount;
-        r -= tq_min(cl, r);
-        cl = 0;
-        ev_lend.push_back(t + 2);
+    end else if (l > 0 && !wants && !short_of) begin
+      // Keep: the claim goes first, then the take-back sees the lowered R
+      r -= tq_min(cl, r);
+      cl = 0;
+      if (f > tq_max(h, r)) begin
+        amount = tq_min(tq_min(d, l), f - tq_max(h, r));
+        l -= amount;
+        f -= amount;
+      end else if (surplus) begin
+        amount = tq_min(tq_min(d, s), tq_min(e - g, h - f));
+        if (amount > 0) begin
+          l += amount;
+          f += amount;
+          ev_lend.push_back(t + 3);
+        end
       end
-    end else if (l > 0 && (wants || short_of)) begin
+    end else if (l > 0) begin
       take_back(t, wants ? l : tq_min(l, g - e), d, f, r, l, cl);
     end
 
@@ -110,7 +118,7 @@ class tq_pool_node extends tq_pool_inst;
     if (z > 0) begin
       cl += z;
       r += z;
-      ev_recall.push_back(t + 2);
+      ev_recall.push_back(t + 3);
     end
   endfunction
 
