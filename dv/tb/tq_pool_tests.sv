@@ -12,6 +12,10 @@ package tq_pool_test_pkg;
 
   typedef enum int {READ_LIMIT, READ_LOAN, READ_STATUS} tq_pool_read_e;
 
+  typedef struct {
+    int code, arg, value;
+  } tq_pool_log_t;
+
   localparam logic [APB_ADDR_W-1:0] REG_POOL_UNKNOWN = REG_POOL_TOKENS + 12'h1C;
 
   // BASE TEST
@@ -94,7 +98,8 @@ package tq_pool_test_pkg;
 
     // POLLING OF THE READOUTS
     // POOL_LIMIT, POOL_LOAN and POOL_STATUS in turn, between the main thread's accesses, each
-    // against the account's states over the cycles of the access
+    // against the account's states over the cycles of the access. The pool hands the statistics
+    // its state of the cycle before, so the window is one cycle earlier than the access.
     task poll();
       int k = 0;
       forever begin
@@ -138,7 +143,7 @@ package tq_pool_test_pkg;
       tq_pool_snap_t found[$];
       string states = "";
       bit ok = 1'b0;
-      ring.dut.states(a0 - 1, a1 + 1, found);
+      ring.dut.states(a0 - 2, a1, found);
       poll_reads[what]++;
       if (what == READ_STATUS && data[5]) drain_reads++;
       foreach (found[i]) begin
@@ -299,6 +304,46 @@ package tq_pool_test_pkg;
       check_model();
     endtask
 
+    // EVENT LOG
+    task empty_log();
+      write_main(REG_LOG_STATUS, 32'h1);
+    endtask
+
+    task read_log(output tq_pool_log_t entries[$]);
+      bit [31:0] data, hi;
+      longint a0, a1;
+      int count;
+      entries.delete();
+      read_main(REG_LOG_STATUS, data, a0, a1);
+      count = data[6:0];
+      if (data[8]) fail($sformatf("LOG_STATUS.OVERFLOW is set (LOG_STATUS=%h)", data));
+      for (int i = 0; i < count && i < 64; i++) begin
+        tq_pool_log_t e;
+        write_main(REG_LOG_INDEX, i);
+        read_main(REG_LOG_DATA_HI, hi, a0, a1);
+        e.code = hi[7:0];
+        e.arg = hi[15:8];
+        e.value = hi[31:16];
+        entries.push_back(e);
+      end
+    endtask
+
+    // Exactly n entries of the code, each with argument 0 and the value
+    function void check_log(string what, tq_pool_log_t entries[$], int code, int n, int value);
+      int seen = 0;
+      string all = "";
+      foreach (entries[i]) all = {all, $sformatf(" %0d:%0d:%0d", entries[i].code, entries[i].arg, entries[i].value)};
+      $display("INFO %s %s: log entries (code:argument:value)%s", name, what, all);
+      foreach (entries[i]) begin
+        if (entries[i].code != code) continue;
+        seen++;
+        if (entries[i].arg != 0 || entries[i].value != value)
+          fail($sformatf("%s: log code %0d with argument %0d value %0d, expected argument 0 value %0d", what, code,
+                         entries[i].arg, entries[i].value, value));
+      end
+      if (seen != n) fail($sformatf("%s: %0d log entries of code %0d, expected %0d", what, seen, code, n));
+    endfunction
+
     function string verdict(bit met);
       if (met) return "met";
       return "missed";
@@ -314,13 +359,34 @@ package tq_pool_test_pkg;
 
   // BORROW: the capped block borrows from eleven idle instances
   class test_pool_borrow extends tq_pool_test;
+    localparam int MOVES_PER_PERIOD = 2;  // lends plus borrows of a settled borrower
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
 
+    // Most lends plus borrows of the block in one estimation period, over the whole periods from
+    // cycle from to now
+    function int busiest_period(longint from, output longint at, output int periods);
+      int most = 0;
+      periods = 0;
+      at = -1;
+      for (longint t = from; t + period <= now(); t += period) begin
+        int n = 0;
+        foreach (ring.dut.ev_lend[i]) if (ring.dut.ev_lend[i] >= t && ring.dut.ev_lend[i] < t + period) n++;
+        foreach (ring.dut.ev_borrow[i]) if (ring.dut.ev_borrow[i] >= t && ring.dut.ev_borrow[i] < t + period) n++;
+        periods++;
+        if (n > most || at < 0) begin
+          most = n;
+          at = t;
+        end
+      end
+      return most;
+    endfunction
+
     virtual task body();
-      longint reached;
-      int target;
+      longint reached, busiest_at;
+      int target, most_moves, periods;
       prepare();
       base = l_lo;
       borrow_max = l_up - l_lo;
@@ -339,6 +405,15 @@ package tq_pool_test_pkg;
                          base, borrow_max));
         $display("MEASURED pool_borrow last_borrow_cycle=%0d last_move_cycle=%0d limit=%0d settling_cycles=%0d",
                  ring.dut.last_borrow, ring.dut.last_move, target, step_settling[1]);
+
+        // no return and borrow back once the block holds POOL_MAX_BORROW
+        most_moves = busiest_period(reached + 3, busiest_at, periods);
+        $display("MEASURED pool_borrow most_moves_per_period=%0d from_cycle=%0d periods=%0d bound=%0d", most_moves,
+                 busiest_at, periods, MOVES_PER_PERIOD);
+        if (periods < 4) fail($sformatf("only %0d whole periods after the full borrow were counted", periods));
+        if (most_moves > MOVES_PER_PERIOD)
+          fail($sformatf("the block made %0d lends and borrows in the period from cycle %0d, more than %0d",
+                         most_moves, busiest_at, MOVES_PER_PERIOD));
       end
       no_expiry("borrow");
       finish_pool($sformatf(" base=%0d max_borrow=%0d rounds_to_max_borrow=%0d cycles_to_max_borrow=%0d settling_cycles=%0d overshoot_pct=%0.2f target=%s",
@@ -418,10 +493,12 @@ package tq_pool_test_pkg;
     endfunction
 
     virtual task body();
-      longint reached, loss, bound, back, limit;
-      int target, lost_hop, held;
+      longint reached, loss, bound, back, limit, a0, a1;
+      int target, lost_hop, held, expiries_before;
       longint visits;
       string reach = "", role;
+      bit [31:0] data;
+      tq_pool_log_t log[$];
       lender = seed % 3 == 0;
       role = lender ? "lender" : "borrower";
       prepare();
@@ -454,6 +531,9 @@ package tq_pool_test_pkg;
       end
 
       // the token is lost just after the block on seeds 1 and 3, on another hop on seed 2
+      empty_log();
+      read_main(REG_POOL_TOKENS + 12'h10, data, a0, a1);
+      expiries_before = data;
       lost_hop = seed % 3 == 2 ? $urandom_range(11, 1) : 0;
       ring.drop_next = lost_hop;
       limit = now() + 4 * ring.round_trip();
@@ -490,8 +570,19 @@ package tq_pool_test_pkg;
       if (first_base_read < 0) fail($sformatf("POOL_LIMIT never read the base %0d after the loss", base));
       if (late_reads > 0)
         fail($sformatf("%0d reads of POOL_LIMIT after cycle %0d did not show the base %0d", late_reads, bound, base));
-      if (!lender && (ring.dut.ev_expiry.size() == 0 || ring.dut.expiry_value[0] != held))
-        fail($sformatf("the account expects one lease expiry of the block dropping B=%0d", held));
+      if (!lender && (ring.dut.ev_expiry.size() != 1 || ring.dut.expiry_value[0] != held))
+        fail($sformatf("the account expects %0d lease expiries of the block, the first dropping %0d, against one dropping B=%0d",
+                       ring.dut.ev_expiry.size(), ring.dut.ev_expiry.size() > 0 ? ring.dut.expiry_value[0] : 0, held));
+      if (lender) no_expiry("lender after the loss");
+
+      // exactly one expiry with the dropped B for a borrower, none for a lender
+      read_main(REG_POOL_TOKENS + 12'h10, data, a0, a1);
+      $display("MEASURED pool_loss %s POOL_EXPIRIES before=%0d after=%0d", role, expiries_before, data);
+      if (int'(data) != expiries_before + (lender ? 0 : 1))
+        fail($sformatf("POOL_EXPIRIES went from %0d to %0d over the loss of a %s, expected %0d more", expiries_before,
+                       data, role, lender ? 0 : 1));
+      read_log(log);
+      check_log("loss", log, 7, lender ? 0 : 1, lender ? 0 : held);
 
       // a capped block settles at its base; an idle one stays below it
       if (lender) begin
@@ -602,10 +693,6 @@ package tq_pool_test_pkg;
   // REGISTERS: readouts, the eight counters, the event log and the two interrupts, with the block
   // as master
   class test_pool_regs extends tq_pool_test;
-    typedef struct {
-      int code, arg, value;
-    } tq_pool_log_t;
-
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
@@ -637,7 +724,10 @@ package tq_pool_test_pkg;
       read_main(REG_POOL_LIMIT, data, a0, a1);
       void'(check_read(READ_LIMIT, data, a0, a1));
 
-      // the block is the master; its first issue comes POOL_LEASE + 2 x POOL_ROUND after the commit
+      // out of rejoin by its time-out, then enabled with no token on the ring and nothing borrowed
+      limit = now() + shadow.lease + 2 * shadow.round + 100;
+      while (ring.dut.rejoin && now() < limit) wait_cycles(4);
+      if (ring.dut.rejoin) fail("the account of the block never left rejoin");
       take_apb();
       program_weights();
       program_loop(base);
@@ -646,7 +736,6 @@ package tq_pool_test_pkg;
       reg_write(REG_STARVE_BOUND, 32'hFFFF);
       reg_write(REG_MODE, 32'h4);
       shadow.enable = 1'b1;
-      shadow.master = 1'b1;
       write_pool();
       reg_commit();
       main_apb = 1'b0;
@@ -655,6 +744,14 @@ package tq_pool_test_pkg;
       start_telemetry();
       traffic(64'd10_000_000);
       peers(140);
+      wait_cycles(shadow.lease + shadow.round + 64);
+      no_lease_event("pooling enabled with no loan");
+
+      // the block becomes the master; its first issue comes POOL_LEASE + 2 x POOL_ROUND after the
+      // commit, and its lease runs out on the way without a loan
+      shadow.master = 1'b1;
+      commit_pool();
+      clear_events();
 
       limit = now() + shadow.lease + 2 * shadow.round + 400;
       while (ring.dut.ev_issue.size() == 0 && now() < limit) wait_cycles(4);
@@ -775,7 +872,26 @@ package tq_pool_test_pkg;
       main_apb = 1'b0;
     endtask
 
-    // The cause is set, and irq_o rises, two cycles after the event
+    // A lease that ran out with B = 0 raises no event at all
+    task no_lease_event(string what);
+      bit [31:0] data;
+      longint a0, a1;
+      tq_pool_log_t log[$];
+      no_expiry(what);
+      read_main(REG_POOL_TOKENS + 12'h10, data, a0, a1);
+      $display("MEASURED pool_regs %s POOL_EXPIRIES=%0d", what, data);
+      if (data != 0) fail($sformatf("%s: POOL_EXPIRIES reads %0d, expected 0", what, data));
+      read_main(REG_INT_STATUS, data, a0, a1);
+      if (data[INT_POOL_LEASE]) fail($sformatf("%s: INT_STATUS.POOL_LEASE is set (INT_STATUS=%h)", what, data));
+      if (pwr.irq_rise_after(commit_seen + 8) >= 0)
+        fail($sformatf("%s: irq_o rose in cycle %0d with only the pool causes enabled", what,
+                       pwr.irq_rise_after(commit_seen + 8)));
+      read_log(log);
+      check_log(what, log, 7, 0, 0);
+    endtask
+
+    // The cause is set, and irq_o rises, two cycles after the statistics see the event, which is
+    // three after the pool's own
     task check_irq(string what, int cause, longint event_cycle);
       bit [31:0] data;
       longint a0, a1;
@@ -796,41 +912,6 @@ package tq_pool_test_pkg;
         fail($sformatf("INT_STATUS reads %h after a W1C of the two pool causes", data));
       write_main(REG_INT_ENABLE, 32'h0);
     endtask
-
-    task read_log(output tq_pool_log_t entries[$]);
-      bit [31:0] data, hi;
-      longint a0, a1;
-      int count;
-      entries.delete();
-      read_main(REG_LOG_STATUS, data, a0, a1);
-      count = data[6:0];
-      if (data[8]) fail($sformatf("LOG_STATUS.OVERFLOW is set (LOG_STATUS=%h)", data));
-      for (int i = 0; i < count && i < 64; i++) begin
-        tq_pool_log_t e;
-        write_main(REG_LOG_INDEX, i);
-        read_main(REG_LOG_DATA_HI, hi, a0, a1);
-        e.code = hi[7:0];
-        e.arg = hi[15:8];
-        e.value = hi[31:16];
-        entries.push_back(e);
-      end
-    endtask
-
-    // Exactly n entries of the code, each with argument 0 and the value
-    function void check_log(string what, tq_pool_log_t entries[$], int code, int n, int value);
-      int seen = 0;
-      string all = "";
-      foreach (entries[i]) all = {all, $sformatf(" %0d:%0d:%0d", entries[i].code, entries[i].arg, entries[i].value)};
-      $display("INFO %s %s: log entries (code:argument:value)%s", name, what, all);
-      foreach (entries[i]) begin
-        if (entries[i].code != code) continue;
-        seen++;
-        if (entries[i].arg != 0 || entries[i].value != value)
-          fail($sformatf("%s: log code %0d with argument %0d value %0d, expected argument 0 value %0d", what, code,
-                         entries[i].arg, entries[i].value, value));
-      end
-      if (seen != n) fail($sformatf("%s: %0d log entries of code %0d, expected %0d", what, seen, code, n));
-    endfunction
 
   endclass
 
