@@ -1259,6 +1259,41 @@ task check_pool_counters(longint issue, int expiries, int regens);
   end
 endtask
 
+// The statistics see a token one cycle after it arrives and a read returns the counts up to its
+// first access cycle a, so a read counts the arrivals up to a - 1. On a ring of one instance the
+// token arrives every three cycles from first_in on, so reads at every phase of the three pin the
+// delay. The delays that fit every read are reported.
+task check_token_timing(longint first_in, int reads);
+  bit [31:0] data;
+  longint a, at[$];
+  int seen[$];
+  bit fits[4];
+  string fitting = "";
+  bit [2:0] phases = 0;
+  for (int i = 0; i < reads; i++) begin
+    read_at(REG_POOL_TOKENS, data, a);
+    at.push_back(a);
+    seen.push_back(data);
+    phases[(a - first_in) % 3] = 1'b1;
+  end
+  foreach (fits[k]) begin
+    fits[k] = 1'b1;
+    foreach (at[i]) begin
+      longint last = at[i] - k;
+      longint n = last < first_in ? 0 : (last - first_in) / 3 + 1;
+      if (seen[i] != n) fits[k] = 1'b0;
+    end
+    if (fits[k]) fitting = {fitting, $sformatf(" %0d", k)};
+  end
+  $display("INFO %s seed=%0d: POOL_TOKENS timing, first arrival %0d, reads %0d, delays that fit:%s", test, seed,
+           first_in, reads, fitting == "" ? " none" : fitting);
+  check(phases == 3'b111, $sformatf("the POOL_TOKENS reads covered the phases %b of the token's three cycles",
+                                    phases));
+  check(fits[1] && !fits[0] && !fits[2],
+        $sformatf("POOL_TOKENS counts the arrivals up to a - 1 for a read with first access cycle a; delays that fit:%s",
+                  fitting == "" ? " none" : fitting));
+endtask
+
 // Puts one flit on the ring input and returns the cycle it is there
 task inject_flit(bit [31:0] flit, output longint at);
   @(posedge tb.clk);
@@ -1283,7 +1318,7 @@ task test_reg_pool();
   int limit = $urandom_range(1000, 30000);
   int rejoin_cycles = 1024 + 2 * 128;  // POOL_LEASE + 2 x POOL_ROUND at reset
   longint reset_cycle = first_cycle;
-  longint copy, last_same, first_new, a, issue;
+  longint copy, last_same, first_new, a, issue, first_out;
   bit [31:0] data, status;
   bit found, err;
   int tokens;
@@ -1302,7 +1337,7 @@ task test_reg_pool();
   await_change(REG_POOL_STATUS, 32'h10, reset_cycle + rejoin_cycles + 200, status, last_same,
                first_new);
   check(status == 0, $sformatf("POOL_STATUS reads 0x%08h after the rejoin, expected 0", status));
-  check_when("end of the rejoin after reset", reset_cycle + rejoin_cycles + 1, last_same, first_new);
+  check_when("end of the rejoin after reset", reset_cycle + rejoin_cycles + 2, last_same, first_new);
   read_at(REG_POOL_LIMIT, data, a);
   check(data == 20000, $sformatf("POOL_LIMIT reads %0d after the rejoin, expected PWR_LIMIT 20000", data));
   check_pool_counters(-1, 0, 0);
@@ -1319,24 +1354,25 @@ task test_reg_pool();
   read_at(REG_POOL_LIMIT, data, a);
   check(data == limit, $sformatf("POOL_LIMIT reads %0d, expected the new PWR_LIMIT %0d", data, limit));
 
-  // Enabled with no token: the lease ends POOL_LEASE cycles after the enabling commit, which
-  // clears the idle count, and raises POOL_LEASE two cycles later
+  // Enabled with no token and nothing borrowed: the lease runs out POOL_LEASE cycles after the
+  // enabling commit and raises nothing
   arm_irq(32'h2);
   wr(REG_POOL_CTRL, 32'h1);
   timed_commit(12'h600, copy);
   wr(REG_INT_STATUS, 32'h2);
   wr(REG_INT_ENABLE, 32'h1 << INT_POOL_LEASE);
-  await_change(POOL_EXPIRIES, 0, copy + lease + 200, data, last_same, first_new);
-  check(data == 1, $sformatf("POOL_EXPIRIES reads %0d, expected 1", data));
-  check_when("lease expiry", copy + 1 + lease, last_same, first_new);
-  check_irq(1, "with POOL_LEASE enabled after a lease expiry");
+  idle_until(copy + 2 + lease + 16);
+  read_at(POOL_EXPIRIES, data, a);
+  check(data == 0, $sformatf("POOL_EXPIRIES reads %0d at cycle %0d after the lease ran out with no loan, expected 0",
+                             data, a));
+  check_irq(0, "with POOL_LEASE enabled after the lease ran out with no loan");
   agent.read(REG_INT_STATUS, status, err);
-  check(status[INT_POOL_LEASE] && !status[INT_POOL_REGEN],
-        $sformatf("INT_STATUS reads 0x%03h after a lease expiry", status));
+  check(!status[INT_POOL_LEASE] && !status[INT_POOL_REGEN],
+        $sformatf("INT_STATUS reads 0x%03h after the lease ran out with no loan", status));
   find_log(7, 0, found);
-  check(found, "no log entry of code 7 with value 0 for the lease expiry");
+  check(!found, "a log entry of code 7 for a lease that ran out with no loan");
   idle(lease + 2 * round + 16);
-  check_pool_counters(-1, 1, 0);
+  check_pool_counters(-1, 0, 0);
   read_at(REG_POOL_STATUS, data, a);
   check(data == 0, $sformatf("POOL_STATUS reads 0x%08h while enabled with no loan", data));
 
@@ -1345,23 +1381,41 @@ task test_reg_pool();
   tb.ring_loop = 1'b1;
   arm_irq(32'h2);
   wr(REG_POOL_CTRL, 32'h3);
+  tokens = tb.flits_out;
   timed_commit(12'h600, copy);
   wr(REG_INT_STATUS, 32'h2);
   wr(REG_INT_ENABLE, 32'h1 << INT_POOL_REGEN);
+  issue = copy + 2 + lease + 2 * round;
+
+  // The issue writes epoch 1 at the end of its cycle t+2 and the statistics see the state a
+  // cycle late, so a read whose first access cycle is t+2 must still show epoch 0
+  idle_until(issue + 1);
+  read_at(REG_POOL_STATUS, status, a);
   await_change(POOL_REGENS, 0, copy + lease + 2 * round + 200, data, last_same, first_new);
   check(data == 1, $sformatf("POOL_REGENS reads %0d, expected 1", data));
-  issue = copy + 2 + lease + 2 * round;
-  check_when("token issue", issue, last_same, first_new);
+  check(tb.flits_out > tokens, "no token left the ring output after the issue");
+  first_out = tb.flit_out_cycle - 3 * (tb.flits_out - tokens - 1);
+  check(first_out == issue + 3, $sformatf("the issued token left in cycle %0d, expected %0d", first_out, issue + 3));
+  check_when("token issue", first_out - 1, last_same, first_new);
+  $display("INFO %s seed=%0d: POOL_STATUS reads 0x%08h in the read from cycle %0d, the token issued in cycle %0d",
+           test, seed, status, a, first_out - 3);
+  check(a == first_out - 1 && status == 0,
+        $sformatf("POOL_STATUS reads 0x%08h from cycle %0d with the token issued in cycle %0d, expected 0 from cycle %0d",
+                  status, a, first_out - 3, first_out - 1));
   check_irq(1, "with POOL_REGEN enabled after a token issue");
   agent.read(REG_INT_STATUS, status, err);
-  check(status[INT_POOL_REGEN], $sformatf("INT_STATUS reads 0x%03h after a token issue", status));
+  check(status[INT_POOL_REGEN] && !status[INT_POOL_LEASE],
+        $sformatf("INT_STATUS reads 0x%03h after a token issue", status));
   find_log(8, 1, found);
   check(found, "no log entry of code 8 with value 1 for the token issue");
+  find_log(7, 0, found);
+  check(!found, "a log entry of code 7 after a master change with no loan");
   read_at(REG_POOL_STATUS, data, a);
   check(data == 1, $sformatf("POOL_STATUS reads 0x%08h after the issue, expected epoch 1", data));
+  check_token_timing(first_out, 9);
   idle(64);
-  // the lease runs out once more between becoming master and the issue
-  check_pool_counters(issue, 2, 1);
+  // the lease runs out once more between becoming master and the issue, with no loan
+  check_pool_counters(issue, 0, 1);
   check(tb.flits_out > 0, "no flit left the ring output");
   read_at(REG_POOL_LIMIT, data, a);
   check(data == limit, $sformatf("POOL_LIMIT reads %0d with nothing lent or borrowed, expected %0d",
