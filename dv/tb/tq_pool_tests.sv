@@ -18,6 +18,11 @@ package tq_pool_test_pkg;
 
   localparam logic [APB_ADDR_W-1:0] REG_POOL_UNKNOWN = REG_POOL_TOKENS + 12'h1C;
 
+  // Demand of an idle instance in percent of its base. A surplus begins two POOL_MARGINs (1 W at
+  // reset) below the limit, so at bases of about 1.4 W an idle instance must draw almost nothing
+  // to have budget to lend.
+  localparam int IDLE_PCT = 5;
+
   // BASE TEST
   // The block's channel runs the power cap of the power tests, on the same traffic, weights and
   // loop settings, and sits at position 0 of a ring whose other eleven instances are models.
@@ -196,7 +201,7 @@ package tq_pool_test_pkg;
       end
       foreach (ring.hop[p]) ring.hop[p] = $urandom_range(3, 0);
       ring.configure_nodes(shadow);
-      peers(30);
+      peers(IDLE_PCT);
       if (ring.round_trip() > shadow.round)
         fail($sformatf("the ring's round trip of %0d cycles is over POOL_ROUND %0d", ring.round_trip(), shadow.round));
       $display("INFO %s ring: %s, master at position %0d", name, ring.describe(), master_pos);
@@ -786,7 +791,7 @@ package tq_pool_test_pkg;
       if (ring.dut.lent > 0) fail($sformatf("the busy block still lends %0d mW", ring.dut.lent));
 
       // the instances go idle and lend; the block borrows
-      peers(30);
+      peers(IDLE_PCT);
       limit = now() + 16 * period;
       while (ring.dut.borrowed < borrow_max && now() < limit) wait_cycles(16);
       $display("MEASURED pool_regs borrowed=%0d borrows=%0d", ring.dut.borrowed, ring.dut.ev_borrow.size());
