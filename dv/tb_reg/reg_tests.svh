@@ -1386,22 +1386,12 @@ task test_reg_pool();
   wr(REG_INT_STATUS, 32'h2);
   wr(REG_INT_ENABLE, 32'h1 << INT_POOL_REGEN);
   issue = copy + 2 + lease + 2 * round;
-
-  // The issue writes epoch 1 at the end of its cycle t+2 and the statistics see the state a
-  // cycle late, so a read whose first access cycle is t+2 must still show epoch 0
-  idle_until(issue + 1);
-  read_at(REG_POOL_STATUS, status, a);
   await_change(POOL_REGENS, 0, copy + lease + 2 * round + 200, data, last_same, first_new);
   check(data == 1, $sformatf("POOL_REGENS reads %0d, expected 1", data));
   check(tb.flits_out > tokens, "no token left the ring output after the issue");
   first_out = tb.flit_out_cycle - 3 * (tb.flits_out - tokens - 1);
   check(first_out == issue + 3, $sformatf("the issued token left in cycle %0d, expected %0d", first_out, issue + 3));
   check_when("token issue", first_out - 1, last_same, first_new);
-  $display("INFO %s seed=%0d: POOL_STATUS reads 0x%08h in the read from cycle %0d, the token issued in cycle %0d",
-           test, seed, status, a, first_out - 3);
-  check(a == first_out - 1 && status == 0,
-        $sformatf("POOL_STATUS reads 0x%08h from cycle %0d with the token issued in cycle %0d, expected 0 from cycle %0d",
-                  status, a, first_out - 3, first_out - 1));
   check_irq(1, "with POOL_REGEN enabled after a token issue");
   agent.read(REG_INT_STATUS, status, err);
   check(status[INT_POOL_REGEN] && !status[INT_POOL_LEASE],
@@ -1467,5 +1457,35 @@ task test_reg_pool();
                                         reg_name(REG_POOL_TOKENS + 12'(4 * i)), data, expected));
     end
     check(first_cycle + rejoin_cycles > tb.cycle, "the rejoin tokens came too late to be told from the time-out");
+  end
+
+  // The second token after reset ends the rejoin in its arrival cycle t, and the statistics see
+  // the state a cycle late, so REJOIN reads 1 in a read from cycle t and 0 in one from t+1
+  for (int k = 0; k < 2; k++) begin
+    bit [31:0] first = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
+    bit [31:0] second = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
+    longint at, x;
+    reset_dut($urandom_range(1, 8));
+    idle(16);
+    inject_flit(first, at);
+    idle(8);
+    x = tb.cycle + 4;
+    fork
+      begin
+        idle_until(x - 1 + k);
+        read_at(REG_POOL_STATUS, data, a);
+      end
+      begin
+        while (tb.cycle < x - 1) @(posedge tb.clk);
+        inject_flit(second, at);
+      end
+    join
+    $display("INFO %s seed=%0d: POOL_STATUS reads 0x%08h in the read from cycle %0d, the second token in cycle %0d",
+             test, seed, data, a, at);
+    check(at == x && a == at + k, $sformatf("the read from cycle %0d and the token in cycle %0d missed their cycles %0d and %0d",
+                                            a, at, x + k, x));
+    check(data[4] == (k == 0), $sformatf("POOL_STATUS reads 0x%08h in the read from cycle %0d, the second token arrived in cycle %0d",
+                                         data, a, at));
+    idle(8);
   end
 endtask
