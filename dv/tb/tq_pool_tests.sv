@@ -207,6 +207,16 @@ package tq_pool_test_pkg;
       $display("INFO %s ring: %s, master at position %0d", name, ring.describe(), master_pos);
     endfunction
 
+    // An idle block lends only down to its idle power plus two POOL_MARGINs, so a floor that
+    // binds sits between that and the base
+    function int lend_floor(int base);
+      int fl = base - shadow.step - 50;
+      if (fl <= int'(floor_mw()) + 2 * shadow.margin)
+        fail($sformatf("POOL_FLOOR %0d would not bind above the idle power %0.0f plus twice POOL_MARGIN %0d", fl,
+                       floor_mw(), shadow.margin));
+      return fl;
+    endfunction
+
     // Every model instance demands this share of its base
     function void peers(int pct);
       for (int p = 1; p < ring.N; p++) ring.set_demand(p, ring.node[p].cfg.base * pct / 100);
@@ -510,7 +520,7 @@ package tq_pool_test_pkg;
       if (lender) begin
         base = l_up;
         borrow_max = 2 * shadow.step;
-        shadow.floor_mw = base - 3 * shadow.step - 50;
+        shadow.floor_mw = lend_floor(base);
       end else begin
         base = l_lo;
         borrow_max = l_up - l_lo;
@@ -637,10 +647,7 @@ package tq_pool_test_pkg;
       base = l_up;
       borrow_max = 2 * shadow.step;
       shadow.max_borrow = borrow_max;
-      shadow.floor_mw = base - 3 * shadow.step - 50;
-      if (shadow.floor_mw <= int'(floor_mw()) + shadow.margin)
-        fail($sformatf("POOL_FLOOR %0d would not bind above the idle power %0.0f plus POOL_MARGIN %0d", shadow.floor_mw,
-                       floor_mw(), shadow.margin));
+      shadow.floor_mw = lend_floor(base);
       master_pos = $urandom_range(11, 1);
       place_nodes(base);
       cap_on(base);
@@ -717,7 +724,7 @@ package tq_pool_test_pkg;
       base = 2000;
       borrow_max = 2 * shadow.step;
       shadow.max_borrow = borrow_max;
-      shadow.floor_mw = 1200;
+      shadow.floor_mw = base - shadow.step - 50;
       place_nodes(base);
       ring.start(now(), -1);
       polling = 1'b1;
