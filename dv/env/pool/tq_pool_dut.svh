@@ -177,8 +177,8 @@ class tq_pool_dut extends tq_pool_inst;
         if (r1 != r0) err(c, $sformatf("paying a recall changed R from %0d to %0d", r0, r1));
       end else begin
         if (dr) err(c, $sformatf("lent %0d mW in drain", df));
-        if (b0 == 0 && f1 > h)
-          err(c, $sformatf("lent %0d mW of its own budget and left F=%0d, above 8191 - POOL_STEP = %0d", df, f1, h));
+        if (df > b0 && f1 > h)
+          err(c, $sformatf("lent %0d mW of its own budget and left F=%0d, above 8191 - POOL_STEP = %0d", df - b0, f1, h));
         ev_lend.push_back(c);
         if (l0 > 0 && e0 < g) err(c, $sformatf("lent more with E=%0d below the floor %0d", e0, g));
         if (l0 > 0) begin

@@ -60,7 +60,7 @@ class tq_pool_node extends tq_pool_inst;
       b -= amount;
       f += amount;
     end else if (l == 0 && surplus) begin
-      amount = tq_min(tq_min(d, s), tq_min(e - g, (b > 0 ? 8191 : h) - f));
+      amount = tq_min(tq_min(d, s), tq_min(e - g, tq_min(8191, tq_max(h, f + b)) - f));
       if (amount > 0) begin
         f += amount;
         l += amount - tq_min(amount, b);
