@@ -40,10 +40,22 @@ class tq_pool_ref;
   bit        next_borrow;
   bit        next_recall;
 
+  // REGISTERED STATE AND EVENTS
+  unit_out_t   state_q;
+  pool_event_t events_q;
+
   // HISTORY
   int visits[V_COUNT];
   int moves[V_COUNT];
   int takes, issues, expiries, restores, drops, rejoin_drops;
+  int lease_ends;     // lease reached, with or without a loan
+  int takebacks;      // Keep visits that took back from a full token
+  int own_past_h;     // lends of own budget that left F above H
+  int range_errors;
+  int flips;          // a lend after a borrow at the previous visit, or the reverse
+  int last_flip;
+  int last_move;      // 1 lend, -1 borrow, 0 none at the last visit
+  int cycle_now;
   int last_take, last_issue, last_expiry, last_restore, last_reset_end, last_rejoin_exit;
 
   function new(int id, plan_e plan = PLAN_SPEC);
@@ -63,6 +75,16 @@ class tq_pool_ref;
     takes = 0;
     issues = 0;
     expiries = 0;
+    lease_ends = 0;
+    takebacks = 0;
+    own_past_h = 0;
+    range_errors = 0;
+    flips = 0;
+    last_flip = -1;
+    last_move = 0;
+    cycle_now = 0;
+    state_q = '{default: 0};
+    events_q = '0;
     restores = 0;
     drops = 0;
     rejoin_drops = 0;
@@ -148,9 +170,10 @@ class tq_pool_ref;
     int  recall = flit_recall(flit);
     int  d = cfg.step;
     int  g = cfg.floor;
-    int  s = e - cfg.margin - in.meas;
+    int  h = FREE_MAX - d;
+    int  s = e - 2 * cfg.margin - in.meas;
     bit  wants = in.meas_valid && in.bound && (in.meas + cfg.margin >= e);
-    bit  surplus = in.meas_valid && (in.meas + cfg.margin < e);
+    bit  surplus = in.meas_valid && (in.meas + 2 * cfg.margin < e);
     bit  short_ = e < g;
     bit  drain = !cfg.enable && (borrowed > 0 || lent > 0);
     int  b = borrowed;
@@ -179,7 +202,7 @@ class tq_pool_ref;
       free += amount;
     end else if (l == 0 && surplus) begin
       next_case = V_RETURN_LEND;
-      amount = min4(d, s, e - g, FREE_MAX - free);
+      amount = min4(d, s, e - g, ((b > 0) ? FREE_MAX : h) - free);
       if (amount > 0) begin
         int back = min2(amount, b);
         free += amount;
@@ -195,20 +218,43 @@ class tq_pool_ref;
         free -= amount;
         next_borrow = 1'b1;
       end
-    end else if (l > 0 && surplus && !short_) begin
-      next_case = V_LEND_MORE;
-      amount = min4(d, s, e - g, FREE_MAX - free);
-      if (amount > 0) begin
-        l += amount;
-        free += amount;
-        next_lend = 1'b1;
-      end
+    end else if (l > 0 && !wants && !short_) begin
+      // The claim is dropped before the take-back compares F with R
+      next_case = V_KEEP;
       recall -= min2(c, recall);
       c = 0;
+      if (free > max2(h, recall)) begin
+        amount = min3(d, l, free - max2(h, recall));
+        l -= amount;
+        free -= amount;
+        takebacks++;
+      end else if (surplus) begin
+        amount = min4(d, s, e - g, h - free);
+        if (amount > 0) begin
+          l += amount;
+          free += amount;
+          next_lend = 1'b1;
+        end
+      end
     end else if (l > 0 && (wants || short_)) begin
       next_case = V_RECALL;
       take_back(wants ? l : min2(l, g - e), d, l, c, free, recall, amount);
     end
+
+    // Own budget put into the token above H, which only Return and lend with B > 0 can do
+    if (l > lent && free > h) own_past_h++;
+    if (free < 0 || free > FREE_MAX || recall < 0 || recall > FREE_MAX) begin
+      range_errors++;
+      $display("MODEL ERROR unit %0d: token out of range after %s (F %0d R %0d)", id,
+               visit_name(next_case), free, recall);
+    end
+
+    // Alternation of a lend and a borrow at consecutive visits
+    if ((next_lend && last_move < 0) || (next_borrow && last_move > 0)) begin
+      flips++;
+      last_flip = cycle_now;
+    end
+    last_move = next_lend ? 1 : next_borrow ? -1 : 0;
 
     visits[next_case]++;
     if (amount > 0 || next_recall) moves[next_case]++;
@@ -259,21 +305,33 @@ class tq_pool_ref;
     int l = lent;
     int c = claim;
     int new_epoch = (epoch + 1) % 16;
+    pool_event_t ev = '0;
+    cycle_now = cycle;
 
     // OUTPUTS OF THIS CYCLE
     out.valid    = in.rst_n && pipe_valid[2];
     out.data     = pipe_data[2];
     out.limit    = limit_q;
     out.in_use   = in_use_q;
-    out.rejoin   = rejoin;
     out.loop_rejoin = loop_rejoin_q;
-    out.borrowed = borrowed;
-    out.lent     = lent;
-    out.claim    = claim;
-    out.e        = e;
-    out.epoch    = epoch;
-    out.drain    = drain;
-    out.ev       = '0;
+    out.rejoin   = state_q.rejoin;
+    out.borrowed = state_q.borrowed;
+    out.lent     = state_q.lent;
+    out.claim    = state_q.claim;
+    out.e        = state_q.e;
+    out.epoch    = state_q.epoch;
+    out.drain    = state_q.drain;
+    out.ev       = events_q;
+
+    // The state of this cycle leaves through the boundary registers in the next
+    state_q.rejoin   = rejoin;
+    state_q.borrowed = borrowed;
+    state_q.lent     = lent;
+    state_q.claim    = claim;
+    state_q.e        = e;
+    state_q.epoch    = epoch;
+    state_q.drain    = drain;
+    events_q = '0;
 
     limit_q = clip_limit(e);
     in_use_q = rejoin || cfg.enable || drain;
@@ -293,11 +351,11 @@ class tq_pool_ref;
 
     // ARRIVAL
     if (in.valid && !token) begin
-      out.ev.unknown = 1'b1;
+      ev.unknown = 1'b1;
       forward = 1'b1;
     end
     if (token) begin
-      out.ev.token = 1'b1;
+      ev.token = 1'b1;
       if (active && !(has_issued && flit_epoch(in.data) == epoch)) begin
         drop = 1'b1;
       end else if (rejoin && !active) begin
@@ -317,19 +375,22 @@ class tq_pool_ref;
         forward = 1'b1;
       end
     end
-    out.ev.dropped = drop;
+    ev.dropped = drop;
 
     // ISSUE
     if (active && !become_active && idle >= issue_time(cfg) && !in.valid) begin
       issue = 1'b1;
-      out.ev.issue = 1'b1;
-      out.ev.issue_epoch = EPOCH_W'(new_epoch);
+      ev.issue = 1'b1;
+      ev.issue_epoch = EPOCH_W'(new_epoch);
     end
 
     // LEASE
     if (idle >= cfg.lease && !lease_seen && eligible) begin
-      out.ev.expiry = 1'b1;
-      out.ev.expiry_borrowed = POOL_W'(borrowed);
+      lease_ends++;
+      if (borrowed != 0) begin
+        ev.expiry = 1'b1;
+        ev.expiry_borrowed = POOL_W'(borrowed);
+      end
       b = 0;
     end
     if (idle >= restore_time(cfg) && !restore_seen && eligible) begin
@@ -347,9 +408,9 @@ class tq_pool_ref;
       b = next_borrowed;
       l = next_lent;
       c = next_claim;
-      out.ev.lend   = next_lend;
-      out.ev.borrow = next_borrow;
-      out.ev.recall = next_recall;
+      ev.lend   = next_lend;
+      ev.borrow = next_borrow;
+      ev.recall = next_recall;
       if (trace && traced)
         $display("TRACE %0d unit %0d %s: B %0d->%0d Lt %0d->%0d C %0d->%0d %s M %0d V %0d K %0d E %0d",
                  cycle, id, visit_name(next_case), borrowed, b, lent, l, claim, c,
@@ -397,10 +458,10 @@ class tq_pool_ref;
       issues++;
       last_issue = cycle;
     end
-    if (trace && traced && (issue || drop || out.ev.expiry || (rejoin && (leave || issue))))
+    if (trace && traced && (issue || drop || ev.expiry || (rejoin && (leave || issue))))
       $display("TRACE %0d unit %0d:%s%s%s%s", cycle, id, issue ? " issue" : "", drop ? " drop" : "",
-               out.ev.expiry ? " expiry" : "", (rejoin && (leave || issue)) ? " leaves rejoin" : "");
-    if (out.ev.expiry) begin
+               ev.expiry ? " expiry" : "", (rejoin && (leave || issue)) ? " leaves rejoin" : "");
+    if (ev.expiry) begin
       expiries++;
       last_expiry = cycle;
     end
@@ -423,5 +484,6 @@ class tq_pool_ref;
     claim = c;
     last_active = active;
     last_enable = cfg.enable;
+    events_q = ev;
   endfunction
 endclass

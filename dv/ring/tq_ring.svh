@@ -308,7 +308,7 @@ class tq_ring;
       end
       model[i].step(cycle, in[i], pred[i]);
       if (use_dut) begin
-        if (started[i]) sb.compare(cycle, i, pred[i], seen[i], in[i].rst_n ? 1'b0 : 1'b1);
+        if (started[i]) sb.compare(cycle, i, pred[i], seen[i], was_reset[i]);
         valid = seen[i].valid;
         data = seen[i].data;
       end else begin

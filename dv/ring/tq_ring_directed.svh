@@ -344,7 +344,6 @@ class tq_ring_b2_base extends tq_ring_directed;
     int from;
     int paid = -1;
     bit negative_seen = 0;
-    int e_before = 0;
     bring_up();
     wait_loans('{0}, '{6}, 5000, 40);
 
@@ -357,13 +356,13 @@ class tq_ring_b2_base extends tq_ring_directed;
     write_cfg(0, c);
     from = ring.cycle;
     while (ring.cycle - from < 60 * round) begin
-      e_before = ring.seen[0].e;
       tick();
-      // The limit is clip(E) of the cycle before
-      if (ring.seen[0].e < 0) negative_seen = 1;
-      if (e_before < 0)
-        check(ring.seen[0].limit == 0, $sformatf("limit %0d after a cycle with E %0d",
-                                                 ring.seen[0].limit, e_before));
+      // The limit and the state both show E of the cycle before
+      if (ring.seen[0].e < 0) begin
+        negative_seen = 1;
+        check(ring.seen[0].limit == 0, $sformatf("limit %0d with E %0d on the state",
+                                                 ring.seen[0].limit, ring.seen[0].e));
+      end
       if (negative_seen && ring.e_of(0) == 2000) begin
         paid = ring.cycle - from;
         break;

@@ -4,6 +4,7 @@ class tq_ring_sb;
   string  test;
   int     max_report;
   int     compared;
+  int     skipped;  // unit-cycles with state and events not compared
   int     mismatches;
   int     first_cycle;
   int     first_unit;
@@ -14,6 +15,7 @@ class tq_ring_sb;
     this.seed = seed;
     max_report = 20;
     compared = 0;
+    skipped = 0;
     mismatches = 0;
     first_cycle = -1;
     first_unit = -1;
@@ -44,25 +46,25 @@ class tq_ring_sb;
     return $sformatf(" %s expected %0d seen %0d;", name, expected, seen);
   endfunction
 
-  function void compare(int cycle, int unit, unit_out_t exp, unit_out_t got, bit in_reset);
+  // The boundary registers of state and events show a cycle in reset in the cycle after it, with
+  // values the specification leaves open, so after_reset skips them
+  function void compare(int cycle, int unit, unit_out_t exp, unit_out_t got, bit after_reset);
     string diff = "";
     compared++;
     if (exp.valid != got.valid || (exp.valid && exp.data != got.data))
       diff = {diff, $sformatf(" flit expected %s seen %s;", flit_str(exp.valid, exp.data),
                               flit_str(got.valid, got.data))};
     if (exp.limit != got.limit) diff = {diff, field("limit", exp.limit, got.limit)};
-    if (exp.e != got.e) diff = {diff, field("E", exp.e, got.e)};
-    if (exp.borrowed != got.borrowed) diff = {diff, field("B", exp.borrowed, got.borrowed)};
-    if (exp.lent != got.lent) diff = {diff, field("Lt", exp.lent, got.lent)};
-    if (exp.claim != got.claim) diff = {diff, field("C", exp.claim, got.claim)};
-    if (exp.epoch != got.epoch) diff = {diff, field("epoch", exp.epoch, got.epoch)};
-    if (exp.rejoin != got.rejoin) diff = {diff, field("rejoin", int'(exp.rejoin), int'(got.rejoin))};
     if (exp.loop_rejoin != got.loop_rejoin)
       diff = {diff, field("pool_if.rejoin", int'(exp.loop_rejoin), int'(got.loop_rejoin))};
-    if (exp.drain != got.drain) diff = {diff, field("drain", int'(exp.drain), int'(got.drain))};
     if (exp.in_use != got.in_use) diff = {diff, field("in_use", int'(exp.in_use), int'(got.in_use))};
-    if (!in_reset && meaningful(exp.ev) != meaningful(got.ev))
-      diff = {diff, $sformatf(" events expected%s seen%s;", events_str(exp.ev), events_str(got.ev))};
+    if (after_reset) begin
+      skipped++;
+    end else begin
+      diff = {diff, state_diff(exp, got)};
+      if (meaningful(exp.ev) != meaningful(got.ev))
+        diff = {diff, $sformatf(" events expected%s seen%s;", events_str(exp.ev), events_str(got.ev))};
+    end
     if (diff == "") return;
     mismatches++;
     if (first_cycle < 0) begin
@@ -72,5 +74,17 @@ class tq_ring_sb;
     end
     if (mismatches <= max_report)
       $display("MISMATCH %s seed=%0d cycle=%0d unit=%0d:%s", test, seed, cycle, unit, diff);
+  endfunction
+
+  function string state_diff(unit_out_t exp, unit_out_t got);
+    string diff = "";
+    if (exp.e != got.e) diff = {diff, field("E", exp.e, got.e)};
+    if (exp.borrowed != got.borrowed) diff = {diff, field("B", exp.borrowed, got.borrowed)};
+    if (exp.lent != got.lent) diff = {diff, field("Lt", exp.lent, got.lent)};
+    if (exp.claim != got.claim) diff = {diff, field("C", exp.claim, got.claim)};
+    if (exp.epoch != got.epoch) diff = {diff, field("epoch", exp.epoch, got.epoch)};
+    if (exp.rejoin != got.rejoin) diff = {diff, field("rejoin", int'(exp.rejoin), int'(got.rejoin))};
+    if (exp.drain != got.drain) diff = {diff, field("drain", int'(exp.drain), int'(got.drain))};
+    return diff;
   endfunction
 endclass

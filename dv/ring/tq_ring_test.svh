@@ -169,6 +169,13 @@ class tq_ring_test;
 
   function void report_visits();
     string s = "";
+    int takebacks = 0, own_past_h = 0, flips = 0, lease_ends = 0;
+    foreach (ring.model[i]) begin
+      takebacks += ring.model[i].takebacks;
+      own_past_h += ring.model[i].own_past_h;
+      flips += ring.model[i].flips;
+      lease_ends += ring.model[i].lease_ends;
+    end
     for (int v = 1; v < V_COUNT; v++) begin
       int n = 0;
       int m = 0;
@@ -179,6 +186,8 @@ class tq_ring_test;
       s = {s, $sformatf(" %s %0d/%0d", visit_name(visit_e'(v)), m, n)};
     end
     $display("%s: visit cases (moves/visits):%s", name, s);
+    $display("%s: %0d take-backs from a full token, %0d lends of own budget above H, %0d lend-borrow alternations, %0d lease ends",
+             name, takebacks, own_past_h, flips, lease_ends);
   endfunction
 
   function void report_history();
@@ -210,9 +219,12 @@ class tq_ring_test;
     check(ring.over_cycles == 0, $sformatf("conservation sum over in %0d cycles, first in cycle %0d",
                                            ring.over_cycles, ring.first_over));
     check(sva == 0, $sformatf("%0d failures of the concurrent sum assertion", sva));
+    foreach (ring.model[i])
+      check(ring.model[i].range_errors == 0, $sformatf("unit %0d: the model put F or R out of 0 to 8191 %0d times",
+                                                       i, ring.model[i].range_errors));
     if (ring.use_dut)
-      $display("%s: %0d unit-cycles compared, %0d mismatches", name, ring.sb.compared,
-               ring.sb.mismatches);
+      $display("%s: %0d unit-cycles compared (%0d without state and events, after a reset cycle), %0d mismatches",
+               name, ring.sb.compared, ring.sb.skipped, ring.sb.mismatches);
     if (ring.sb.mismatches != 0)
       $display("%s: first mismatch in cycle %0d at unit %0d:%s", name, ring.sb.first_cycle,
                ring.sb.first_unit, ring.sb.first_text);

@@ -60,7 +60,7 @@ typedef enum int {
   V_PAY,
   V_RETURN_LEND,
   V_BORROW,
-  V_LEND_MORE,
+  V_KEEP,
   V_RECALL,
   V_COUNT
 } visit_e;
@@ -72,7 +72,7 @@ function automatic string visit_name(visit_e v);
     V_PAY:            return "pay-recall";
     V_RETURN_LEND:    return "return-and-lend";
     V_BORROW:         return "borrow";
-    V_LEND_MORE:      return "lend-more";
+    V_KEEP:           return "keep";
     V_RECALL:         return "recall";
     default:          return "none";
   endcase
