@@ -17,10 +17,14 @@ RING_SEEDS_b2_base       := 1 2
 RING_SEEDS_master_reset  := 1 2
 RING_SEEDS_unit_reset    := 1 2
 RING_SEEDS_lease_restart := 1
+RING_SEEDS_dead_band     := 1 2
+RING_SEEDS_full_token    := 1 2
+RING_SEEDS_expiry_quiet  := 1 2
 RING_SEEDS_case          := 1
 RING_CYCLES              := 200000
 
-RING_NAMES   := random b1_disable b1_loss b2_move b2_base master_reset unit_reset lease_restart
+RING_NAMES   := random b1_disable b1_loss b2_move b2_base master_reset unit_reset lease_restart \
+                dead_band full_token expiry_quiet
 RING_TARGETS := $(addprefix ring_,$(RING_NAMES))
 UNIT_TESTS   += $(RING_TARGETS) ring_case
 

@@ -72,6 +72,9 @@ module tb_ring;
     tq_ring_master_reset master_reset;
     tq_ring_unit_reset unit_reset;
     tq_ring_lease_restart lease_restart;
+    tq_ring_dead_band dead_band;
+    tq_ring_full_token full_token;
+    tq_ring_expiry_quiet expiry_quiet;
     tq_ring_case case_test;
     ctl.armed = 1'b0;
     ctl.sva_errors = 0;
@@ -116,6 +119,18 @@ module tb_ring;
       "lease_restart": begin
         lease_restart = new(seed);
         test = lease_restart;
+      end
+      "dead_band": begin
+        dead_band = new(seed);
+        test = dead_band;
+      end
+      "full_token": begin
+        full_token = new(seed);
+        test = full_token;
+      end
+      "expiry_quiet": begin
+        expiry_quiet = new(seed);
+        test = expiry_quiet;
       end
       "case": begin
         if (!$value$plusargs("case=%s", case_path)) $fatal(1, "+case=<file> is needed");

@@ -7,10 +7,13 @@ class tq_chan_power;
 
   int     id;
   int     demand;
+  int     ripple;       // square wave on the demand, in mW either side
+  int     ripple_half;  // cycles per half wave
   int     period;
   int     count;
   int     total;
   int     level;  // power in 1/256 mW
+  int     phase;
   bit     over;
   bit     forced;  // the measurement is set by the test
 
@@ -23,9 +26,12 @@ class tq_chan_power;
     this.id = id;
     this.period = period;
     this.demand = demand;
+    ripple = 0;
+    ripple_half = 1;
     count = 0;
     total = 0;
     level = int'(min2(demand, limit)) <<< 8;
+    phase = 0;
     over = 0;
     forced = 0;
     meas = 0;
@@ -40,13 +46,13 @@ class tq_chan_power;
     this.bound = bound;
   endfunction
 
-
-
   function void tick(int limit);
-    int target = int'(min2(demand, limit)) <<< 8;
+    int now = demand + (((phase / ripple_half) % 2 == 0) ? ripple : -ripple);
+    int target = int'(min2(now, limit)) <<< 8;
+    phase++;
     level += (target - level) >>> LAG_SHIFT;
     total += level >>> 8;
-    if (demand > limit) over = 1;
+    if (now > limit) over = 1;
     count++;
     if (count < period) return;
     if (!forced) begin

@@ -10,5 +10,6 @@ package tq_ring_pkg;
   `include "tq_ring_test.svh"
   `include "tq_ring_random.svh"
   `include "tq_ring_directed.svh"
+  `include "tq_ring_steady.svh"
   `include "tq_ring_case.svh"
 endpackage
