@@ -52,6 +52,7 @@ class tq_pool_ref;
   int takebacks;      // Keep visits that took back from a full token
   int own_past_h;     // lends of own budget that left F above H
   int range_errors;
+  int claim_level;    // Keep visits whose own claim raised max(H, R) before it was dropped
   int flips;          // a lend after a borrow at the previous visit, or the reverse
   int last_flip;
   int last_move;      // 1 lend, -1 borrow, 0 none at the last visit
@@ -79,6 +80,7 @@ class tq_pool_ref;
     takebacks = 0;
     own_past_h = 0;
     range_errors = 0;
+    claim_level = 0;
     flips = 0;
     last_flip = -1;
     last_move = 0;
@@ -221,6 +223,7 @@ class tq_pool_ref;
     end else if (l > 0 && !wants && !short_) begin
       // The claim is dropped before the take-back compares F with R
       next_case = V_KEEP;
+      if (c > 0 && free > h && recall > h) claim_level++;
       recall -= min2(c, recall);
       c = 0;
       if (free > max2(h, recall)) begin

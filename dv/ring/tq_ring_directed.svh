@@ -116,7 +116,8 @@ class tq_ring_b1_disable extends tq_ring_directed;
   endfunction
 
   virtual function void check_cycle();
-    if (plan_cycle < 0 && shadow.first_over >= 0) begin
+    // The state shows E a cycle late, so the first cycle over is read in the cycle after it
+    if (plan_cycle < 0 && shadow.first_over >= 0 && ring.cycle > shadow.first_over) begin
       plan_cycle = shadow.first_over;
       plan_e0 = shadow.pred[0].e;
       spec_e0 = ring.seen[0].e;
@@ -206,7 +207,8 @@ class tq_ring_b1_loss extends tq_ring_directed;
   virtual function void check_cycle();
     step_ring(ring, 0);
     step_ring(shadow, 1);
-    if (plan_cycle < 0 && shadow.first_over >= 0) begin
+    // The state shows E a cycle late, so the first cycle over is read in the cycle after it
+    if (plan_cycle < 0 && shadow.first_over >= 0 && ring.cycle > shadow.first_over) begin
       plan_cycle = shadow.first_over;
       plan_e0 = shadow.pred[0].e;
       spec_e0 = ring.seen[0].e;

@@ -169,8 +169,9 @@ class tq_ring_test;
 
   function void report_visits();
     string s = "";
-    int takebacks = 0, own_past_h = 0, flips = 0, lease_ends = 0;
+    int takebacks = 0, own_past_h = 0, flips = 0, lease_ends = 0, claim_level = 0;
     foreach (ring.model[i]) begin
+      claim_level += ring.model[i].claim_level;
       takebacks += ring.model[i].takebacks;
       own_past_h += ring.model[i].own_past_h;
       flips += ring.model[i].flips;
@@ -186,8 +187,8 @@ class tq_ring_test;
       s = {s, $sformatf(" %s %0d/%0d", visit_name(visit_e'(v)), m, n)};
     end
     $display("%s: visit cases (moves/visits):%s", name, s);
-    $display("%s: %0d take-backs from a full token, %0d lends of own budget above H, %0d lend-borrow alternations, %0d lease ends",
-             name, takebacks, own_past_h, flips, lease_ends);
+    $display("%s: %0d take-backs from a full token, %0d lends of own budget above H, %0d lend-borrow alternations, %0d lease ends, %0d Keep visits with F and R above H and a claim",
+             name, takebacks, own_past_h, flips, lease_ends, claim_level);
   endfunction
 
   function void report_history();
