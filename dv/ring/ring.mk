@@ -20,11 +20,12 @@ RING_SEEDS_lease_restart := 1
 RING_SEEDS_dead_band     := 1 2
 RING_SEEDS_full_token    := 1 2
 RING_SEEDS_expiry_quiet  := 1 2
+RING_SEEDS_keep_claim    := 1
 RING_SEEDS_case          := 1
 RING_CYCLES              := 200000
 
 RING_NAMES   := random b1_disable b1_loss b2_move b2_base master_reset unit_reset lease_restart \
-                dead_band full_token expiry_quiet
+                dead_band full_token expiry_quiet keep_claim
 RING_TARGETS := $(addprefix ring_,$(RING_NAMES))
 UNIT_TESTS   += $(RING_TARGETS) ring_case
 

@@ -75,6 +75,7 @@ module tb_ring;
     tq_ring_dead_band dead_band;
     tq_ring_full_token full_token;
     tq_ring_expiry_quiet expiry_quiet;
+    tq_ring_keep_claim keep_claim;
     tq_ring_case case_test;
     ctl.armed = 1'b0;
     ctl.sva_errors = 0;
@@ -131,6 +132,10 @@ module tb_ring;
       "expiry_quiet": begin
         expiry_quiet = new(seed);
         test = expiry_quiet;
+      end
+      "keep_claim": begin
+        keep_claim = new(seed);
+        test = keep_claim;
       end
       "case": begin
         if (!$value$plusargs("case=%s", case_path)) $fatal(1, "+case=<file> is needed");

@@ -50,6 +50,7 @@ class tq_pool_ref;
   int takes, issues, expiries, restores, drops, rejoin_drops;
   int lease_ends;     // lease reached, with or without a loan
   int takebacks;      // Keep visits that took back from a full token
+  int last_takeback;
   int own_past_h;     // lends of own budget that left F above H
   int range_errors;
   int claim_level;    // Keep visits whose own claim raised max(H, R) before it was dropped
@@ -78,6 +79,7 @@ class tq_pool_ref;
     expiries = 0;
     lease_ends = 0;
     takebacks = 0;
+    last_takeback = 0;
     own_past_h = 0;
     range_errors = 0;
     claim_level = 0;
@@ -231,6 +233,7 @@ class tq_pool_ref;
         l -= amount;
         free -= amount;
         takebacks++;
+        last_takeback = amount;
       end else if (surplus) begin
         amount = min4(d, s, e - g, h - free);
         if (amount > 0) begin

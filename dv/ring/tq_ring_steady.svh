@@ -301,3 +301,75 @@ class tq_ring_expiry_quiet extends tq_ring_directed;
     return (s == "") ? " none" : s;
   endfunction
 endclass
+
+// TAKE-BACK OF A LENDER THAT DROPS ITS CLAIM
+// Unit 6 lends to units 1, 2, 4 and 5 with a step of 2000 mW (H 6191). It then recalls while the
+// borrowers drain, so its claim holds R above H, and it turns to a surplus before its next visit,
+// where the drains have filled F above H. The Keep case drops the claim first and compares F with
+// max(H, R) of the token as the claim leaves it.
+class tq_ring_keep_claim extends tq_ring_directed;
+  localparam int LENDER = 6;
+  localparam int STEP = 2000;
+
+  int borrowers[$] = '{1, 2, 4, 5};
+  bit exact;
+
+  function new(int seed);
+    super.new("ring_keep_claim", seed);
+    exact = 0;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    foreach (cfg0[i]) begin
+      cfg0[i].step = STEP;
+      cfg0[i].margin = 0;
+      cfg0[i].floor = 1000;
+      cfg0[i].max_borrow = 2000;
+    end
+  endfunction
+
+  virtual function void check_cycle();
+    if (exact && ring.sum_e + ring.sum_f != ring.sum_base)
+      check(0, $sformatf("sum of E %0d and F %0d is not the sum of the bases %0d with no loss",
+                         ring.sum_e, ring.sum_f, ring.sum_base));
+  endfunction
+
+  virtual task body();
+    int deadline;
+    int level_before;
+    foreach (ring.power[i]) ring.power[i].force_meas(0, 0, 0);
+    ring.power[LENDER].force_meas(0, 0, 1);
+    foreach (borrowers[k]) ring.power[borrowers[k]].force_meas(LIMIT_MAX, 1, 1);
+    bring_up();
+    exact = 1;
+    deadline = ring.cycle + 40 * round;
+    while (ring.cycle < deadline && !(ring.model[LENDER].lent == 9000 && ring.total_borrowed() == 8000))
+      tick();
+    check(ring.model[LENDER].lent == 9000 && ring.total_borrowed() == 8000,
+          $sformatf("loans not in place:%s", loans_str()));
+
+    // Recall into draining borrowers
+    foreach (borrowers[k]) enable(borrowers[k], 0);
+    ring.power[LENDER].force_meas(LIMIT_MAX, 1, 1);
+    deadline = ring.cycle + 4 * round;
+    while (ring.model[LENDER].claim == 0 && ring.cycle < deadline) tick();
+    check(ring.model[LENDER].claim > 0, "unit 6 raised no claim");
+
+    // Surplus at the next visit, with the claim still on the token
+    ring.power[LENDER].force_meas(0, 0, 1);
+    level_before = ring.model[LENDER].claim_level;
+    deadline = ring.cycle + 4 * round;
+    while (ring.model[LENDER].claim_level == level_before && ring.cycle < deadline) tick();
+    check(ring.model[LENDER].claim_level > level_before,
+          "unit 6 met no token with F and R above H while it held a claim");
+    tick(3);
+    $display("%s: figure: Keep with a claim: took back %0d mW, Lt %0d, C %0d", name,
+             ring.model[LENDER].last_takeback, ring.model[LENDER].lent, ring.model[LENDER].claim);
+    tick(4 * round);
+    foreach (borrowers[k])
+      check(ring.model[borrowers[k]].borrowed == 0,
+            $sformatf("unit %0d still holds %0d mW after its drain", borrowers[k],
+                      ring.model[borrowers[k]].borrowed));
+  endtask
+endclass
