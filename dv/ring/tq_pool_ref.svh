@@ -53,11 +53,9 @@ class tq_pool_ref;
   int last_takeback;
   int own_past_h;     // lends of own budget that left F above H
   int range_errors;
-  int claim_level;    // Keep visits whose own claim raised max(H, R) before it was dropped
+  int claim_level;    // Keep visits with a claim and both F and R above H
   int flips;          // a lend after a borrow at the previous visit, or the reverse
-  int last_flip;
   int last_move;      // 1 lend, -1 borrow, 0 none at the last visit
-  int cycle_now;
   int last_take, last_issue, last_expiry, last_restore, last_reset_end, last_rejoin_exit;
 
   function new(int id, plan_e plan = PLAN_SPEC);
@@ -84,9 +82,7 @@ class tq_pool_ref;
     range_errors = 0;
     claim_level = 0;
     flips = 0;
-    last_flip = -1;
     last_move = 0;
-    cycle_now = 0;
     state_q = '{default: 0};
     events_q = '0;
     restores = 0;
@@ -256,10 +252,7 @@ class tq_pool_ref;
     end
 
     // Alternation of a lend and a borrow at consecutive visits
-    if ((next_lend && last_move < 0) || (next_borrow && last_move > 0)) begin
-      flips++;
-      last_flip = cycle_now;
-    end
+    if ((next_lend && last_move < 0) || (next_borrow && last_move > 0)) flips++;
     last_move = next_lend ? 1 : next_borrow ? -1 : 0;
 
     visits[next_case]++;
@@ -312,7 +305,6 @@ class tq_pool_ref;
     int c = claim;
     int new_epoch = (epoch + 1) % 16;
     pool_event_t ev = '0;
-    cycle_now = cycle;
 
     // OUTPUTS OF THIS CYCLE
     out.valid    = in.rst_n && pipe_valid[2];
