@@ -1,8 +1,9 @@
 // DEAD BAND UNDER STEADY DEMAND
 // Unit 6 carries a mean load just above its base with a ripple wider than POOL_MARGIN, so it is
 // bound in some cycle of every period while its mean stays below its limit. The other eleven are
-// idle lenders. Once its borrow has settled no unit may alternate a lend and a borrow, and the
-// ring makes at most MAX_MOVES lends and borrows in any estimation period of unit 6.
+// idle lenders with floors that keep the token well below H, so that a return always has room.
+// Once its borrow has settled no unit may alternate a lend and a borrow, and the ring makes at
+// most MAX_MOVES lends and borrows in any estimation period of unit 6.
 class tq_ring_dead_band extends tq_ring_directed;
   localparam int BORROWER = 6;
   localparam int LOAD = 10300;
@@ -11,6 +12,7 @@ class tq_ring_dead_band extends tq_ring_directed;
   localparam int SETTLE_ROUNDS = 30;
   localparam int WINDOW_PERIODS = 60;
   localparam int MAX_MOVES = 1;
+  localparam int LENDER_FLOOR = 9500;
 
   bit counting;
   int moves_now;
@@ -29,7 +31,10 @@ class tq_ring_dead_band extends tq_ring_directed;
 
   virtual function void configure();
     super.configure();
-    foreach (demand0[i]) demand0[i] = IDLE;
+    foreach (demand0[i]) begin
+      demand0[i] = IDLE;
+      cfg0[i].floor = LENDER_FLOOR;
+    end
     demand0[BORROWER] = LOAD;
   endfunction
 
