@@ -9,6 +9,9 @@ const
   REJOIN_WAIT  : LEASE + 2 * ROUND;   -- idle ticks that end a rejoin without a token
   QMAX         : LEASE + 2 * ROUND + 1;  -- above the largest of the waits
   STEP         : 1;                   -- POOL_STEP
+  TOP          : 4;                   -- 8191, the largest FREE and RECALL
+  HIGH         : TOP - STEP;          -- H, the level up to which lenders fill the token
+  MARGIN       : 1;                   -- POOL_MARGIN, with MEASURE only
   MAX_BORROW   : 2;                   -- POOL_MAX_BORROW
   BASE0        : 3;                   -- PWR_LIMIT after reset
   BASE1        : 2;
@@ -29,6 +32,11 @@ const
   COVERED      : true;                -- budget paid toward a recall is kept for the recallers
   EPOCH_REJOIN : false;               -- rejoin waits for another epoch, with no timeout
   DRAIN_KEEPS_Q : true;               -- enabling in drain keeps the idle counter
+  KEEP         : true;                -- Keep row with take-back, lenders fill to H
+  BAND         : true;                -- a surplus starts two margins above the measurement
+  MEASURE      : false;               -- measurement held per instance, else a free choice
+  MEAS_MAX     : 5;                   -- largest measurement with MEASURE
+  STALLS       : 0;                   -- drain visits in a row a borrower may hand back nothing
 
 -- TYPES
 type
@@ -38,7 +46,8 @@ type
   base_t   : 1..3;
   borrow_t : 0..MAX_BORROW;
   lent_t   : 0..3;
-  amount_t : 0..9;
+  amount_t : 0..TOP + STEP;           -- room to see an overflow of TOP
+  meas_t   : 0..MEAS_MAX;
   epoch_t  : 0..EPOCHS-1;
   hop_t    : 0..ROUND;
   demand_t : enum { IDLE, SURPLUS, WANTS };
@@ -56,6 +65,9 @@ type
     asks    : 0..REPAY;               -- visits in a row asking for lent budget
     forgot  : 0..6;                   -- lent budget forgotten at resets, while a loan is left
     settled : boolean;                -- at the base since the monitor was armed
+    stall   : 0..STALLS;              -- drain visits in a row with nothing handed back
+    m       : meas_t;                 -- measurement, with MEASURE only
+    returned : boolean;               -- last visit returned, with MEASURE only
   end;
 
   token_rec_t : record
@@ -86,6 +98,11 @@ var
 function Min(a : int_t; b : int_t) : int_t;
 begin
   if a < b then return a; else return b; endif;
+end;
+
+function Max(a : int_t; b : int_t) : int_t;
+begin
+  if a > b then return a; else return b; endif;
 end;
 
 function Floor(i : inst_t) : int_t;
@@ -204,6 +221,35 @@ begin
   return s;
 end;
 
+function Band() : int_t;
+begin
+  if BAND then return 2 * MARGIN; else return MARGIN; endif;
+end;
+
+-- Without MEASURE the choice stands for any measurement, with a surplus of at
+-- least a step. With MEASURE it is V and K: IDLE has no measurement, WANTS is
+-- bound and SURPLUS is not.
+function Demand(i : inst_t; choice : demand_t) : demand_t;
+begin
+  if !MEASURE | choice = IDLE then
+    return choice;
+  endif;
+  if choice = WANTS & inst[i].m + MARGIN >= Eff(i) then
+    return WANTS;
+  elsif inst[i].m + Band() < Eff(i) then
+    return SURPLUS;
+  endif;
+  return IDLE;
+end;
+
+function Surplus(i : inst_t) : int_t;
+begin
+  if !MEASURE then
+    return STEP;
+  endif;
+  return Eff(i) - Band() - inst[i].m;
+end;
+
 -- The arrival of a token at j starts a visit of an enabled instance
 function Visits(j : inst_t) : boolean;
 begin
@@ -242,6 +288,13 @@ begin
     endif;
     if inst[i].lt = 0 then
       inst[i].asks := 0;
+    endif;
+    if inst[i].enable | inst[i].b = 0 then
+      inst[i].stall := 0;
+    endif;
+    if !MEASURE then
+      undefine inst[i].m;
+      undefine inst[i].returned;
     endif;
   endfor;
   if !inst[0].enable then
@@ -289,7 +342,7 @@ begin
   inst[i].c := inst[i].c - k;
   tok.r := tok.r - Min(k, tok.r);
   if RECALL then
-    z := Min(t - y - inst[i].c, 9 - tok.r);
+    z := Min(t - y - inst[i].c, TOP - tok.r);
     if z > 0 then
       inst[i].c := inst[i].c + z;
       tok.r := tok.r + z;
@@ -297,14 +350,17 @@ begin
   endif;
 end;
 
-procedure Visit(i : inst_t; d : demand_t);
+procedure Visit(i : inst_t; choice : demand_t);
 var e : int_t;
     g : int_t;
+    d : demand_t;
     x : int_t;
     k : int_t;
+    u : int_t;
 begin
   e := Eff(i);
   g := G(i);
+  d := Demand(i, choice);
   assert inst[i].c <= tok.r "claim not carried by the token";
 
   -- a lender asking for its budget must get it within REPAY visits
@@ -315,11 +371,24 @@ begin
     inst[i].asks := 0;
   endif;
 
+  -- with a steady measurement, what was returned is not wanted back
+  if MEASURE then
+    assert !(inst[i].returned & inst[i].enable & inst[i].lt = 0 & d = WANTS)
+      "instance wants back what it returned";
+    inst[i].returned := false;
+  endif;
+
   if !inst[i].enable & inst[i].b > 0 then
     -- drain, borrowed
-    x := Min(Min(STEP, inst[i].b), 9 - tok.f);
-    inst[i].b := inst[i].b - x;
-    tok.f := tok.f + x;
+    x := Min(Min(STEP, inst[i].b), TOP - tok.f);
+    if x > 0 then
+      inst[i].b := inst[i].b - x;
+      tok.f := tok.f + x;
+      inst[i].stall := 0;
+    else
+      assert inst[i].stall < STALLS "draining borrower never hands back";
+      inst[i].stall := inst[i].stall + 1;
+    endif;
   elsif !inst[i].enable & inst[i].lt > 0 then
     -- drain, lent
     TakeBack(i, inst[i].lt);
@@ -330,12 +399,23 @@ begin
     tok.f := tok.f + x;
   elsif inst[i].lt = 0 & d = SURPLUS then
     -- return and lend
-    x := Min(Min(STEP, e - g), 9 - tok.f);
+    if KEEP & inst[i].b = 0 then
+      u := HIGH;
+    else
+      u := TOP;
+    endif;
+    x := Min(Min(Min(STEP, Surplus(i)), e - g), u - tok.f);
     if x > 0 then
       tok.f := tok.f + x;
       k := Min(x, inst[i].b);
       inst[i].b := inst[i].b - k;
       inst[i].lt := inst[i].lt + x - k;
+      if KEEP & x > k then
+        assert tok.f <= HIGH "own budget lent past H";
+      endif;
+      if MEASURE then
+        inst[i].returned := true;
+      endif;
     endif;
   elsif inst[i].lt = 0 & d = WANTS & (tok.r <= tok.f | !COVERED) then
     -- borrow
@@ -348,9 +428,24 @@ begin
       inst[i].b := inst[i].b + x;
       tok.f := tok.f - x;
     endif;
-  elsif inst[i].lt > 0 & d = SURPLUS & e >= g then
-    -- lend more, and drop the claim
-    x := Min(Min(STEP, e - g), 9 - tok.f);
+  elsif KEEP & inst[i].lt > 0 & d != WANTS & e >= g then
+    -- keep: drop the claim, then take back above H or lend up to it
+    tok.r := tok.r - Min(inst[i].c, tok.r);
+    inst[i].c := 0;
+    if tok.f > Max(HIGH, tok.r) then
+      x := Min(Min(STEP, inst[i].lt), tok.f - Max(HIGH, tok.r));
+      inst[i].lt := inst[i].lt - x;
+      tok.f := tok.f - x;
+    elsif d = SURPLUS then
+      x := Min(Min(Min(STEP, Surplus(i)), e - g), HIGH - tok.f);
+      if x > 0 then
+        inst[i].lt := inst[i].lt + x;
+        tok.f := tok.f + x;
+      endif;
+    endif;
+  elsif !KEEP & inst[i].lt > 0 & d = SURPLUS & e >= g then
+    -- lend more, the row before Keep, with no take-back
+    x := Min(Min(Min(STEP, Surplus(i)), e - g), TOP - tok.f);
     if x > 0 then
       inst[i].lt := inst[i].lt + x;
       tok.f := tok.f + x;
@@ -399,6 +494,8 @@ end;
 
 -- START
 -- The master has just issued the first token, and every instance is enabled.
+-- With MEASURE each instance starts with its own measurement, which then holds.
+ruleset m0 : meas_t; m1 : meas_t; m2 : meas_t do
 startstate "token issued"
 begin
   for i : inst_t do
@@ -410,7 +507,12 @@ begin
     inst[i].c := 0;
     inst[i].asks := 0;
     inst[i].forgot := 0;
+    inst[i].stall := 0;
+    inst[i].returned := false;
   endfor;
+  inst[0].m := m0;
+  inst[1].m := m1;
+  inst[2].m := m2;
   inst[0].q := 0;
   epoch := 1;
   issued := true;
@@ -429,6 +531,7 @@ begin
   armed := false;
   Tidy();
 end;
+endruleset;
 
 -- TOKEN
 ruleset d : demand_t do
@@ -511,6 +614,9 @@ begin
       if !inst[i].rejoin & Pooling(i) then
         if inst[i].q > LEASE & inst[i].b > 0 then
           inst[i].b := 0;
+          if MEASURE then
+            inst[i].returned := false;
+          endif;
         endif;
         if inst[i].q > RESTORE & inst[i].lt > 0 then
           inst[i].lt := 0;
@@ -554,6 +660,9 @@ begin
   inst[i].lt := 0;
   inst[i].c := 0;
   inst[i].asks := 0;
+  if MEASURE then
+    inst[i].returned := false;
+  endif;
   inst[i].q := 0;
   inst[i].rejoin := REJOIN;
   if REJOIN then
@@ -621,6 +730,9 @@ rule "base written"
 begin
   writes := writes - 1;
   inst[i].base := v;
+  if MEASURE then
+    inst[i].returned := false;
+  endif;
   Tidy();
 end;
 endruleset;
@@ -628,6 +740,9 @@ endruleset;
 -- PROPERTIES
 invariant "conservation sum exceeded"
   Total() <= Bases() + Allowance();
+
+invariant "token above 8191"
+  !on_ring | (tok.f <= TOP & tok.r <= TOP);
 
 invariant "claim above the lent budget"
   forall i : inst_t do inst[i].c <= inst[i].lt endforall;
@@ -638,7 +753,9 @@ invariant "borrowed and lent together"
 invariant "effective limit above base plus max borrow"
   forall i : inst_t do Eff(i) <= inst[i].base + MAX_BORROW endforall;
 
--- Each cover holds trivially in a run without the events it needs
+-- Each cover holds trivially in a run without the events it needs. A held
+-- measurement keeps every lender two margins above it, so with MEASURE the
+-- token is never full and no lender is short.
 cover "recall amount raised"
   !RECALL | (on_ring & tok.r > 0);
 
@@ -646,10 +763,24 @@ cover "recall amount partly paid"
   !RECALL | (on_ring & tok.r > 0 & tok.f > 0);
 
 cover "lender short after a base write"
-  WRITES = 0 | exists i : inst_t do !inst[i].rejoin & Short(i) endexists;
+  WRITES = 0 | MEASURE | exists i : inst_t do !inst[i].rejoin & Short(i) endexists;
 
 cover "effective limit negative"
-  WRITES = 0 | exists i : inst_t do Eff(i) < 0 endexists;
+  WRITES = 0 | MEASURE | exists i : inst_t do Eff(i) < 0 endexists;
+
+cover "token full"
+  MEASURE | (on_ring & tok.f = TOP);
+
+cover "token above H with a lender"
+  MEASURE
+  | (on_ring & tok.f > HIGH & exists i : inst_t do inst[i].enable & inst[i].lt > 0 endexists);
+
+cover "token full while a borrower drains"
+  DISABLES = 0 | MEASURE
+  | (on_ring & tok.f = TOP & exists i : inst_t do !inst[i].enable & inst[i].b > 0 endexists);
+
+cover "instance returned with a steady measurement"
+  !MEASURE | exists i : inst_t do inst[i].enable & inst[i].returned endexists;
 
 cover "trip at its bound"
   on_ring & tok.age + tok.d1 + tok.d2 = ROUND;
