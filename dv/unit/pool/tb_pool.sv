@@ -4,7 +4,7 @@ module tb_pool;
 
   localparam int TOP = 8191;
   localparam int REPORT_LIMIT = 40;
-  localparam int SWEEP_CYCLES = 40_000;
+  localparam int SWEEP_CYCLES = 80_000;
 
   logic              clk;
   logic              rst_n;
@@ -39,14 +39,31 @@ module tb_pool;
   always #5 clk = ~clk;
 
   // BOOKKEEPING
-  int                       cyc;  // the current cycle, counted from the start of the run
-  int                       errors;
-  int                       checks;
-  int unsigned              seed;
-  string                    test_name;
+  int          cyc;  // the current cycle, counted from the start of the run
+  int          errors;
+  int          checks;
+  int unsigned seed;
+  string       test_name;
 
-  logic        [FLIT_W-1:0] exp_flit                                                     [int];
-  pool_event_t              exp_event                                                    [int];
+  // Expected state of a cycle, each group checked only when set
+  typedef struct {
+    bit loan_set;
+    int borrowed;
+    int lent;
+    int claim;
+    bit limit_set;
+    int limit;
+    bit flags_set;
+    bit rejoin;
+    bit drain;
+    bit epoch_set;
+    int epoch;
+  } state_check_t;
+
+  // Expectations are booked by the cycle of the event or state they describe.
+  logic         [FLIT_W-1:0] exp_flit [int];
+  pool_event_t               exp_event[int];
+  state_check_t              exp_state[int];
 
   task automatic fail(string what);
     errors++;
@@ -148,12 +165,14 @@ module tb_pool;
     return {e.token, e.dropped, e.unknown, e.lend, e.borrow, e.recall, e.expiry, e.issue};
   endfunction
 
-  // Every cycle the ring output and every event pulse must be exactly as booked.
+  // Every cycle the ring output must be exactly as booked for this cycle, and the event and state
+  // records exactly as booked for the cycle before, because both leave the unit from registers.
   always @(negedge clk) begin
-    logic                     want_valid;
-    logic        [FLIT_W-1:0] want_flit;
-    pool_event_t              want;
-    pool_event_t              seen;
+    logic                      want_valid;
+    logic         [FLIT_W-1:0] want_flit;
+    pool_event_t               want;
+    pool_event_t               seen;
+    state_check_t              state;
 
     want_valid = exp_flit.exists(cyc);
     want_flit  = want_valid ? exp_flit[cyc] : '0;
@@ -165,7 +184,7 @@ module tb_pool;
     if (!rst_n && ring_data_o !== '0) fail("ring data driven in reset");
     if (want_valid) exp_flit.delete(cyc);
 
-    want = exp_event.exists(cyc) ? exp_event[cyc] : '0;
+    want = exp_event.exists(cyc - 1) ? exp_event[cyc-1] : '0;
     seen = pool_if.events;
     if (pulses(seen) !== pulses(want)) begin
       fail($sformatf("event pulses %b, expected %b (token to issue)", pulses(seen), pulses(want)));
@@ -176,51 +195,94 @@ module tb_pool;
     if (want.issue && seen.issue_epoch !== want.issue_epoch) begin
       fail($sformatf("issue epoch %0d, expected %0d", seen.issue_epoch, want.issue_epoch));
     end
-    if (exp_event.exists(cyc)) exp_event.delete(cyc);
+    if (exp_event.exists(cyc - 1)) exp_event.delete(cyc - 1);
+
+    if (exp_state.exists(cyc - 1)) begin
+      state = exp_state[cyc-1];
+      exp_state.delete(cyc - 1);
+      check_state(state);
+    end
   end
 
-  // CHECKS OF THE CURRENT CYCLE
-  task automatic check_loan(int borrowed, int lent, int claim);
-    #1;
+  // STATE CHECKS
+  // The state record is compared by the monitor in the cycle after the one booked here.
+  function automatic state_check_t booked();
+    state_check_t want;
+    if (exp_state.exists(cyc)) want = exp_state[cyc];
+    else want = '{default: 0};
+    return want;
+  endfunction
+
+  task automatic check_state(state_check_t want);
     checks++;
-    if (int'(pool_if.state.borrowed) != borrowed || int'(pool_if.state.lent) != lent ||
-        int'(pool_if.state.claim) != claim) begin
+    if (want.loan_set && (int'(pool_if.state.borrowed) != want.borrowed ||
+        int'(pool_if.state.lent) != want.lent || int'(pool_if.state.claim) != want.claim)) begin
       fail($sformatf(
            "B %0d Lt %0d C %0d, expected %0d %0d %0d",
            pool_if.state.borrowed,
            pool_if.state.lent,
            pool_if.state.claim,
-           borrowed,
-           lent,
-           claim
+           want.borrowed,
+           want.lent,
+           want.claim
            ));
+    end
+    if (want.limit_set && int'(pool_if.state.limit) != want.limit) begin
+      fail($sformatf("E %0d, expected %0d", int'(pool_if.state.limit), want.limit));
+    end
+    if (want.flags_set && (pool_if.state.rejoin !== want.rejoin ||
+        pool_if.state.drain !== want.drain)) begin
+      fail($sformatf(
+           "rejoin %0b drain %0b, expected %0b %0b",
+           pool_if.state.rejoin,
+           pool_if.state.drain,
+           want.rejoin,
+           want.drain
+           ));
+    end
+    if (want.epoch_set && int'(pool_if.state.epoch) != want.epoch) begin
+      fail($sformatf("epoch %0d, expected %0d", pool_if.state.epoch, want.epoch));
     end
   endtask
 
+  task automatic check_loan(int borrowed, int lent, int claim);
+    state_check_t want;
+    want           = booked();
+    want.loan_set  = 1'b1;
+    want.borrowed  = borrowed;
+    want.lent      = lent;
+    want.claim     = claim;
+    exp_state[cyc] = want;
+  endtask
+
+  // E of this cycle, and the loop limit, which shows the clipped E of the cycle before
   task automatic check_limit(int effective, int loop_limit);
+    state_check_t want;
+    want           = booked();
+    want.limit_set = 1'b1;
+    want.limit     = effective;
+    exp_state[cyc] = want;
     #1;
     checks++;
-    if (int'(pool_if.state.limit) != effective) begin
-      fail($sformatf("E %0d, expected %0d", pool_if.state.limit, effective));
-    end
     if (int'(pool_if.limit) != loop_limit) begin
       fail($sformatf("loop limit %0d, expected %0d", pool_if.limit, loop_limit));
     end
   endtask
 
   task automatic check_flags(bit rejoin, bit drain, bit in_use, bit rejoin_out);
+    state_check_t want;
+    want           = booked();
+    want.flags_set = 1'b1;
+    want.rejoin    = rejoin;
+    want.drain     = drain;
+    exp_state[cyc] = want;
     #1;
     checks++;
-    if (pool_if.state.rejoin !== rejoin || pool_if.state.drain !== drain ||
-        pool_if.in_use !== in_use || pool_if.rejoin !== rejoin_out) begin
+    if (pool_if.in_use !== in_use || pool_if.rejoin !== rejoin_out) begin
       fail($sformatf(
-           "rejoin %0b drain %0b in_use %0b rejoin out %0b, expected %0b %0b %0b %0b",
-           pool_if.state.rejoin,
-           pool_if.state.drain,
+           "in_use %0b rejoin out %0b, expected %0b %0b",
            pool_if.in_use,
            pool_if.rejoin,
-           rejoin,
-           drain,
            in_use,
            rejoin_out
            ));
@@ -228,11 +290,11 @@ module tb_pool;
   endtask
 
   task automatic check_epoch(int epoch);
-    #1;
-    checks++;
-    if (int'(pool_if.state.epoch) != epoch) begin
-      fail($sformatf("epoch %0d, expected %0d", pool_if.state.epoch, epoch));
-    end
+    state_check_t want;
+    want           = booked();
+    want.epoch_set = 1'b1;
+    want.epoch     = epoch;
+    exp_state[cyc] = want;
   endtask
 
   // SET-UP
@@ -268,10 +330,11 @@ module tb_pool;
 
   task automatic begin_test(string name, bit master = 1'b0);
     test_name = name;
-    if (exp_flit.size() != 0 || exp_event.size() != 0) begin
+    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
       fail("expectations left over from the last test");
       exp_flit.delete();
       exp_event.delete();
+      exp_state.delete();
     end
     defaults();
     cfg.pool_master = master;
@@ -280,11 +343,16 @@ module tb_pool;
 
   task automatic end_test(int settle = 6);
     tick(settle);
-    if (exp_flit.size() != 0 || exp_event.size() != 0) begin
+    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
       fail($sformatf(
-           "%0d flits and %0d events expected but never due", exp_flit.size(), exp_event.size()));
+           "%0d flits, %0d events and %0d states expected but never due",
+           exp_flit.size(),
+           exp_event.size(),
+           exp_state.size()
+           ));
       exp_flit.delete();
       exp_event.delete();
+      exp_state.delete();
     end
   endtask
 
@@ -390,13 +458,13 @@ module tb_pool;
     join_ring(7);
     measure(1000, 1, 0);
 
-    // Return and lend: x = min(250, 8500, 8000, 8091)
+    // Return and lend: x = min(250, 8000, 8000, 7941 - 100)
     visit(7, 100, 0, 350, 0, EV_LEND, 1, 0, 250, 0);
     check_limit(9750, 10000);
     tick();
     check_limit(9750, 9750);
 
-    // Lend more: x = min(250, 8250, 7750, 8191)
+    // Keep with a surplus: x = min(250, 7750, 7750, 7941)
     visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 500, 0);
 
     // Recall while bound: T = Lt = 500, y = min(250, 500, 100), z = min(400, 8191)
@@ -411,7 +479,7 @@ module tb_pool;
     visit(7, 150, 150, 0, 0, EV_RECALL, 0, 0, 0, 0);
     check_limit(10000, 9850);
 
-    // Lend, then recall, then lend more, which drops the claim: R = 230 - min(200, 230).
+    // Lend, then recall, then keep, which drops the claim: R = 230 - min(200, 230).
     measure(1000, 1, 0);
     visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
     measure(10000, 1, 1);
@@ -424,11 +492,12 @@ module tb_pool;
     measure(0, 1, 0);
     visit(7, 30, 0, 0, 20, EV_RECALL, 1, 0, 420, 20);
     check_limit(1980, 1950);
+    tick();
 
-    // Neither short, wanting nor with a surplus: no move.
+    // Neither short, wanting nor with a surplus: Keep drops the claim and moves nothing.
     cfg.pwr_limit = 16'd10000;
     measure(0, 0, 0);
-    visit(7, 60, 20, 60, 20, EV_RECALL, 0, 0, 420, 20);
+    visit(7, 60, 20, 60, 0, EV_RECALL, 0, 0, 420, 0);
     end_test();
   endtask
 
@@ -621,9 +690,8 @@ module tb_pool;
     tick(3);
     send_visit(token(1, 20, 0), token(1, 20, 0));  // r + 103, Q = 0 in r + 104
     tick();
-    tick(64);
-    expect_event(cyc, EV_EXPIRY, 0);  // r + 168
-    tick(16);
+    // The lease ends in r + 168 without a loan, so no expiry is raised.
+    tick(80);
     check_loan(0, 0, 0);  // r + 184, restore of nothing
     tick(16);
     // r + 200: a flit delays the issue by one cycle.
@@ -644,9 +712,7 @@ module tb_pool;
     cfg.pool_master = 1'b1;  // r + 24, Q = 0 in r + 25
     tick(2);
     send_dropped(token(4, 0, 0));  // r + 26
-    tick(63);
-    expect_event(cyc, EV_EXPIRY, 0);  // r + 89
-    tick(32);
+    tick(95);
     expect_event(cyc, EV_ISSUE, 5);  // r + 121
     expect_flit(cyc + 3, token(5, 0, 0));
     end_test();
@@ -658,9 +724,7 @@ module tb_pool;
     r = cyc;
     tick(120);
     cfg.pool_enable = 1'b1;  // r + 120, Q = 120 now and 0 in r + 121
-    tick(64);
-    expect_event(cyc + 1, EV_EXPIRY, 0);  // r + 185
-    tick(33);
+    tick(97);
     expect_event(cyc, EV_ISSUE, 1);  // r + 217
     expect_flit(cyc + 3, token(1, 0, 0));
     tick();
@@ -696,9 +760,7 @@ module tb_pool;
     measure(10000, 1, 1);
     t = cyc;
     visit(8, 0, 0, 0, 250, EV_RECALL, 1, 0, 250, 250);  // taken in t
-    tick(62);
-    expect_event(cyc, EV_EXPIRY, 0);  // t + 65
-    tick(16);
+    tick(78);
     check_loan(0, 250, 250);  // t + 81: Q = 80
     check_limit(9750, 9750);
     tick();
@@ -708,17 +770,21 @@ module tb_pool;
     check_limit(10000, 10000);
     end_test();
 
-    // A disabled instance counts but takes no part; enabling it clears Q.
+    // Enabling an instance without a loan clears Q, which here delays the end of rejoin.
     begin_test("enable clears the idle count");
-    join_ring(8);
-    cfg.pool_enable = 1'b0;
-    tick(150);
-    cfg.pool_enable = 1'b1;  // Q = 0 in the next cycle
     t = cyc;
-    tick(64);
-    check_loan(0, 0, 0);
-    expect_event(cyc + 1, EV_EXPIRY, 0);  // t + 65
-    end_test(20);
+    cfg.pool_enable = 1'b0;
+    tick(50);
+    cfg.pool_enable = 1'b1;  // t + 50, Q = 0 in t + 51
+    tick(96);
+    check_flags(1, 0, 1, 1);  // t + 146: Q = 95
+    tick();
+    check_flags(1, 0, 1, 1);  // Q = 96, rejoin ends with this cycle
+    tick();
+    check_flags(0, 0, 1, 1);
+    check_limit(10000, 2000);
+    if (cyc != t + 148) fail("enable test lost its cycle count");
+    end_test();
   endtask
 
   // The loop limit is clip(E, 0, 65535) one cycle after E.
@@ -798,6 +864,191 @@ module tb_pool;
     end_test();
   endtask
 
+  // A borrower returns down to the top of the dead band and then makes no move, at both edges.
+  task automatic test_dead_band();
+    begin_test("dead band");
+    join_ring(3);
+
+    // Borrow: M + MARGIN = 10500 >= E = 10000
+    measure(10000, 1, 1);
+    visit(3, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+
+    // E = 10250, S = 10250 - 1000 - 9100 = 150 is returned.
+    measure(9100, 1, 1);
+    visit(3, 750, 0, 900, 0, EV_LEND, 1, 100, 0, 0);
+
+    // E = 10100 = M + 2 x MARGIN: no move at consecutive visits, bound or not.
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+    measure(9100, 1, 0);
+    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+
+    // Lower edge: M + MARGIN = 10099 is just short of a want, 10100 wants.
+    measure(9599, 1, 1);
+    visit(3, 900, 0, 900, 0, EV_BORROW, 0, 100, 0, 0);
+    measure(9600, 1, 1);
+    visit(3, 900, 0, 650, 0, EV_BORROW, 1, 350, 0, 0);
+
+    // Upper edge at E = 10350: M = 9350 is in the band, M = 9349 has a surplus of 1.
+    measure(9350, 1, 0);
+    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
+    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
+    measure(9349, 1, 0);
+    visit(3, 650, 0, 651, 0, EV_LEND, 1, 349, 0, 0);
+
+    // A recall is still paid from inside the band: p = min(250, 349, 400 - 100).
+    measure(9350, 1, 0);
+    visit(3, 100, 400, 350, 400, EV_LEND, 0, 99, 0, 0);
+    end_test();
+  endtask
+
+  // Keep takes back what lies above max(H, R - min(C, R)) before it lends, and never less.
+  task automatic test_keep_take();
+    begin_test("take-back of a full token");
+    join_ring(4);
+    measure(1000, 1, 0);
+    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+
+    // H = 7941 < F = 8000 < R = 8100: nothing lies above both, and there is no room to lend.
+    visit(4, 8000, 8100, 8000, 8100, EV_LEND, 0, 0, 250, 0);
+
+    // With a surplus a full token is still emptied first: w = min(250, 250, 8100 - 7941).
+    visit(4, 8100, 0, 7941, 0, EV_LEND, 0, 0, 91, 0);
+
+    // Above R when R > H: w = min(250, 91, 8191 - 8000)
+    measure(0, 0, 0);
+    visit(4, 8191, 8000, 8100, 8000, EV_LEND, 0, 0, 0, 0);
+
+    // Lend, then recall with T = Lt = 250: y = 50, z = 200.
+    measure(1000, 1, 0);
+    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+    measure(10000, 1, 1);
+    visit(4, 50, 0, 0, 200, EV_RECALL, 1, 0, 200, 200);
+
+    // In the band at E = 9800: the claim is dropped first, R = 8100 - 200 = 7900 < H, so
+    // w = min(250, 200, 8191 - 7941) = 200.
+    measure(8800, 1, 1);
+    visit(4, 8191, 8100, 7991, 7900, EV_LEND, 0, 0, 0, 0);
+    end_test();
+  endtask
+
+  // Without a loan a lend fills the token to H only; a return of borrowed budget goes up to 8191.
+  task automatic test_lend_room();
+    begin_test("lend up to H");
+    join_ring(5);
+    measure(1000, 1, 0);
+
+    // Return and lend with B = 0: x = min(250, 8000, 8000, 7941 - 7800)
+    visit(5, 7800, 0, 7941, 0, EV_LEND, 1, 0, 141, 0);
+
+    // Keep at H has neither room nor anything above H.
+    visit(5, 7941, 0, 7941, 0, EV_LEND, 0, 0, 141, 0);
+
+    // Keep below H: x = min(250, 7859, 7859, 7941 - 7850)
+    visit(5, 7850, 0, 7941, 0, EV_LEND, 1, 0, 232, 0);
+
+    // A larger step lowers H: D = 1000, H = 7191, x = min(1000, 7768, 7768, 7191 - 7000)
+    cfg.pool_step = 13'd1000;
+    visit(5, 7000, 0, 7191, 0, EV_LEND, 1, 0, 423, 0);
+    end_test();
+
+    begin_test("return up to 8191");
+    join_ring(5);
+    measure(10000, 1, 1);
+    visit(5, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    measure(1000, 1, 0);
+
+    // B > 0, so U = 8191: x = min(250, 8250, 8250, 8191 - 8000)
+    visit(5, 8000, 0, 8191, 0, EV_LEND, 1, 59, 0, 0);
+
+    // x = min(250, 8059, 8059, 291) returns the last 59 and lends 191, above H.
+    visit(5, 7900, 0, 8150, 0, EV_LEND, 1, 0, 191, 0);
+
+    // The next visit, Keep, takes back above H: w = min(250, 191, 209).
+    visit(5, 8150, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+
+    // With Lt = 0 and B = 0, Return and lend has no room above H: x = 7941 - 7959 < 0.
+    visit(5, 7959, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+    end_test();
+  endtask
+
+  // An expiry drops B and reports it, and an instance without a loan raises none.
+  task automatic test_expiry_loan();
+    int t;
+    begin_test("lease expiry with and without a loan");
+    join_ring(9);
+    t = cyc - 3;  // the second token was taken in t, so Q = 64 in t + 65
+    repeat (100) begin
+      #1;
+      checks++;
+      if (pool_if.events.expiry !== 1'b0) fail("lease expiry raised without a loan");
+      tick();
+    end
+    check_loan(0, 0, 0);
+
+    measure(10000, 1, 1);
+    t = cyc;
+    visit(9, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    tick(61);
+    expect_event(cyc + 1, EV_EXPIRY, 250);  // t + 65
+    tick();
+    #1;
+    checks++;
+    if (pool_if.events.expiry !== 1'b0) fail("lease expiry out in its own cycle");
+    tick();
+    #1;
+    checks++;
+    if (pool_if.events.expiry !== 1'b1 || int'(pool_if.events.expiry_borrowed) != 250) begin
+      fail($sformatf(
+           "lease expiry %0b with %0d out in t + 66, expected 1 with 250",
+           pool_if.events.expiry,
+           pool_if.events.expiry_borrowed
+           ));
+    end
+    check_loan(0, 0, 0);
+    if (cyc != t + 66) fail("expiry test lost its cycle count");
+    end_test();
+  endtask
+
+  // Nothing driven into the unit reaches its records, its loop outputs or its ring output
+  // within the cycle, and an arrival shows on the event record in the cycle after.
+  typedef logic [$bits(pool_event_t)+$bits(pool_state_t)+MW_W+3+FLIT_W-1:0] outputs_t;
+
+  function automatic outputs_t outputs();
+    return {
+      pool_if.events,
+      pool_if.state,
+      pool_if.limit,
+      pool_if.in_use,
+      pool_if.rejoin,
+      ring_valid_o,
+      ring_data_o
+    };
+  endfunction
+
+  task automatic test_boundary();
+    outputs_t snapshot;
+    begin_test("registered boundary");
+    join_ring(2);
+    #1;
+    snapshot = outputs();
+    send_visit(token(2, 300, 0), token(2, 300, 0));
+    cfg.pwr_limit  = 16'd12000;
+    cfg.pool_lease = 20'd1;
+    measure(100, 1, 1);
+    check_limit(12000, 10000);
+    checks++;
+    if (outputs() !== snapshot) fail("an input of the cycle reached an output");
+    if (pool_if.events.token !== 1'b0) fail("token event out in the arrival cycle");
+    measure(0, 0, 0);
+    cfg.pool_lease = 20'd64;
+    tick();
+    checks++;
+    if (pool_if.events.token !== 1'b1) fail("token event not out in the cycle after the arrival");
+    if (int'(pool_if.state.limit) != 12000) fail("state record not one cycle late");
+    end_test();
+  endtask
+
   // SWEEP
   // Random tokens, measurements and registers against a model written from the visit table.
   // The lease is long and tokens come often, so no lease runs out.
@@ -812,6 +1063,9 @@ module tb_pool;
   int claims_over_take;  // C >= y with R < y
   int targets_taken;  // y = T
   int short_targets;  // T = G - E below Lt
+  int full_takes;  // Keep takes back above max(H, R)
+  int band_visits;  // measured inside the dead band
+  int room_lends;  // a lend of a step less than D, held to H
 
   function automatic int min2(int a, int b);
     return (a < b) ? a : b;
@@ -861,17 +1115,22 @@ module tb_pool;
     int x;
     int y;
     int p;
+    int h;
+    int w;
+    int kept;
     e          = int'(k.pwr_limit) + s.borrowed - s.lent;
     d          = int'(k.pool_step);
     g          = int'(k.pool_floor);
-    surplus_mw = e - int'(k.pool_margin) - m;
+    h          = TOP - d;
+    surplus_mw = e - 2 * int'(k.pool_margin) - m;
     wants      = v && bound && m + int'(k.pool_margin) >= e;
-    surplus    = v && m + int'(k.pool_margin) < e;
-    short_now  = e < g;
-    drain      = !k.pool_enable && (s.borrowed > 0 || s.lent > 0);
-    lend       = 1'b0;
-    borrow     = 1'b0;
-    recalled   = 1'b0;
+    surplus    = v && m + 2 * int'(k.pool_margin) < e;
+    if (v && m + int'(k.pool_margin) < e && !surplus) band_visits++;
+    short_now = e < g;
+    drain     = !k.pool_enable && (s.borrowed > 0 || s.lent > 0);
+    lend      = 1'b0;
+    borrow    = 1'b0;
+    recalled  = 1'b0;
     if (!k.pool_enable && !drain) return;
     if (drain && s.borrowed > 0) begin
       p = min2(d, min2(s.borrowed, TOP - free));
@@ -884,7 +1143,8 @@ module tb_pool;
       s.borrowed -= p;
       free += p;
     end else if (s.lent == 0 && surplus) begin
-      x = min2(min2(d, surplus_mw), min2(e - g, TOP - free));
+      x = min2(min2(d, surplus_mw), min2(e - g, ((s.borrowed > 0) ? TOP : h) - free));
+      if (s.borrowed == 0 && x > 0 && x == h - free && x < d) room_lends++;
       if (x > 0) begin
         free += x;
         p = min2(x, s.borrowed);
@@ -899,16 +1159,25 @@ module tb_pool;
         free -= y;
         borrow = 1'b1;
       end
-    end else if (s.lent > 0 && surplus && !short_now) begin
-      x = min2(min2(d, surplus_mw), min2(e - g, TOP - free));
-      if (x > 0) begin
-        s.lent += x;
-        free += x;
-        lend = 1'b1;
-      end
+    end else if (s.lent > 0 && !wants && !short_now) begin
       recall -= min2(s.claim, recall);
       s.claim = 0;
-    end else if (s.lent > 0 && (wants || short_now)) begin
+      kept = (h > recall) ? h : recall;
+      if (free > kept) begin
+        w = min2(min2(d, s.lent), free - kept);
+        s.lent -= w;
+        free -= w;
+        full_takes++;
+      end else if (surplus) begin
+        x = min2(min2(d, surplus_mw), min2(e - g, h - free));
+        if (x > 0 && x == h - free && x < d) room_lends++;
+        if (x > 0) begin
+          s.lent += x;
+          free += x;
+          lend = 1'b1;
+        end
+      end
+    end else if (s.lent > 0) begin
       if (!wants && g - e < s.lent) short_targets++;
       take_back(s, free, recall, d, wants ? s.lent : min2(s.lent, g - e), recalled);
     end
@@ -955,27 +1224,28 @@ module tb_pool;
   endtask
 
   task automatic test_sweep();
-    loan_t               s;
-    loan_t               pending_s;
-    int                  pending_at;
-    int                  taken_at;
-    int                  free;
-    int                  recall;
-    int                  epoch;
-    int                  last_token;
-    bit                  lend;
-    bit                  borrow;
-    bit                  recalled;
-    bit                  drain;
-    int                  e;
-    int                  e_before;
-    int                  visits;
-    int                  lends;
-    int                  borrows;
-    int                  recalls;
-    int                  drains;
-    token_t              taken;
-    logic   [FLIT_W-1:0] flit;
+    loan_t                 s;
+    loan_t                 pending_s;
+    int                    pending_at;
+    int                    taken_at;
+    int                    free;
+    int                    recall;
+    int                    epoch;
+    int                    last_token;
+    bit                    lend;
+    bit                    borrow;
+    bit                    recalled;
+    bit                    drain;
+    int                    e;
+    int                    e_before;
+    int                    visits;
+    int                    lends;
+    int                    borrows;
+    int                    recalls;
+    int                    drains;
+    token_t                taken;
+    logic     [FLIT_W-1:0] flit;
+    outputs_t              snapshot;
 
     begin_test("visit sweep");
     cfg.pool_lease = 20'd100000;
@@ -991,6 +1261,9 @@ module tb_pool;
     claims_over_take = 0;
     targets_taken    = 0;
     short_targets    = 0;
+    full_takes       = 0;
+    band_visits      = 0;
+    room_lends       = 0;
     lends            = 0;
     borrows          = 0;
     recalls          = 0;
@@ -998,6 +1271,8 @@ module tb_pool;
     e_before         = int'(cfg.pwr_limit);
 
     repeat (SWEEP_CYCLES) begin
+      snapshot = outputs();
+
       // Results of the visit, written at the end of its second cycle
       if (pending_at == cyc) s = pending_s;
 
@@ -1054,29 +1329,12 @@ module tb_pool;
         end
       end
 
-      // Effective limit of this cycle and the loop limit from the cycle before
+      // State of this cycle, and the loop limit from the cycle before
       e = int'(cfg.pwr_limit) + s.borrowed - s.lent;
-      #1;
+      check_loan(s.borrowed, s.lent, min2(s.claim, TOP));
+      check_limit(e, (e_before < 0) ? 0 : min2(e_before, 65535));
       checks++;
-      if (int'(pool_if.state.borrowed) != s.borrowed || int'(pool_if.state.lent) != s.lent ||
-          int'(pool_if.state.claim) != min2(
-              s.claim, TOP
-          ) || int'(pool_if.state.limit) != e || int'(pool_if.limit) != ((e_before < 0) ? 0 : min2(
-              e_before, 65535
-          ))) begin
-        fail($sformatf(
-             "state B %0d Lt %0d C %0d E %0d limit %0d, model %0d %0d %0d %0d",
-             pool_if.state.borrowed,
-             pool_if.state.lent,
-             pool_if.state.claim,
-             pool_if.state.limit,
-             pool_if.limit,
-             s.borrowed,
-             s.lent,
-             s.claim,
-             e
-             ));
-      end
+      if (outputs() !== snapshot) fail("an input of the cycle reached an output");
       e_before = e;
       tick();
     end
@@ -1085,8 +1343,11 @@ module tb_pool;
     $display(
         "sweep: %0d capped claims, %0d claims over the take, %0d whole targets, %0d short targets",
         capped_claims, claims_over_take, targets_taken, short_targets);
+    $display("sweep: %0d take-backs of a full token, %0d visits in the dead band, %0d lends to H",
+             full_takes, band_visits, room_lends);
     if (lends < 100 || borrows < 100 || recalls < 100 || drains < 10 || capped_claims < 5 ||
-        claims_over_take < 5 || targets_taken < 5 || short_targets < 5) begin
+        claims_over_take < 5 || targets_taken < 5 || short_targets < 5 || full_takes < 5 ||
+        band_visits < 5 || room_lends < 5) begin
       fail("sweep reached too few visits of some kind");
     end
     end_test();
@@ -1117,6 +1378,11 @@ module tb_pool;
     test_master();
     test_lease();
     test_limit();
+    test_dead_band();
+    test_keep_take();
+    test_lend_room();
+    test_expiry_loan();
+    test_boundary();
     test_reset_visit();
     test_sweep();
 
