@@ -230,6 +230,13 @@ and runs it in the same way as the gate model, with the runs and variants listed
 counterexample of the model is also a case file, ``dv/tests/cases/pool_<name>.txt``, which the
 ring testbench replays against ``tq_pool``.
 
+The model follows the visit rules with the dead band, the Keep row and the room kept in the token
+below 8191 (``H = 8191 - D``). Two other changes of the same revision have nothing to act on in
+the model. It has no events, so a lease expiry raised only with a loan changes nothing in it, and
+``B`` is still set to 0 at every expiry. The registers on ``events`` and ``state`` at the boundary
+of ``tq_pool`` delay what the statistics see by a cycle, but nothing in the pool reads them, and
+the ring output and ``limit`` keep their timing, so the protocol is the same with them.
+
 Case files
 ----------
 
@@ -287,13 +294,29 @@ override a line for ``*``. Amounts are in milliwatts and times in cycles.
        ``drain`` as 0 or 1.
 
 The testbench checks the conservation sum in every cycle, with a token inside an instance counted
-with the FREE it arrived with, and it checks every ``check`` line. The cases use POOL_LEASE and
-POOL_ROUND of 32 cycles, a step of 250 mW, no margin, a maximum borrow of 500 mW, bases of 750,
-500 and 750 mW, and instance 0 as the master, so the master issues its first token in cycle 96.
+with the FREE it arrived with, and it checks every ``check`` line. Since ``state`` leaves
+``tq_pool`` from registers, a check sees the state of the cycle before. The cases use POOL_LEASE
+and POOL_ROUND of 32 cycles, no margin, a step of 250 mW, a maximum borrow of 500 mW, bases of
+750, 500 and 750 mW, and instance 0 as the master, so the master issues its first token in
+cycle 96. Three cases need other amounts:
+
+- ``pool_drain_full.txt`` fills the token, with a step and a maximum borrow of 2000 mW and bases
+  of 10000, 5000 and 10000 mW.
+- ``pool_return_above_h.txt`` fills it with a step of 2000 mW, a maximum borrow of 100 mW and
+  bases of 10000, 500 and 5000 mW.
+- ``pool_dead_band.txt`` has a margin of 100 mW and a base of 65535 mW at instance 1, because a
+  case can only hold a measurement of 0 or 65535 mW.
+
 The cycles given in the comments of a case come from this timing and may be off by a cycle or two
 in the RTL. Every check falls at least ten cycles away from the event it depends on.
-``pool_enable_drain.txt``, ``pool_rejoin_base_write.txt`` and ``pool_lease_round.txt`` expect
-the readings given under `Spec findings`_ and at the end of the counterexamples below.
+``pool_enable_drain.txt``, ``pool_rejoin_base_write.txt``, ``pool_lease_round.txt`` and
+``pool_return_above_h.txt`` expect the readings given under `Spec findings`_ and at the end of
+the counterexamples below.
+
+With no margin and a token far below ``H``, the dead band, the Keep row and the caps at ``H`` make
+the same moves as the rules before them. The Keep row also drops the claim of an idle lender, and
+no case has an idle lender with a claim. The ten cases written before these rules therefore hold
+unchanged.
 
 The model
 ---------
@@ -306,11 +329,19 @@ one token is on the ring. It carries FREE, RECALL and EPOCH, and the hop it is o
 - Amounts are in units of POOL_STEP. POOL_STEP is 1 and POOL_MAX_BORROW is 2. The bases start at
   3, 2 and 3, the floors are 0, 1 and 0, and a base write sets a base of 1 to 3, with the floor
   clamped to the base as the sanitizer does.
+- FREE and RECALL go up to 4, which stands for 8191, so ``H`` is 3. Two lenders can fill the token
+  to ``H``, a hand-back can take it to the top, and a recall can be clipped there.
 - Time runs in ticks of a global clock. POOL_ROUND and POOL_LEASE are both 4, or 5 and 6 in one
   run. A hop takes at least one tick, and every three hops in a row take at most POOL_ROUND, so
   the ring keeps the bound of the specification whatever the delay of each hop.
-- A visit takes place when the token arrives. The measurement is a free choice at every visit:
-  idle, a surplus of at least a step, or wanting budget. Short follows from ``E`` and the floor.
+- A visit takes place when the token arrives. In most runs the measurement is a free choice at
+  every visit: idle, a surplus of at least a step, or wanting budget. A free choice stands for
+  any measurement, so the dead band cannot change what these runs reach. Short follows from ``E``
+  and the floor.
+- In the ``pool_band`` and ``pool_band_write`` runs each instance holds a measurement ``M`` of 0 to
+  5, chosen at the start and never changed, and POOL_MARGIN is 1. The choice at a visit then gives
+  only ``V`` and ``K``, and the visit derives want, surplus and ``S`` from ``M`` and ``E`` as the
+  specification does.
 - The idle counter ``q`` of the model counts the ticks since the event that cleared it, so it is
   ``Q + 1`` and the rule ``Q >= X`` of the specification is ``q > X``. A counter that nothing can
   use (no loan, not in rejoin, not the active master) is undefined, which keeps the state space
@@ -332,6 +363,7 @@ The model checks these properties:
   master that has issued must never see a token of another epoch.
 - ``C <= Lt``, never ``B > 0`` and ``Lt > 0`` together, and ``E`` never above the base plus
   POOL_MAX_BORROW. A token that visits an instance must carry its claim (``C <= R``).
+- FREE and RECALL never above 8191. A visit that raises ``Lt`` never leaves FREE above ``H``.
 - Return to the base. After the token leaves the ring or an instance resets, every instance must
   have been at its base (out of rejoin, nothing borrowed or lent) within POOL_LEASE + 2 x
   POOL_ROUND + 1 ticks, counted again from every later loss, reset or enable write. This is the
@@ -339,12 +371,22 @@ The model checks these properties:
 - Repayment. A lender that asks for its budget back (bound, short or draining) at six visits in a
   row must have it all back by then. Six is the smallest bound that holds with a base write, and
   five without one.
+- Drain. A borrower in drain must hand back budget at every visit. We check this with a counter of
+  the drain visits in a row at which it hands back nothing, not with the liveness check of
+  rumur. That check only asks that a state with the drain complete can be reached, and with a free
+  measurement a lender that wants budget can always take room in the token. A liveness property
+  of a complete drain, run on the rule without the take-back, found no error. A bound of 0 holds
+  in every run.
+- Dead band, in the two band runs. An instance that returned budget at a visit must not want budget
+  at its next visit, unless a lease expiry, a base write or a reset came in between.
 - No deadlock, with rumur's default stuttering check.
 - Covers show that a recall is raised and partly paid, that a lender is short and a limit
-  negative after a base write, and that a trip takes exactly POOL_ROUND. They also show a drain
-  with a loan, a loan held with no token on the ring, a lender still lending after every lease
-  has ended, the master waiting for its first issue, a dropped first token with the next token on
-  the ring, a rejoin timeout, and the sum over the bases while an instance rejoins.
+  negative after a base write, that the token is full, above ``H`` with a lender, and full while a
+  borrower drains, and that a trip takes exactly POOL_ROUND. They also show a drain with a loan, a
+  loan held with no token on the ring, a lender still lending after every lease has ended, the
+  master waiting for its first issue, a dropped first token with the next token on the ring, a
+  rejoin timeout, and the sum over the bases while an instance rejoins. In the band runs a cover
+  shows an instance that has just returned budget.
 
 Decisions
 ---------
@@ -358,8 +400,9 @@ of twelve instances would expect:
   the token, which the model covers as a reset with a loss.
 - A case of the visit table whose condition holds but whose amount is 0 does nothing. It does not
   pass the visit to a later case.
-- Lend more drops the claim even when the amount lent is 0, because an instance with a surplus
-  does not need its budget back.
+- The take-back of the Keep case compares FREE with ``max(H, R)`` after the claim is dropped,
+  since the table drops the claim first. Comparing with ``R`` before the drop never takes back
+  more, and is as safe.
 - The active master's drops do not clear ``Q``, in rejoin included. The list of events that clear
   ``Q`` names "drops a token in rejoin", which would otherwise delay the master's first issue after
   its reset by up to a round, against "the first issue comes Lease + 2 x Round cycles after reset".
@@ -370,16 +413,20 @@ of twelve instances would expect:
 - For the plan's rejoin rule, a newer epoch is any epoch other than that of the dropped token, a
   token of that epoch is passed on, and there is no timeout, as in the plan.
 
-The model found one rule of the specification wrong and one case that its exception misses (see
-`Spec findings`_). The model keeps the corrected rule and allows the second case in the sum.
+The model found one rule of the specification wrong and one case that its exception misses, and it
+shows a return that lends an instance's own budget above ``H`` (see `Spec findings`_). The model
+keeps the corrected rule, allows the second case in the sum, and keeps the specification's rule
+for the return.
 
 Results
 -------
 
-``make model`` passes only if each run finds no error and hits every cover, and each variant
-gives its counterexample. A variant puts one rule of the plan back, and one puts back the
-specification's rule that the model shows wrong. The variants use one thread, so that each gives
-the same trace in every run. Times are wall-clock on a shared machine.
+``make model`` passes only if each run finds no error and hits every cover, and each variant gives
+its counterexample. A variant puts back one rule of the plan or of an earlier version of the
+specification, except ``pool_return_spec``, which shows a rule of the specification that the model
+finds doubtful. The variants use one thread, so that each gives the same trace in every run. Times
+are wall-clock for the search alone, on eight threads of a shared machine. Building a run with rumur
+and the C compiler takes about ten seconds more.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -397,61 +444,79 @@ the same trace in every run. Times are wall-clock on a shared machine.
      - 0
      - 1
      - 1
-     - 796,021
-     - 2,679,504
-     - 36
+     - 298,696
+     - 1,006,663
+     - 18
    * - pool_loss
      - 1
      - 0
      - 1
      - 0
-     - 602,665
-     - 1,314,928
-     - 15
+     - 194,478
+     - 438,405
+     - 7
    * - pool_reset
      - 0
      - 2
      - 0
      - 0
-     - 782,565
-     - 2,086,597
-     - 27
+     - 358,245
+     - 907,601
+     - 14
    * - pool_reset_loss
      - 1
      - 1
      - 0
      - 0
-     - 588,698
-     - 1,259,820
-     - 15
+     - 246,852
+     - 502,398
+     - 10
    * - pool_reset_write
      - 0
      - 1
      - 0
      - 1
-     - 1,396,416
-     - 4,047,569
-     - 52
+     - 602,379
+     - 1,679,147
+     - 35
    * - pool_reset_enable
      - 0
      - 1
      - 1
      - 0
-     - 1,908,384
-     - 4,850,041
-     - 58
+     - 857,463
+     - 2,105,150
+     - 47
    * - pool_round5
      - 1
      - 1
      - 0
      - 0
-     - 1,622,249
-     - 3,475,199
-     - 42
+     - 674,387
+     - 1,376,211
+     - 40
+   * - pool_band
+     - 1
+     - 0
+     - 1
+     - 0
+     - 492,511
+     - 1,223,273
+     - 27
+   * - pool_band_write
+     - 0
+     - 0
+     - 1
+     - 1
+     - 966,583
+     - 3,324,847
+     - 48
 
-Every run has POOL_ROUND = POOL_LEASE = 4, except ``pool_round5`` with POOL_ROUND 5 and
-POOL_LEASE 6. The variants run with the events they need only. The epoch variant has two resets
-and a return bound of 24 ticks, the time that the plan's rule needs with one reset.
+Every run has POOL_ROUND = POOL_LEASE = 4, except ``pool_round5`` with a POOL_ROUND of 5 and a
+POOL_LEASE of 6. ``pool_band`` and ``pool_band_write`` hold a measurement per instance. The variants
+run with the events they need only. The epoch variant has two resets and a return bound of 24 ticks,
+the time that the plan's rule needs with one reset, and the Keep variant lets a draining borrower
+hand back nothing at two visits in a row, so that its trace shows the drain held for three trips.
 
 .. list-table:: Variants
    :header-rows: 1
@@ -472,35 +537,50 @@ and a return bound of 24 ticks, the time that the plan's rule needs with one res
      - 0
      - conservation sum exceeded
    * - pool_master_reset_plan (master waits POOL_LEASE + POOL_ROUND after its reset)
-     - 42,497
-     - 76,629
-     - 1
+     - 32,967
+     - 59,631
+     - 2
      - claim not carried by the token
    * - pool_regen_plan (master regenerates after POOL_LEASE + POOL_ROUND)
-     - 8,778
-     - 12,208
+     - 7,181
+     - 10,239
      - 0
      - claim not carried by the token
    * - pool_recall_plan (no recall amount)
-     - 11,240
-     - 24,678
+     - 9,895
+     - 21,606
      - 0
      - lender asking for its budget is never repaid
    * - pool_epoch_plan (rejoin waits for a newer epoch, no timeout)
-     - 495,727
-     - 1,306,326
-     - 19
+     - 282,799
+     - 708,738
+     - 13
      - instance not back at its base in time
    * - pool_rejoin_plan (reset instance takes its base at once)
      - 19
      - 28
      - 0
      - conservation sum exceeded
-   * - pool_enable_spec (enable in drain clears Q, as the specification says)
-     - 19,884
-     - 38,754
-     - 1
+   * - pool_enable_spec (enable in drain clears Q)
+     - 19,244
+     - 37,774
+     - 0
      - conservation sum exceeded
+   * - pool_keep_plan (Lend more in place of Keep, lenders fill to 8191)
+     - 45,673
+     - 120,147
+     - 2
+     - draining borrower never hands back
+   * - pool_band_plan (surplus at M + POOL_MARGIN < E)
+     - 35,776
+     - 70,493
+     - 1
+     - instance wants back what it returned
+   * - pool_return_spec (half-step units, return as specified)
+     - 286
+     - 415
+     - 0
+     - own budget lent past H
 
 Counterexamples
 ---------------
@@ -551,6 +631,25 @@ Enable in drain clears the idle counter (``pool_enable_spec``). Instance 1 lends
 ends, which clears its counter. Instance 1 restores POOL_LEASE + POOL_ROUND after its visit, while
 instance 2 keeps the unit for POOL_LEASE after the enable. ``pool_enable_drain.txt`` replays it.
 
+Lend more with no take-back (``pool_keep_plan``). The master and instance 2 lend a unit at each
+visit from tick 3, and instance 1 borrows one at tick 7. Lenders fill the token to its top, so at
+tick 9 it holds 4 units. Instance 1 is disabled at tick 10 and can hand back nothing at its visits
+of ticks 10, 13 and 16. No lender takes budget out of the token unless it wants budget, so the
+drain lasts as long as the lenders have a surplus or are idle. ``pool_drain_full.txt`` replays it
+with steps of 2000 mW and lenders that keep their surplus. By the specification the lenders stop
+at ``H``, instance 1 hands its step back at its first drain visit and a lender takes back the
+step above ``H`` at the visit after.
+
+Surplus without the dead band (``pool_band_plan``). Instance 2 has a base of 3 and a measurement
+of 2. Instance 1 lends a unit at tick 1, and instance 2, bound with ``E = M + POOL_MARGIN``,
+borrows it at tick 2. At ``E = 4`` the rule without the band gives it a surplus of a unit, which it
+returns at tick 5, and at tick 8 it wants the unit again with nothing changed. With the band
+``E = 4`` is inside it and instance 2 keeps the unit. A case can only hold a measurement of 0 or
+65535 mW, so ``pool_dead_band.txt`` gives instance 1 a base of 65535 mW and the measurement of a
+bound channel, with a margin of 100 mW. Instance 1 borrows a step, returns 50 mW at its next visit
+and then holds 200 mW for good. Without the band it returns 150 mW and then borrows and returns
+250 mW at alternate visits.
+
 Two more case files come from the model without a variant. ``pool_rejoin_base_write.txt`` is the
 first counterexample of the specification as written (see `Spec findings`_).
 ``pool_lease_round.txt`` keeps a loan over trips of exactly POOL_ROUND with POOL_LEASE equal to
@@ -569,6 +668,24 @@ Spec findings
   has its base written to 1. Its limit stays at the floor while the sum of the bases falls by a
   unit, so the sum is over by a unit until instance 2's lease ends. The excess is at most ``G -
   (base - forgotten loan)`` and ends the same way as that of a short instance's reset.
+- A return by an instance that holds less than a step lends its own budget above ``H``. Return and
+  lend caps ``x`` at ``8191 - F`` whenever ``B > 0``, and the part of ``x`` above ``B`` is the
+  instance's own. In ``pool_return_spec`` a unit is half a step (POOL_STEP 2, ``H`` = 2 of 4).
+  Instance 1 lends a unit and instance 2 borrows it, the master lends a step and fills the token to
+  ``H``, and instance 2, with a surplus and ``B`` of one unit, returns a whole step. It hands back
+  its unit, lends one of its own, and the token is full. In milliwatts, with a step of 250 mW and
+  FREE at ``H`` = 7941 mW, a borrower holding 100 mW returns 250 mW, lends 150 mW of its own, and
+  FREE is 8191 mW. The sum holds, and the next lender takes the excess back, but until then a
+  draining borrower can hand back nothing. The model keeps the rule as written, and
+  ``pool_return_above_h.txt`` replays it with a step of 2000 mW and 100 mW borrowed. A cap of
+  ``U = min(8191, max(H, F + B))`` would keep own budget at or below ``H`` and still let every
+  hand-back in.
+- With POOL_MARGIN 0 the dead band is empty, and a borrower again returns at one visit and wants the
+  same budget back at the next. A run of ``pool_band_plan`` with the band kept and ``MARGIN=0``
+  shows it: instance 2 (base 3, measurement 3) borrows a unit at tick 2, returns it at tick 5 and
+  wants it at tick 8. POOL_STEP.MARGIN takes 0, and most case files use it. Any margin of 1 mW or
+  more removes the alternation under a steady measurement, so only 0 is affected, and the
+  specification does not say that it turns the band off.
 - The master's wait of POOL_LEASE + 2 x POOL_ROUND is needed for the lenders, not the borrowers. A
   borrower's lease always ends before a token issued POOL_LEASE + POOL_ROUND after the master's
   reset or last visit can reach it. A lender that saw the old token up to a round after the master
@@ -589,9 +706,20 @@ What the model leaves out
 
 - Three instances and one master, which never moves. Unknown flits, a second token and a
   misprogrammed POOL_ROUND are not modelled.
-- Amounts are whole steps and the measurement is one of three choices, so a lend or a borrow
-  smaller than a step, the margin and the 8191 mW limits of FREE and RECALL are not exercised.
-- The loop, its setpoint and the one-cycle delay of the limit, the statistics and the events.
+- With three instances no second borrower sits between the lenders and a draining borrower, so
+  the take-back always empties the token above ``H`` before the drain visit. On a longer ring a
+  borrower that returns budget can fill the token again in between, and a drain can then wait a
+  trip for each step so returned. The drain bound of 0 is checked for three instances only, and a
+  longer ring needs a larger one.
+- Amounts are whole steps except in ``pool_return_spec``, so a move of less than a step is not
+  checked in the runs. The margin and a held measurement appear only in ``pool_band`` and
+  ``pool_band_write``, which have one disable and either a loss or a base write, and no reset. A
+  held measurement with a reset and a disable took 292 s for five million states, too near the
+  limit of five minutes to keep, and with a loss as well it did not finish in five minutes.
+- A held measurement never moves, so a load that drifts by less than a margin per period is not
+  modelled apart.
+- The loop, its setpoint and the one-cycle delay of the limit, the statistics, the events and the
+  registers at the boundary of ``tq_pool``.
 - Writes of the pool registers other than the enable bit, and of MASTER.
 - The visit pipeline is not modelled cycle by cycle, as the decisions above give.
 - The runs split the events, because a run with one loss, one reset and one disable did not
