@@ -202,7 +202,7 @@ class tq_pool_ref;
       free += amount;
     end else if (l == 0 && surplus) begin
       next_case = V_RETURN_LEND;
-      amount = min4(d, s, e - g, ((b > 0) ? FREE_MAX : h) - free);
+      amount = min4(d, s, e - g, min2(FREE_MAX, max2(h, free + b)) - free);
       if (amount > 0) begin
         int back = min2(amount, b);
         free += amount;
@@ -243,7 +243,6 @@ class tq_pool_ref;
       take_back(wants ? l : min2(l, g - e), d, l, c, free, recall, amount);
     end
 
-    // Own budget put into the token above H, which only Return and lend with B > 0 can do
     if (l > lent && free > h) own_past_h++;
     if (free < 0 || free > FREE_MAX || recall < 0 || recall > FREE_MAX) begin
       range_errors++;

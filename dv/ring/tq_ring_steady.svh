@@ -116,16 +116,12 @@ class tq_ring_full_token extends tq_ring_directed;
   int h;
   bit exact;
   int sum_errors;
-  int past_h;
   int max_free;
-  int last_free[NUM_UNITS];
-  int last_lent[NUM_UNITS];
 
   function new(int seed);
     super.new("ring_full_token", seed);
     exact = 0;
     sum_errors = 0;
-    past_h = 0;
     max_free = 0;
   endfunction
 
@@ -136,20 +132,10 @@ class tq_ring_full_token extends tq_ring_directed;
     h = FREE_MAX - cfg0[0].step;
   endfunction
 
-  // A rise of Lt on the state shows the visit whose token left the unit in the cycle before
   virtual function void check_cycle();
-    foreach (ring.seen[i]) begin
-      if (ring.seen[i].lent > last_lent[i] && last_free[i] > h) begin
-        past_h++;
-        check(0, $sformatf("unit %0d lent its own budget past H: Lt %0d to %0d, token left with F %0d > %0d",
-                           i, last_lent[i], ring.seen[i].lent, last_free[i], h));
-      end
-      last_lent[i] = ring.seen[i].lent;
-      if (ring.seen[i].valid && is_token(ring.seen[i].data)) begin
-        last_free[i] = flit_free(ring.seen[i].data);
-        max_free = max2(max_free, last_free[i]);
-      end
-    end
+    foreach (ring.seen[i])
+      if (ring.seen[i].valid && is_token(ring.seen[i].data))
+        max_free = max2(max_free, flit_free(ring.seen[i].data));
     if (exact && ring.sum_e + ring.sum_f != ring.sum_base) begin
       sum_errors++;
       if (sum_errors <= 5)
@@ -211,7 +197,7 @@ class tq_ring_full_token extends tq_ring_directed;
     check(ring.total_lent() == 0, $sformatf("%0d mW still lent 40 rounds after the borrower paid",
                                             ring.total_lent()));
     $display("%s: largest F %0d (H %0d), %0d lends of own budget past H, %0d cycles off the exact sum",
-             name, max_free, h, past_h, sum_errors);
+             name, max_free, h, room_errors, sum_errors);
   endtask
 endclass
 

@@ -10,6 +10,13 @@ class tq_ring_test;
   int     errors;
   int     checks;
 
+  // OWN BUDGET ABOVE H
+  int     room_h   [NUM_UNITS][4];  // H in force in each of the last four cycles
+  int     room_free[NUM_UNITS];     // F of the token sent in the previous cycle, -1 for none
+  int     room_lent[NUM_UNITS];
+  int     room_rises;
+  int     room_errors;
+
   // STIMULUS OF BOTH RINGS
   pool_cfg_t cfg0   [NUM_UNITS];
   int        latency[NUM_UNITS];
@@ -31,7 +38,12 @@ class tq_ring_test;
     shadow_plan = PLAN_SPEC;
     worst = 8;
     size = NUM_UNITS;
+    room_rises = 0;
+    room_errors = 0;
     for (int i = 0; i < NUM_UNITS; i++) begin
+      room_free[i] = -1;
+      room_lent[i] = 0;
+      foreach (room_h[i][k]) room_h[i][k] = FREE_MAX;
       cfg0[i] = default_cfg();
       latency[i] = 1;
       demand0[i] = 0;
@@ -111,6 +123,7 @@ class tq_ring_test;
       if (ring.use_dut) @(negedge ctl.clk);
       ring.eval();
       if (shadow != null) shadow.eval();
+      check_room();
       check_cycle();
       ring.advance();
       if (shadow != null) shadow.advance();
@@ -166,6 +179,26 @@ class tq_ring_test;
     $display("CHECK FAILED %s seed=%0d cycle=%0d: %s", name, seed, ring.cycle, what);
   endfunction
 
+  // A rise of Lt on the state shows a visit whose token left the unit in the cycle before and
+  // whose H was read two cycles before that. The state after a reset cycle is not defined.
+  function void check_room();
+    foreach (ring.seen[i]) begin
+      int h = room_h[i][(ring.cycle + 1) % 4];
+      if (ring.seen[i].lent > room_lent[i] && !ring.was_reset[i]) begin
+        room_rises++;
+        if (room_free[i] < 0 || room_free[i] > h) room_errors++;
+        if (room_free[i] < 0)
+          check(0, $sformatf("unit %0d: Lt rose from %0d to %0d with no token sent in the cycle before",
+                             i, room_lent[i], ring.seen[i].lent));
+        else if (room_free[i] > h)
+          check(0, $sformatf("unit %0d lent its own budget past H: Lt %0d to %0d, token sent with F %0d > %0d",
+                             i, room_lent[i], ring.seen[i].lent, room_free[i], h));
+      end
+      room_lent[i] = ring.seen[i].lent;
+      room_free[i] = (ring.seen[i].valid && is_token(ring.seen[i].data)) ? flit_free(ring.seen[i].data) : -1;
+      room_h[i][ring.cycle % 4] = FREE_MAX - ring.in[i].cfg.step;
+    end
+  endfunction
 
   function void report_visits();
     string s = "";
@@ -187,8 +220,10 @@ class tq_ring_test;
       s = {s, $sformatf(" %s %0d/%0d", visit_name(visit_e'(v)), m, n)};
     end
     $display("%s: visit cases (moves/visits):%s", name, s);
-    $display("%s: %0d take-backs from a full token, %0d lends of own budget above H, %0d lend-borrow alternations, %0d lease ends, %0d Keep visits with F and R above H and a claim",
+    $display("%s: %0d take-backs from a full token, %0d lends of own budget above H in the models, %0d lend-borrow alternations, %0d lease ends, %0d Keep visits with F and R above H and a claim",
              name, takebacks, own_past_h, flips, lease_ends, claim_level);
+    $display("%s: %0d rises of Lt checked against the F of the token sent, %0d past H", name,
+             room_rises, room_errors);
   endfunction
 
   function void report_history();
@@ -220,6 +255,10 @@ class tq_ring_test;
     check(ring.over_cycles == 0, $sformatf("conservation sum over in %0d cycles, first in cycle %0d",
                                            ring.over_cycles, ring.first_over));
     check(sva == 0, $sformatf("%0d failures of the concurrent sum assertion", sva));
+    foreach (ring.model[i])
+      check(ring.model[i].own_past_h == 0,
+            $sformatf("unit %0d: the model lent its own budget past H %0d times", i,
+                      ring.model[i].own_past_h));
     foreach (ring.model[i])
       check(ring.model[i].range_errors == 0, $sformatf("unit %0d: the model put F or R out of 0 to 8191 %0d times",
                                                        i, ring.model[i].range_errors));
