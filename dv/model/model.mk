@@ -24,7 +24,7 @@ rule5_plan_EXPECT := bank stalled past the progress bound
 # Budget pooling runs, each naming all four event budgets
 POOL_SRC          := dv/model/pool.m
 MODEL_RUNS        += pool_recall pool_loss pool_reset pool_reset_loss pool_reset_write \
-                     pool_reset_enable pool_round5 pool_band pool_band_write
+                     pool_reset_enable pool_round5 pool_band pool_band_write pool_return
 pool_recall_SET       := LOSSES=0 RESETS=0 DISABLES=1 WRITES=1
 pool_loss_SET         := LOSSES=1 RESETS=0 DISABLES=1 WRITES=0
 pool_reset_SET        := LOSSES=0 RESETS=2 DISABLES=0 WRITES=0
@@ -34,6 +34,7 @@ pool_reset_enable_SET := LOSSES=0 RESETS=1 DISABLES=1 WRITES=0
 pool_round5_SET       := ROUND=5 LEASE=6 LOSSES=1 RESETS=1 DISABLES=0 WRITES=0
 pool_band_SET         := MEASURE=true LOSSES=1 RESETS=0 DISABLES=1 WRITES=0
 pool_band_write_SET   := MEASURE=true LOSSES=0 RESETS=0 DISABLES=1 WRITES=1
+pool_return_SET       := STEP=2 MAX_BORROW=4 LOSSES=0 RESETS=0 DISABLES=1 WRITES=1
 
 MODEL_VARIANTS    += pool_lease_plan pool_disable_plan pool_master_reset_plan pool_regen_plan \
                      pool_recall_plan pool_epoch_plan pool_rejoin_plan pool_enable_spec \
@@ -58,7 +59,7 @@ pool_keep_plan_SET            := LOSSES=0 RESETS=0 DISABLES=1 WRITES=0 KEEP=fals
 pool_keep_plan_EXPECT         := draining borrower never hands back
 pool_band_plan_SET            := LOSSES=0 RESETS=0 DISABLES=0 WRITES=0 MEASURE=true BAND=false
 pool_band_plan_EXPECT         := instance wants back what it returned
-pool_return_spec_SET          := LOSSES=0 RESETS=0 DISABLES=0 WRITES=0 STEP=2
+pool_return_spec_SET          := LOSSES=0 RESETS=0 DISABLES=0 WRITES=0 STEP=2 RETURN_CAP=false
 pool_return_spec_EXPECT       := own budget lent past H
 
 # The pooling variants run on one thread, so that each gives the same trace in every run

@@ -34,6 +34,7 @@ const
   DRAIN_KEEPS_Q : true;               -- enabling in drain keeps the idle counter
   KEEP         : true;                -- Keep row with take-back, lenders fill to H
   BAND         : true;                -- a surplus starts two margins above the measurement
+  RETURN_CAP   : true;                -- a return lends own budget only up to H, else up to TOP with a loan
   MEASURE      : false;               -- measurement held per instance, else a free choice
   MEAS_MAX     : 5;                   -- largest measurement with MEASURE
   STALLS       : 0;                   -- drain visits in a row a borrower may hand back nothing
@@ -357,8 +358,10 @@ var e : int_t;
     x : int_t;
     k : int_t;
     u : int_t;
+    lent_before : int_t;
 begin
   e := Eff(i);
+  lent_before := inst[i].lt;
   g := G(i);
   d := Demand(i, choice);
   assert inst[i].c <= tok.r "claim not carried by the token";
@@ -399,7 +402,11 @@ begin
     tok.f := tok.f + x;
   elsif inst[i].lt = 0 & d = SURPLUS then
     -- return and lend
-    if KEEP & inst[i].b = 0 then
+    if !KEEP then
+      u := TOP;
+    elsif RETURN_CAP then
+      u := Min(TOP, Max(HIGH, tok.f + inst[i].b));
+    elsif inst[i].b = 0 then
       u := HIGH;
     else
       u := TOP;
@@ -410,9 +417,6 @@ begin
       k := Min(x, inst[i].b);
       inst[i].b := inst[i].b - k;
       inst[i].lt := inst[i].lt + x - k;
-      if KEEP & x > k then
-        assert tok.f <= HIGH "own budget lent past H";
-      endif;
       if MEASURE then
         inst[i].returned := true;
       endif;
@@ -459,6 +463,10 @@ begin
     else
       TakeBack(i, Min(inst[i].lt, g - e));
     endif;
+  endif;
+
+  if KEEP & inst[i].lt > lent_before then
+    assert tok.f <= HIGH "own budget lent past H";
   endif;
 end;
 
