@@ -231,11 +231,13 @@ counterexample of the model is also a case file, ``dv/tests/cases/pool_<name>.tx
 ring testbench replays against ``tq_pool``.
 
 The model follows the visit rules with the dead band, the Keep row and the room kept in the token
-below 8191 (``H = 8191 - D``). Two other changes of the same revision have nothing to act on in
-the model. It has no events, so a lease expiry raised only with a loan changes nothing in it, and
-``B`` is still set to 0 at every expiry. The registers on ``events`` and ``state`` at the boundary
-of ``tq_pool`` delay what the statistics see by a cycle, but nothing in the pool reads them, and
-the ring output and ``limit`` keep their timing, so the protocol is the same with them.
+below 8191 (``H = 8191 - D``). A return is capped at ``U = min(8191, max(H, F + B))``, so an
+instance can hand back all it borrowed but puts its own budget into the token only up to ``H``.
+Two other changes of the same revision have nothing to act on in the model. It has no events, so
+a lease expiry raised only with a loan changes nothing in it, and ``B`` is still set to 0 at every
+expiry. The registers on ``events`` and ``state`` at the boundary of ``tq_pool`` delay what the
+statistics see by a cycle, but nothing in the pool reads them, and the ring output and ``limit``
+keep their timing, so the protocol is the same with them.
 
 Case files
 ----------
@@ -302,8 +304,8 @@ cycle 96. Three cases need other amounts:
 
 - ``pool_drain_full.txt`` fills the token, with a step and a maximum borrow of 2000 mW and bases
   of 10000, 5000 and 10000 mW.
-- ``pool_return_above_h.txt`` fills it with a step of 2000 mW, a maximum borrow of 100 mW and
-  bases of 10000, 500 and 5000 mW.
+- ``pool_return_above_h.txt`` fills it to ``H`` with a step of 2000 mW, a maximum borrow of
+  100 mW and bases of 10000, 500 and 5000 mW.
 - ``pool_dead_band.txt`` has a margin of 100 mW and a base of 65535 mW at instance 1, because a
   case can only hold a measurement of 0 or 65535 mW.
 
@@ -311,7 +313,9 @@ The cycles given in the comments of a case come from this timing and may be off 
 in the RTL. Every check falls at least ten cycles away from the event it depends on.
 ``pool_enable_drain.txt``, ``pool_rejoin_base_write.txt``, ``pool_lease_round.txt`` and
 ``pool_return_above_h.txt`` expect the readings given under `Spec findings`_ and at the end of
-the counterexamples below.
+the counterexamples below. With the cap of the earlier specification (``U = 8191`` whenever
+``B > 0``) ``pool_return_above_h.txt`` fails its checks of instance 2's ``lent`` and ``limit`` in
+cycles 230 and 270 and of the master's ``lent`` in cycles 240 and 270.
 
 With no margin and a token far below ``H``, the dead band, the Keep row and the caps at ``H`` make
 the same moves as the rules before them. The Keep row also drops the claim of an idle lender, and
@@ -364,6 +368,8 @@ The model checks these properties:
 - ``C <= Lt``, never ``B > 0`` and ``Lt > 0`` together, and ``E`` never above the base plus
   POOL_MAX_BORROW. A token that visits an instance must carry its claim (``C <= R``).
 - FREE and RECALL never above 8191. A visit that raises ``Lt`` never leaves FREE above ``H``.
+  With whole steps a return that lends any own budget has ``B = 0``, where both caps are ``H``, so
+  only ``pool_return`` and ``pool_return_spec``, with half-step units, can break this.
 - Return to the base. After the token leaves the ring or an instance resets, every instance must
   have been at its base (out of rejoin, nothing borrowed or lent) within POOL_LEASE + 2 x
   POOL_ROUND + 1 ticks, counted again from every later loss, reset or enable write. This is the
@@ -413,9 +419,9 @@ of twelve instances would expect:
 - For the plan's rejoin rule, a newer epoch is any epoch other than that of the dropped token, a
   token of that epoch is passed on, and there is no timeout, as in the plan.
 
-The model found one rule of the specification wrong and one case that its exception misses, and it
-shows a return that lends an instance's own budget above ``H`` (see `Spec findings`_). The model
-keeps the corrected rule, allows the second case in the sum, and keeps the specification's rule
+The model found one rule of the specification wrong, one case that its exception misses, and a
+return that lent an instance's own budget above ``H`` (see `Spec findings`_). The model keeps the
+corrected rule, allows the second case in the sum, and follows the specification's present cap
 for the return.
 
 Results
@@ -423,8 +429,7 @@ Results
 
 ``make model`` passes only if each run finds no error and hits every cover, and each variant gives
 its counterexample. A variant puts back one rule of the plan or of an earlier version of the
-specification, except ``pool_return_spec``, which shows a rule of the specification that the model
-finds doubtful. The variants use one thread, so that each gives the same trace in every run. Times
+specification. The variants use one thread, so that each gives the same trace in every run. Times
 are wall-clock for the search alone, on eight threads of a shared machine. Building a run with rumur
 and the C compiler takes about ten seconds more.
 
@@ -511,9 +516,19 @@ and the C compiler takes about ten seconds more.
      - 966,583
      - 3,324,847
      - 48
+   * - pool_return
+     - 0
+     - 0
+     - 1
+     - 1
+     - 303,779
+     - 1,015,294
+     - 10
 
 Every run has POOL_ROUND = POOL_LEASE = 4, except ``pool_round5`` with a POOL_ROUND of 5 and a
-POOL_LEASE of 6. ``pool_band`` and ``pool_band_write`` hold a measurement per instance. The variants
+POOL_LEASE of 6. ``pool_band`` and ``pool_band_write`` hold a measurement per instance.
+``pool_return`` counts in half steps (POOL_STEP 2, so ``H`` is 2 of 4) with a POOL_MAX_BORROW of 4,
+which lets a draining borrower still hold budget when the token is full. The variants
 run with the events they need only. The epoch variant has two resets and a return bound of 24 ticks,
 the time that the plan's rule needs with one reset, and the Keep variant lets a draining borrower
 hand back nothing at two visits in a row, so that its trace shows the drain held for three trips.
@@ -576,7 +591,7 @@ hand back nothing at two visits in a row, so that its trace shows the drain held
      - 70,493
      - 1
      - instance wants back what it returned
-   * - pool_return_spec (half-step units, return as specified)
+   * - pool_return_spec (half-step units, return capped at 8191 whenever ``B > 0``)
      - 286
      - 415
      - 0
@@ -668,18 +683,20 @@ Spec findings
   has its base written to 1. Its limit stays at the floor while the sum of the bases falls by a
   unit, so the sum is over by a unit until instance 2's lease ends. The excess is at most ``G -
   (base - forgotten loan)`` and ends the same way as that of a short instance's reset.
-- A return by an instance that holds less than a step lends its own budget above ``H``. Return and
-  lend caps ``x`` at ``8191 - F`` whenever ``B > 0``, and the part of ``x`` above ``B`` is the
-  instance's own. In ``pool_return_spec`` a unit is half a step (POOL_STEP 2, ``H`` = 2 of 4).
-  Instance 1 lends a unit and instance 2 borrows it, the master lends a step and fills the token to
-  ``H``, and instance 2, with a surplus and ``B`` of one unit, returns a whole step. It hands back
-  its unit, lends one of its own, and the token is full. In milliwatts, with a step of 250 mW and
-  FREE at ``H`` = 7941 mW, a borrower holding 100 mW returns 250 mW, lends 150 mW of its own, and
-  FREE is 8191 mW. The sum holds, and the next lender takes the excess back, but until then a
-  draining borrower can hand back nothing. The model keeps the rule as written, and
-  ``pool_return_above_h.txt`` replays it with a step of 2000 mW and 100 mW borrowed. A cap of
-  ``U = min(8191, max(H, F + B))`` would keep own budget at or below ``H`` and still let every
-  hand-back in.
+- A return by an instance that holds less than a step lent its own budget above ``H`` under the
+  earlier cap of ``8191 - F`` whenever ``B > 0``, because the part of ``x`` above ``B`` is the
+  instance's own. In ``pool_return_spec``, which puts that cap back, a unit is half a step
+  (POOL_STEP 2, ``H`` = 2 of 4). Instance 1 lends a unit and instance 2 borrows it, the master
+  lends a step and fills the token to ``H``, and instance 2, with a surplus and ``B`` of one unit,
+  returns a whole step. It hands back its unit, lends one of its own, and the token is full. In
+  milliwatts, with a step of 250 mW and FREE at ``H`` = 7941 mW, a borrower holding 100 mW
+  returned 250 mW, lent 150 mW of its own, and left FREE at 8191 mW. The sum held and the next
+  lender took the excess back, but until then a draining borrower could hand back nothing. The
+  specification now takes the cap at ``max(H, F + B)`` given above, which keeps own budget at or
+  below ``H`` and still lets every hand-back in. ``pool_return`` finds no error with it.
+  ``pool_return_above_h.txt`` has a step of 2000 mW and 100 mW borrowed, and expects instance 2 to
+  hand back its 100 mW, lend nothing, and leave FREE at 6291 mW, which the master then takes back
+  to ``H``.
 - With POOL_MARGIN 0 the dead band is empty, and a borrower again returns at one visit and wants the
   same budget back at the next. A run of ``pool_band_plan`` with the band kept and ``MARGIN=0``
   shows it: instance 2 (base 3, measurement 3) borrows a unit at tick 2, returns it at tick 5 and
@@ -711,11 +728,12 @@ What the model leaves out
   borrower that returns budget can fill the token again in between, and a drain can then wait a
   trip for each step so returned. The drain bound of 0 is checked for three instances only, and a
   longer ring needs a larger one.
-- Amounts are whole steps except in ``pool_return_spec``, so a move of less than a step is not
-  checked in the runs. The margin and a held measurement appear only in ``pool_band`` and
-  ``pool_band_write``, which have one disable and either a loss or a base write, and no reset. A
-  held measurement with a reset and a disable took 292 s for five million states, too near the
-  limit of five minutes to keep, and with a loss as well it did not finish in five minutes.
+- Amounts are whole steps except in ``pool_return`` and ``pool_return_spec``, so a move of less
+  than a step is checked only in a run with a disable and a base write. The margin and a held
+  measurement appear only in ``pool_band`` and ``pool_band_write``, which have one disable and
+  either a loss or a base write, and no reset. A held measurement with a reset and a disable took
+  292 s for five million states, too near the limit of five minutes to keep, and with a loss as
+  well it did not finish in five minutes.
 - A held measurement never moves, so a load that drifts by less than a margin per period is not
   modelled apart.
 - The loop, its setpoint and the one-cycle delay of the limit, the statistics, the events and the
