@@ -10,7 +10,7 @@ formal_run    = { rm -rf $(FORMAL_BUILD)/$(1); \
                   dv/formal/formal_result.sh formal_$(1) $(FORMAL_BUILD)/$(1) || run_status=1; \
                   test $$run_status -eq 0; }
 
-.PHONY: formal formal_faw formal_order formal_refresh
+.PHONY: formal formal_faw formal_order formal_refresh formal_pool
 
 formal_faw:
 	@mkdir -p $(FORMAL_BUILD)
@@ -27,6 +27,14 @@ formal_refresh:
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	exit $$status
 
+# The unit task proves the checks of one tq_pool, which the ring task then assumes
+formal_pool:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; \
+	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
+	exit $$status
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
@@ -34,4 +42,6 @@ formal:
 	$(call formal_run,order,dv/formal/order.sby) || status=1; \
 	$(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
+	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
 	exit $$status
