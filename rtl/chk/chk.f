@@ -32,3 +32,5 @@ rtl/chk/tq_formal_props_gate.sv
 rtl/chk/tq_formal_props_gate_bind.sv
 rtl/chk/tq_formal_props_ref.sv
 rtl/chk/tq_formal_props_ref_bind.sv
+rtl/chk/tq_formal_props_pool.sv
+rtl/chk/tq_formal_props_pool_bind.sv

@@ -1,0 +1,15 @@
+// Binds the pool port properties into every tq_pool.
+bind tq_pool tq_formal_props_pool u_formal_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg         (cfg_if.cfg),
+    .ring_valid_i(ring_valid_i),
+    .ring_data_i (ring_data_i),
+    .ring_valid_o(ring_valid_o),
+    .ring_data_o (ring_data_o),
+    .limit       (pool_if.limit),
+    .in_use      (pool_if.in_use),
+    .rejoin      (pool_if.rejoin),
+    .events      (pool_if.events),
+    .state       (pool_if.state)
+);
