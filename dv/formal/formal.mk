@@ -27,12 +27,19 @@ formal_refresh:
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	exit $$status
 
-# The unit task proves the checks of one tq_pool, which the ring task then assumes
+# The unit task proves the checks of one tq_pool, which the track and ring tasks assume, and the
+# ring task assumes the track lemmas as well. The reach run must fail its one assertion to pass,
+# so formal_result.sh, which reads proofs, is not run on it.
+formal_pool_reach = { rm -rf $(FORMAL_BUILD)/pool_reach; \
+                      scripts/run_test.sh $(TEST_LOGS) formal_pool_reach $(SBY) -f -d $(FORMAL_BUILD)/pool_reach dv/formal/pool.sby reach; }
+
 formal_pool:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
 	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
 	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
+	$(formal_pool_reach) || status=1; \
 	exit $$status
 
 formal:
@@ -43,5 +50,7 @@ formal:
 	$(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
 	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
+	$(formal_pool_reach) || status=1; \
 	exit $$status

@@ -1,49 +1,50 @@
-// Formal harness of a ring of three tq_pool units with free hop delays, lost flits and resets.
+// Proof of the pool's conservation sum on a ring of three tq_pool units.
 module tq_formal_pool
   import tq_pkg::*;
 #(
-    parameter int unsigned NUM_UNITS  = 3,
-    parameter bit          FREE_UNITS = 1'b1
+    parameter int unsigned NUM_UNITS = 3,
+    parameter int unsigned LEASE_MAX = 2 ** LEASE_W - 1,
+    parameter int unsigned ROUND_MAX = 2 ** ROUND_W - 1,
+    parameter bit          REACH     = 1'b0
 ) (
     input logic clk,
 
-    // Free resets of each unit alone, and commits that bring the same values
+    // Resets of each unit alone
     input logic [NUM_UNITS-1:0] rst_n,
-    input logic [NUM_UNITS-1:0] commit,
 
-    // Free loop measurements
+    // Loop measurements
     input logic [NUM_UNITS-1:0][MW_W-1:0] meas_mw,
     input logic [NUM_UNITS-1:0]           meas_valid,
     input logic [NUM_UNITS-1:0]           bound,
 
-    // Free hops, hop h carrying the output of unit h
-    input logic [NUM_UNITS-1:0]             hop_short,   // first stage leaves after one cycle
+    // Hops, hop h carrying the output of unit h
+    input logic [NUM_UNITS-1:0]             hop_delay,   // through the hop stage
     input logic [NUM_UNITS-1:0]             hop_drop,
     input logic [NUM_UNITS-1:0]             hop_insert,  // a flit of another type on an idle hop
-    input logic [NUM_UNITS-1:0][FLIT_W-1:0] hop_foreign,
-
-    // Free units: their outputs, constrained only by the checks of the unit
-    input logic        [NUM_UNITS-1:0]             free_valid,
-    input logic        [NUM_UNITS-1:0][FLIT_W-1:0] free_data,
-    input pool_state_t [NUM_UNITS-1:0]             free_state,
-    input pool_event_t [NUM_UNITS-1:0]             free_events,
-    input logic        [NUM_UNITS-1:0][  MW_W-1:0] free_limit,
-    input logic        [NUM_UNITS-1:0]             free_in_use,
-    input logic        [NUM_UNITS-1:0]             free_rejoin
+    input logic [NUM_UNITS-1:0][FLIT_W-1:0] hop_foreign
 );
 
-  localparam int unsigned HOP_MAX = 2;
-  localparam int unsigned UNIT_TRIP = 3 + HOP_MAX;  // arrival to arrival at the next unit
-  localparam int unsigned TRIP = NUM_UNITS * UNIT_TRIP;  // longest round trip
-  localparam int unsigned UNIT_W = $clog2(NUM_UNITS);
+  localparam int unsigned UNIT_W = 2;
   localparam int unsigned SUM_W = ELIMIT_W + 2;
-  localparam int unsigned COUNT_W = 6;
-  localparam int unsigned HIST = 3;  // cycles a flit spends in a unit
-  localparam int unsigned AGE_W = 8;
-  localparam int unsigned ARRIVE_W = $clog2(TRIP + 1);
+  localparam int unsigned UNIT_TRIP = 4;  // arrival to arrival at the next unit, at most
+  localparam int unsigned TRIP = NUM_UNITS * UNIT_TRIP;  // 12 cycles round the ring
+  localparam int unsigned ARRIVE_W = 4;
 
-  // INITIAL RESET
-  // Every unit starts in reset and every hop stage starts empty. Later resets are free.
+  function automatic logic is_token(input logic valid, input token_t data);
+    return valid && data.kind == FLIT_TOKEN;
+  endfunction
+
+  function automatic logic [POOL_W-1:0] free_of(input token_t data);
+    return data.free;
+  endfunction
+
+  // Units between unit from and unit to, going downstream
+  function automatic int unsigned ahead(input int unsigned from, input int unsigned to);
+    return (to + 2 * NUM_UNITS - from - 1) % NUM_UNITS;
+  endfunction
+
+  // START
+  // Every unit starts in reset. Later resets are free.
   logic started = 1'b0;
 
   always_ff @(posedge clk) started <= 1'b1;
@@ -53,22 +54,22 @@ module tq_formal_pool
   end
 
   // CONFIGURATION
-  // Lease and round are common to the ring, and the round bounds a trip through three units and
-  // three hops of HOP_MAX stages.
   logic [NUM_UNITS-1:0][  MW_W-1:0] base;
   logic [NUM_UNITS-1:0][  MW_W-1:0] floor;
   logic [NUM_UNITS-1:0][  MW_W-1:0] margin;
   logic [NUM_UNITS-1:0][POOL_W-1:0] step;
   logic [NUM_UNITS-1:0][POOL_W-1:0] max_borrow;
   logic [NUM_UNITS-1:0]             enable;
-  logic [   UNIT_W-1:0]             master;
-  logic [NUM_UNITS-1:0]             active_master;
+  logic [NUM_UNITS-1:0]             master;
+  logic [   UNIT_W-1:0]             master_index;
   logic [  LEASE_W-1:0]             lease;
   logic [  ROUND_W-1:0]             round;
 
   tq_formal_pool_cfg #(
       .NUM_UNITS(NUM_UNITS),
-      .TRIP     (TRIP)
+      .ROUND_MIN(TRIP),
+      .ROUND_MAX(ROUND_MAX),
+      .LEASE_MAX(LEASE_MAX)
   ) u_cfg (
       .clk       (clk),
       .base      (base),
@@ -82,169 +83,102 @@ module tq_formal_pool
       .round     (round)
   );
 
+  // Exactly one unit has POOL_CTRL.MASTER set
   always_comb begin
-    for (int u = 0; u < NUM_UNITS; u++) active_master[u] = enable[u] && master == UNIT_W'(u);
+    assume (master_index < NUM_UNITS);
+    for (int u = 0; u < NUM_UNITS; u++) assume (master[u] == (master_index == UNIT_W'(u)));
   end
 
+  always_ff @(posedge clk) master_index <= master_index;
+
   // UNITS
-  logic        [NUM_UNITS-1:0]                         out_valid;
-  logic        [NUM_UNITS-1:0][FLIT_W-1:0]             in_data;
-  logic        [NUM_UNITS-1:0][FLIT_W-1:0]             out_data;
-  logic        [NUM_UNITS-1:0]                         in_valid;
-  pool_state_t [NUM_UNITS-1:0]                         state;
-  logic        [NUM_UNITS-1:0]                         events_dropped;
-  logic        [NUM_UNITS-1:0]                         kept;
-  logic        [NUM_UNITS-1:0]                         issued;
-  logic        [NUM_UNITS-1:0][  HIST-1:0]             kept_before;
-  logic        [NUM_UNITS-1:0][  HIST-1:0]             issued_before;
-  logic        [NUM_UNITS-1:0][  HIST-1:0][FLIT_W-1:0] flit_before;
-  logic signed [    SUM_W-1:0]                         excess         [NUM_UNITS];
-  logic        [NUM_UNITS-1:0][ AGE_W-1:0]             idle;
-  logic        [NUM_UNITS-1:0]                         dropped_first;
+  logic        [NUM_UNITS-1:0]                in_valid;
+  logic        [NUM_UNITS-1:0][   FLIT_W-1:0] in_data;
+  logic        [NUM_UNITS-1:0]                out_valid;
+  logic        [NUM_UNITS-1:0][   FLIT_W-1:0] out_data;
+  logic        [NUM_UNITS-1:0][   IDLE_W-1:0] idle;
+  logic        [NUM_UNITS-1:0][   POOL_W-1:0] borrowed;
+  logic        [NUM_UNITS-1:0][   LENT_W-1:0] lent;
+  logic        [NUM_UNITS-1:0]                rejoin;
+  logic        [NUM_UNITS-1:0]                first_dropped;
+  logic signed [ ELIMIT_W-1:0]                limit         [NUM_UNITS];
+  logic signed [    SUM_W-1:0]                excess        [NUM_UNITS];
+  logic        [NUM_UNITS-1:0]                take;
+  logic        [NUM_UNITS-1:0]                issue;
+  logic        [NUM_UNITS-1:0]                stage1_valid;
+  token_t      [NUM_UNITS-1:0]                stage1_flit;
+  logic        [NUM_UNITS-1:0]                stage2_valid;
+  token_t      [NUM_UNITS-1:0]                stage2_flit;
+  logic        [NUM_UNITS-1:0]                visiting;
+  logic        [NUM_UNITS-1:0]                raise;
+  logic        [NUM_UNITS-1:0]                lend;
+  logic        [NUM_UNITS-1:0]                borrow;
+  logic        [NUM_UNITS-1:0]                recall;
+  logic        [NUM_UNITS-1:0]                expiry;
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
-    tq_cfg_if cfg_if ();
-    tq_pool_if pool_if ();
-
-    always_comb begin
-      cfg_if.cfg                 = tq_csr_pkg::CFG_RESET;
-      cfg_if.cfg.pwr_limit       = base[u];
-      cfg_if.cfg.pool_enable     = enable[u];
-      cfg_if.cfg.pool_master     = master == UNIT_W'(u);
-      cfg_if.cfg.pool_step       = step[u];
-      cfg_if.cfg.pool_margin     = margin[u];
-      cfg_if.cfg.pool_floor      = floor[u];
-      cfg_if.cfg.pool_max_borrow = max_borrow[u];
-      cfg_if.cfg.pool_lease      = lease;
-      cfg_if.cfg.pool_round      = round;
-      cfg_if.commit              = commit[u];
-      cfg_if.bucket_end          = 1'b0;
-      cfg_if.window_end          = 1'b0;
-      cfg_if.period_end          = 1'b0;
-      cfg_if.bucket              = '0;
-
-      pool_if.meas_mw            = meas_mw[u];
-      pool_if.meas_valid         = meas_valid[u];
-      pool_if.bound              = bound[u];
-    end
-
-    // Unit state that the lemmas of the checks name
-    logic [IDLE_W-1:0]             unit_idle;
-    logic                          unit_lease_seen;
-    logic                          unit_restore_seen;
-    logic                          unit_first_dropped;
-    logic                          unit_enable;
-    logic                          unit_master;
-    logic                          unit_issued;
-    logic [LENT_W-1:0]             unit_claim;
-    logic [       2:0]             unit_valid;
-    logic [       1:0]             unit_visit;
-    logic [       1:0][FLIT_W-1:0] unit_flit;
-
-    // With free units the checks of the unit, proven of tq_pool alone, are the only constraints,
-    // so the ring is proven for every unit that passes them
-    if (FREE_UNITS) begin : g_free
-      assign out_valid[u] = free_valid[u];
-      assign out_data[u] = free_data[u];
-      assign pool_if.state = free_state[u];
-      assign pool_if.events = free_events[u];
-      assign pool_if.limit = free_limit[u];
-      assign pool_if.in_use = free_in_use[u];
-      assign pool_if.rejoin = free_rejoin[u];
-      assign {unit_idle, unit_lease_seen, unit_restore_seen, unit_first_dropped, unit_enable,
-              unit_master, unit_issued, unit_claim, unit_valid, unit_visit, unit_flit} = '0;
-    end else begin : g_rtl
-      tq_pool u_pool (
-          .clk         (clk),
-          .rst_n       (rst_n[u]),
-          .cfg_if      (cfg_if),
-          .pool_if     (pool_if),
-          .ring_valid_i(in_valid[u]),
-          .ring_data_i (in_data[u]),
-          .ring_valid_o(out_valid[u]),
-          .ring_data_o (out_data[u])
-      );
-
-      assign unit_idle = u_pool.idle_q;
-      assign unit_lease_seen = u_pool.lease_seen_q;
-      assign unit_restore_seen = u_pool.restore_seen_q;
-      assign unit_first_dropped = u_pool.first_dropped_q;
-      assign unit_enable = u_pool.enable_q;
-      assign unit_master = u_pool.master_q;
-      assign unit_issued = u_pool.issued_q;
-      assign unit_claim = u_pool.claim_q;
-      assign unit_valid = {u_pool.out_valid_q, u_pool.stage2_valid_q, u_pool.stage1_valid_q};
-      assign unit_visit = {u_pool.visit_write, u_pool.stage1_visit_q};
-      assign unit_flit = {u_pool.stage2_flit_q, u_pool.stage1_flit_q};
-    end
-
-    tq_formal_pool_unit #(
-        .SUM_W (SUM_W),
-        .AGE_W (AGE_W),
-        .LEMMAS(!FREE_UNITS)
-    ) u_check (
-        .clk               (clk),
-        .started           (started),
-        .rst_n             (rst_n[u]),
-        .base              (base[u]),
-        .floor             (floor[u]),
-        .max_borrow        (max_borrow[u]),
-        .enable            (enable[u]),
-        .active_master     (active_master[u]),
-        .lease             (lease),
-        .round             (round),
-        .in_valid          (in_valid[u]),
-        .in_data           (in_data[u]),
-        .out_valid         (out_valid[u]),
-        .out_data          (out_data[u]),
-        .pool_if           (pool_if),
-        .unit_idle         (unit_idle),
-        .unit_lease_seen   (unit_lease_seen),
-        .unit_restore_seen (unit_restore_seen),
-        .unit_first_dropped(unit_first_dropped),
-        .unit_enable       (unit_enable),
-        .unit_master       (unit_master),
-        .unit_issued       (unit_issued),
-        .unit_claim        (unit_claim),
-        .unit_valid        (unit_valid),
-        .unit_visit        (unit_visit),
-        .unit_flit         (unit_flit),
-        .kept              (kept[u]),
-        .issued            (issued[u]),
-        .kept_before       (kept_before[u]),
-        .issued_before     (issued_before[u]),
-        .flit_before       (flit_before[u]),
-        .excess            (excess[u]),
-        .idle              (idle[u]),
-        .dropped_first     (dropped_first[u])
+    tq_formal_pool_node u_node (
+        .clk          (clk),
+        .started      (started),
+        .rst_n        (rst_n[u]),
+        .base         (base[u]),
+        .floor        (floor[u]),
+        .margin       (margin[u]),
+        .step         (step[u]),
+        .max_borrow   (max_borrow[u]),
+        .enable       (enable[u]),
+        .master       (master[u]),
+        .lease        (lease),
+        .round        (round),
+        .meas_mw      (meas_mw[u]),
+        .meas_valid   (meas_valid[u]),
+        .bound        (bound[u]),
+        .in_valid     (in_valid[u]),
+        .in_data      (in_data[u]),
+        .out_valid    (out_valid[u]),
+        .out_data     (out_data[u]),
+        .idle         (idle[u]),
+        .borrowed     (borrowed[u]),
+        .lent         (lent[u]),
+        .rejoin       (rejoin[u]),
+        .first_dropped(first_dropped[u]),
+        .limit        (limit[u]),
+        .excess       (excess[u]),
+        .take         (take[u]),
+        .issue        (issue[u]),
+        .stage1_valid (stage1_valid[u]),
+        .stage1_flit  (stage1_flit[u]),
+        .stage2_valid (stage2_valid[u]),
+        .stage2_flit  (stage2_flit[u]),
+        .visiting     (visiting[u]),
+        .raise        (raise[u]),
+        .lend         (lend[u]),
+        .borrow       (borrow[u]),
+        .recall       (recall[u]),
+        .expiry       (expiry[u])
     );
-
-    assign state[u]          = pool_if.state;
-    assign events_dropped[u] = pool_if.events.dropped;
   end
 
   // HOPS
-  // Each hop has two stages after the unit's output flop. A flit leaves the first stage when the
-  // hop chooses so and the second stage is empty, else it moves on and leaves from the second, so
-  // flits keep their order, one leaves per cycle, and each takes one or two cycles. Any flit that
-  // leaves may be lost, and a flit of another type may take an idle slot.
-  logic [NUM_UNITS-1:0]             first_valid = '0;
-  logic [NUM_UNITS-1:0]             second_valid = '0;
-  logic [NUM_UNITS-1:0][FLIT_W-1:0] first_data;
-  logic [NUM_UNITS-1:0][FLIT_W-1:0] second_data;
-  logic [NUM_UNITS-1:0]             leave_first;
+  // A hop passes a flit on in the cycle it leaves the unit, or one cycle later through its stage.
+  // A flit that finds the stage full goes through it as well, so flits keep their order and
+  // one leaves per cycle. Any flit that leaves may be lost, and a flit of another type may take
+  // an idle slot.
+  logic [NUM_UNITS-1:0]             hop_valid = '0;
+  logic [NUM_UNITS-1:0][FLIT_W-1:0] hop_data;
   logic [NUM_UNITS-1:0]             leave_valid;
   logic [NUM_UNITS-1:0][FLIT_W-1:0] leave_data;
+  logic [NUM_UNITS-1:0]             into_stage;
 
   always_comb begin
     for (int h = 0; h < NUM_UNITS; h++) begin
-      leave_first[h] = !second_valid[h] && first_valid[h] && hop_short[h];
-      if (second_valid[h]) begin
+      into_stage[h] = out_valid[h] && (hop_valid[h] || hop_delay[h]);
+      if (hop_valid[h]) begin
         leave_valid[h] = 1'b1;
-        leave_data[h]  = second_data[h];
-      end else if (leave_first[h]) begin
+        leave_data[h]  = hop_data[h];
+      end else if (out_valid[h] && !hop_delay[h]) begin
         leave_valid[h] = 1'b1;
-        leave_data[h]  = first_data[h];
+        leave_data[h]  = out_data[h];
       end else begin
         leave_valid[h] = hop_insert[h];
         leave_data[h]  = hop_foreign[h];
@@ -262,211 +196,381 @@ module tq_formal_pool
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < NUM_UNITS; h++) begin
-      first_valid[h]  <= out_valid[h];
-      first_data[h]   <= out_data[h];
-      second_valid[h] <= first_valid[h] && !leave_first[h];
-      second_data[h]  <= first_data[h];
+      hop_valid[h] <= into_stage[h];
+      hop_data[h]  <= out_data[h];
+    end
+  end
+
+  // TOKENS
+  // A token is counted where it is held: the first or second stage of a unit, its output, or the
+  // stage of the hop after it. A token on a hop that bypasses the stage is counted at the output
+  // of the unit before.
+  logic [NUM_UNITS-1:0][3:0]          held;  // hop stage, output, second and first stage
+  logic [NUM_UNITS-1:0][3:0][POOL_W-1:0] held_free;
+  logic                                live;
+  logic [         3:0]                tokens;
+  logic [POOL_W-1:0]                   free;
+  logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive;  // cycles until the token arrives, at most
+
+  always_comb begin
+    live   = 1'b0;
+    tokens = '0;
+    free   = '0;
+    arrive = '0;
+    for (int w = 0; w < NUM_UNITS; w++) begin
+      held[w] = {
+        is_token(stage1_valid[w], stage1_flit[w]),
+        is_token(stage2_valid[w], stage2_flit[w]),
+        is_token(out_valid[w], out_data[w]),
+        is_token(hop_valid[w], hop_data[w])
+      };
+      held_free[w] = {
+        free_of(stage1_flit[w]), free_of(stage2_flit[w]), free_of(out_data[w]), free_of(hop_data[w])
+      };
+      for (int k = 0; k < 4; k++) begin
+        if (held[w][k]) begin
+          live = 1'b1;
+          free |= held_free[w][k];
+          for (int u = 0; u < NUM_UNITS; u++)
+          arrive[u] |= ARRIVE_W'(k + UNIT_TRIP * ahead(w, u));
+        end
+        tokens += 4'(held[w][k]);
+      end
     end
   end
 
   // CONSERVATION SUM
   // Taken as the sum of E - PWR_LIMIT over the units plus the free budget in flight, against 0.
-  // The unit checks tie each E - PWR_LIMIT to state.limit. A token is counted once: in a unit
-  // from its arrival until it leaves, or in its arrival cycle alone if the unit drops it, and on
-  // the hop after it from the unit's output flop until it arrives, or until the cycle it is lost.
-  // With at most one token, which is checked as well, the budget a unit carries is the OR of the
-  // amounts at its places. Each unit's term is E - PWR_LIMIT plus what it carries, so a visit
-  // changes one term only, which spares the solver a long sum.
-  function automatic logic is_token(input logic valid, input token_t data);
-    return valid && data.kind == FLIT_TOKEN;
-  endfunction
-
-  function automatic logic [POOL_W-1:0] free_of(input logic valid, input token_t data);
-    return is_token(valid, data) ? data.free : '0;
-  endfunction
-
-  logic        [NUM_UNITS-1:0]             first_counted;
-  logic        [NUM_UNITS-1:0]             second_counted;
-  logic        [NUM_UNITS-1:0][POOL_W-1:0] carried;
-  logic signed [    SUM_W-1:0]             total;
-  logic        [  COUNT_W-1:0]             tokens;
+  // The checks of the unit prove that E - PWR_LIMIT is B - Lt, or the floor less PWR_LIMIT in
+  // rejoin, and the sum is taken in that form.
+  logic signed [SUM_W-1:0] total;
 
   always_comb begin
-    tokens = '0;
-    total  = '0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      first_counted[u]  = !(leave_first[u] && !hop_drop[u]);
-      second_counted[u] = hop_drop[u];
-      carried[u]        = '0;
-
-      // in unit u
-      if (rst_n[u]) begin
-        carried[u] |= free_of(in_valid[u], in_data[u]);
-        tokens += COUNT_W'(is_token(in_valid[u], in_data[u])) + COUNT_W'(issued[u]);
-        for (int k = 0; k < HIST - 1; k++) begin
-          carried[u] |= free_of(kept_before[u][k], flit_before[u][k]);
-          tokens += COUNT_W'(kept_before[u][k]) + COUNT_W'(issued_before[u][k]);
-        end
-      end
-
-      // on the hop after it
-      carried[u] |= free_of(out_valid[u], out_data[u]);
-      carried[u] |= free_of(first_valid[u] && first_counted[u], first_data[u]);
-      carried[u] |= free_of(second_valid[u] && second_counted[u], second_data[u]);
-      tokens += COUNT_W'(is_token(out_valid[u], out_data[u]));
-      tokens += COUNT_W'(is_token(first_valid[u] && first_counted[u], first_data[u]));
-      tokens += COUNT_W'(is_token(second_valid[u] && second_counted[u], second_data[u]));
-
-      total += excess[u] + $signed(SUM_W'(carried[u]));
-    end
+    total = $signed(SUM_W'(free));
+    for (int u = 0; u < NUM_UNITS; u++) total += excess[u];
   end
 
-  // Flops hold free values in the first cycle, before the initial reset has acted
   always_comb begin
     if (started) begin
       assert (total <= 0);
-      assert (tokens <= 1);
     end else begin
-      assert (first_valid == '0 && second_valid == '0);
+      assert (hop_valid == '0);
     end
   end
 
-  // INDUCTION LEMMAS
-  // The sum alone is not inductive, because lent budget returns and rejoin ends on idle counts
-  // that depend on where the token was. The lemmas say that every unit that took the token since
-  // its issue (current) sees it again within a trip while it lives, that E - PWR_LIMIT of the
-  // current units plus its free budget is at most 0 while every other unit has nothing out, and
-  // that after a loss every borrower took the token at most a round after the master and after
-  // each current lender or rejoining unit.
-  logic [NUM_UNITS-1:0] take;
-  logic                 issue;
-  logic [NUM_UNITS-1:0] current = '0;
-
-  always_comb begin
-    issue = 1'b0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      take[u] = kept[u] && enable[u];
-      issue   = issue || issued[u];
-    end
-  end
-
-  // Kept through a reset, because the budget the unit had out is still on the ring
-  always_ff @(posedge clk) begin
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (issue) current[u] <= issued[u];
-      else if (take[u]) current[u] <= 1'b1;
-    end
-  end
-
-  // Where the token is, as the cycles until it next arrives at each unit at most. A token that
-  // arrives counts even if it is dropped. The token just issued is left out, since the units
-  // still hold the state of the token before.
-  logic                               live;
-  logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive;
-
-  function automatic int unsigned ahead(input int unsigned from, input int unsigned to);
-    return (to + 2 * NUM_UNITS - from - 1) % NUM_UNITS;  // units between them
-  endfunction
-
-  always_comb begin
-    live   = 1'b0;
-    arrive = '0;
-    for (int w = 0; w < NUM_UNITS; w++) begin
-      logic [HIST-1:0] held;
-      held = {
-        kept_before[w][1] || issued_before[w][1],
-        kept_before[w][0] || issued_before[w][0],
-        is_token(in_valid[w], in_data[w])
-      };
-      for (int k = 0; k < HIST; k++) begin
-        if (rst_n[w] && held[k]) begin
-          live = 1'b1;
-          for (int u = 0; u < NUM_UNITS; u++) begin
-            if (k != 0 || u != w) arrive[u] |= ARRIVE_W'(UNIT_TRIP - k + UNIT_TRIP * ahead(w, u));
-          end
-        end
-      end
-      if (is_token(out_valid[w], out_data[w])) begin
-        live = 1'b1;
-        for (int u = 0; u < NUM_UNITS; u++)
-        arrive[u] |= ARRIVE_W'(HOP_MAX + UNIT_TRIP * ahead(w, u));
-      end
-      if (is_token(first_valid[w] && first_counted[w], first_data[w])) begin
-        live = 1'b1;
-        for (int u = 0; u < NUM_UNITS; u++)
-        arrive[u] |= ARRIVE_W'((leave_first[w] ? 0 : 1) + UNIT_TRIP * ahead(w, u));
-      end
-      if (is_token(second_valid[w] && second_counted[w], second_data[w])) begin
-        live = 1'b1;
-        for (int u = 0; u < NUM_UNITS; u++) arrive[u] |= ARRIVE_W'(UNIT_TRIP * ahead(w, u));
-      end
-    end
-  end
-
+  // BUDGET OUT OF THE POOL
+  // Budget out belongs to the units that took the token issued last and to the token itself,
+  // and these units keep it in balance. Every other unit holds E at or below PWR_LIMIT.
+  logic [NUM_UNITS-1:0] current;
+  logic                 issued;
   logic signed [SUM_W-1:0] current_sum;
 
+  tq_formal_pool_track #(
+      .NUM_UNITS(NUM_UNITS),
+      .TRIP     (TRIP),
+      .ARRIVE_W (ARRIVE_W)
+  ) u_track (
+      .clk          (clk),
+      .started      (started),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .master       (master),
+      .idle         (idle),
+      .borrowed     (borrowed),
+      .rejoin       (rejoin),
+      .first_dropped(first_dropped),
+      .take         (take),
+      .issue        (issue),
+      .visiting     (visiting),
+      .raise        (raise),
+      .excess       (excess),
+      .live         (live),
+      .tokens       (tokens),
+      .arrive       (arrive),
+      .current      (current)
+  );
+
+  assign issued = (issue & rst_n) != '0;
+
   always_comb begin
-    current_sum = '0;
-    for (int u = 0; u < NUM_UNITS; u++)
-    current_sum += (current[u] ? excess[u] : '0) + $signed(SUM_W'(carried[u]));
+    current_sum = $signed(SUM_W'(free));
+    for (int u = 0; u < NUM_UNITS; u++) if (current[u]) current_sum += excess[u];
+    if (started) assert (current_sum <= 0);
   end
 
+  // REACHED STATES
+  logic lost;  // the token is lost on a hop with budget borrowed
+
   always_comb begin
-    if (!started) assert (current == '0);
-    if (started) begin
-      assert (current_sum <= 0);
-      if (live) assert (current[master]);
+    lost = 1'b0;
+    for (int h = 0; h < NUM_UNITS; h++)
+    lost |= leave_valid[h] && hop_drop[h] && is_token(1'b1, leave_data[h]) && borrowed != '0;
+  end
 
+  // The search for the trace is narrowed to one register setting, hops without a stage and no
+  // flits of another type. Measurements, losses and resets stay free.
+  if (REACH) begin : g_reach
+    always_comb begin
+      assume (lease == LEASE_W'(12) && round == ROUND_W'(12) && master_index == '0);
+      assume (enable == '1 && hop_delay == '0 && hop_insert == '0);
       for (int u = 0; u < NUM_UNITS; u++) begin
-        logic holder;
-        holder = state[u].borrowed != '0 || state[u].lent != '0;
-
-        // only current units have budget out, and a unit visiting is current
-        if ((kept_before[u][1:0] != '0 && enable[u]) || issued_before[u][1:0] != '0)
-          assert (current[u]);
-        if (current[u])
-          assert (enable[u] && enable[master]);
-          else assert (excess[u] <= 0 && (state[u].rejoin || !holder));
-
-        // a current unit sees the live token again within a trip, and one in rejoin drops it
-        if (live && current[u]) begin
-          assert (32'(idle[u]) + 32'(arrive[u]) < TRIP);
-          if (state[u].rejoin && !active_master[u]) assert (!dropped_first[u]);
-        end
-
-        // after a loss, borrowers took the token last
-        if (holder) assert (32'(idle[master]) <= 32'(idle[u]) + 32'(round));
-        for (int v = 0; v < NUM_UNITS; v++) begin
-          if (state[u].borrowed != '0 && current[v] && (state[v].lent != '0 || state[v].rejoin))
-            assert (32'(idle[v]) <= 32'(idle[u]) + 32'(round));
-        end
+        assume (base[u] == MW_W'(10000) && floor[u] == MW_W'(2000) && margin[u] == MW_W'(500));
+        assume (step[u] == POOL_W'(250) && max_borrow[u] == POOL_W'(4000));
       end
     end
+
+    tq_formal_pool_reach #(
+        .NUM_UNITS(NUM_UNITS)
+    ) u_reach (
+        .clk     (clk),
+        .started (started),
+        .rst_n   (rst_n),
+        .lend    (lend),
+        .borrow  (borrow),
+        .recall  (recall),
+        .expiry  (expiry),
+        .visiting(visiting),
+        .lost    (lost),
+        .issued  (issued)
+    );
   end
 
 endmodule
 
-// Free sanitized pool registers of the units, held for the whole trace.
+// One tq_pool with its checks, and the state the proof of the ring reads.
+module tq_formal_pool_node
+  import tq_pkg::*;
+(
+    input logic clk,
+    input logic started,
+    input logic rst_n,
+
+    input logic [   MW_W-1:0] base,
+    input logic [   MW_W-1:0] floor,
+    input logic [   MW_W-1:0] margin,
+    input logic [ POOL_W-1:0] step,
+    input logic [ POOL_W-1:0] max_borrow,
+    input logic               enable,
+    input logic               master,
+    input logic [LEASE_W-1:0] lease,
+    input logic [ROUND_W-1:0] round,
+
+    input logic [MW_W-1:0] meas_mw,
+    input logic            meas_valid,
+    input logic            bound,
+
+    input  logic              in_valid,
+    input  logic [FLIT_W-1:0] in_data,
+    output logic              out_valid,
+    output logic [FLIT_W-1:0] out_data,
+
+    output logic        [  IDLE_W-1:0] idle,
+    output logic        [  POOL_W-1:0] borrowed,
+    output logic        [  LENT_W-1:0] lent,
+    output logic                       rejoin,
+    output logic                       first_dropped,
+    output logic signed [ELIMIT_W-1:0] limit,
+    output logic signed [ELIMIT_W+1:0] excess,  // E - PWR_LIMIT, as the checks take it
+    output logic                       take,
+    output logic                       issue,
+    output logic                       stage1_valid,
+    output token_t                     stage1_flit,
+    output logic                       stage2_valid,
+    output token_t                     stage2_flit,
+    output logic                       visiting,
+    output logic                       raise,
+    output logic                       lend,
+    output logic                       borrow,
+    output logic                       recall,
+    output logic                       expiry
+);
+
+  tq_cfg_if cfg_if ();
+  tq_pool_if pool_if ();
+
+  always_comb begin
+    cfg_if.cfg                 = tq_csr_pkg::CFG_RESET;
+    cfg_if.cfg.pwr_limit       = base;
+    cfg_if.cfg.pool_enable     = enable;
+    cfg_if.cfg.pool_master     = master;
+    cfg_if.cfg.pool_step       = step;
+    cfg_if.cfg.pool_margin     = margin;
+    cfg_if.cfg.pool_floor      = floor;
+    cfg_if.cfg.pool_max_borrow = max_borrow;
+    cfg_if.cfg.pool_lease      = lease;
+    cfg_if.cfg.pool_round      = round;
+    cfg_if.commit              = 1'b0;
+    cfg_if.bucket_end          = 1'b0;
+    cfg_if.window_end          = 1'b0;
+    cfg_if.period_end          = 1'b0;
+    cfg_if.bucket              = '0;
+
+    pool_if.meas_mw            = meas_mw;
+    pool_if.meas_valid         = meas_valid;
+    pool_if.bound              = bound;
+  end
+
+  tq_pool u_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_if      (cfg_if),
+      .pool_if     (pool_if),
+      .ring_valid_i(in_valid),
+      .ring_data_i (in_data),
+      .ring_valid_o(out_valid),
+      .ring_data_o (out_data)
+  );
+
+  assign idle          = u_pool.idle_q;
+  assign borrowed      = u_pool.borrowed_q;
+  assign lent          = u_pool.lent_q;
+  assign rejoin        = u_pool.rejoin_q;
+  assign first_dropped = u_pool.first_dropped_q;
+  assign limit         = u_pool.limit;
+  assign take          = u_pool.take;
+  assign issue         = u_pool.issue;
+  assign stage1_valid  = u_pool.stage1_valid_q;
+  assign stage1_flit   = u_pool.stage1_flit_q;
+  assign stage2_valid  = u_pool.stage2_valid_q;
+  assign stage2_flit   = u_pool.stage2_flit_q;
+  assign visiting      = u_pool.stage1_visit_q || u_pool.visit_write;
+  assign raise         = u_pool.restore || (u_pool.rejoin_q && u_pool.past_regen);
+  assign lend          = rst_n && u_pool.lend;
+  assign borrow        = rst_n && u_pool.borrow;
+  assign recall        = rst_n && u_pool.recall_raised;
+  assign expiry        = rst_n && u_pool.expiry && u_pool.borrowed_q != '0;
+
+  tq_formal_pool_unit u_check (
+      .clk            (clk),
+      .started        (started),
+      .rst_n          (rst_n),
+      .base           (base),
+      .floor          (floor),
+      .max_borrow     (max_borrow),
+      .enable         (enable),
+      .active_master  (enable && master),
+      .lease          (lease),
+      .round          (round),
+      .in_valid       (in_valid),
+      .in_data        (in_data),
+      .out_valid      (out_valid),
+      .out_data       (out_data),
+      .limit_out      (pool_if.limit),
+      .in_use_out     (pool_if.in_use),
+      .rejoin_out     (pool_if.rejoin),
+      .events         (pool_if.events),
+      .state          (pool_if.state),
+      .idle           (u_pool.idle_q),
+      .lease_seen     (u_pool.lease_seen_q),
+      .restore_seen   (u_pool.restore_seen_q),
+      .rejoin         (u_pool.rejoin_q),
+      .first_dropped_q(u_pool.first_dropped_q),
+      .issued         (u_pool.issued_q),
+      .enable_q       (u_pool.enable_q),
+      .master_q       (u_pool.master_q),
+      .borrowed       (u_pool.borrowed_q),
+      .lent           (u_pool.lent_q),
+      .claim          (u_pool.claim_q),
+      .limit          (u_pool.limit),
+      .take           (u_pool.take),
+      .issue          (u_pool.issue),
+      .dropped        (u_pool.dropped),
+      .stage1_valid   (u_pool.stage1_valid_q),
+      .stage1_visit   (u_pool.stage1_visit_q),
+      .stage1_flit    (u_pool.stage1_flit_q),
+      .stage2_valid   (u_pool.stage2_valid_q),
+      .stage2_flit    (u_pool.stage2_flit_q),
+      .out_valid_q    (u_pool.out_valid_q),
+      .out_flit       (u_pool.out_flit_q),
+      .write          (u_pool.visit_write),
+      .visit_borrowed (u_pool.u_visit.borrowed_q),
+      .visit_lent     (u_pool.u_visit.lent_q),
+      .visit_claim    (u_pool.u_visit.claim_q),
+      .visit_free     (u_pool.u_visit.free_q),
+      .visit_recall   (u_pool.u_visit.recall_q),
+      .borrowed_next  (u_pool.borrowed_next),
+      .lent_next      (u_pool.lent_next),
+      .claim_next     (u_pool.claim_next),
+      .free_next      (u_pool.free_next),
+      .excess         (excess)
+  );
+
+  tq_formal_pool_ports u_ports (
+      .clk            (clk),
+      .started        (started),
+      .rst_n          (rst_n),
+      .base           (base),
+      .floor          (floor),
+      .max_borrow     (max_borrow),
+      .enable         (enable),
+      .active_master  (enable && master),
+      .lease          (lease),
+      .round          (round),
+      .in_valid       (in_valid),
+      .in_data        (in_data),
+      .out_valid      (out_valid),
+      .out_data       (out_data),
+      .limit_out      (pool_if.limit),
+      .in_use_out     (pool_if.in_use),
+      .rejoin_out     (pool_if.rejoin),
+      .events         (pool_if.events),
+      .state          (pool_if.state),
+      .idle           (u_pool.idle_q),
+      .lease_seen     (u_pool.lease_seen_q),
+      .restore_seen   (u_pool.restore_seen_q),
+      .rejoin         (u_pool.rejoin_q),
+      .first_dropped_q(u_pool.first_dropped_q),
+      .issued         (u_pool.issued_q),
+      .enable_q       (u_pool.enable_q),
+      .master_q       (u_pool.master_q),
+      .borrowed       (u_pool.borrowed_q),
+      .lent           (u_pool.lent_q),
+      .claim          (u_pool.claim_q),
+      .limit          (u_pool.limit),
+      .take           (u_pool.take),
+      .issue          (u_pool.issue),
+      .dropped        (u_pool.dropped),
+      .stage1_valid   (u_pool.stage1_valid_q),
+      .stage1_visit   (u_pool.stage1_visit_q),
+      .stage1_flit    (u_pool.stage1_flit_q),
+      .stage2_valid   (u_pool.stage2_valid_q),
+      .stage2_flit    (u_pool.stage2_flit_q),
+      .out_valid_q    (u_pool.out_valid_q),
+      .out_flit       (u_pool.out_flit_q),
+      .write          (u_pool.visit_write),
+      .visit_borrowed (u_pool.u_visit.borrowed_q),
+      .visit_lent     (u_pool.u_visit.lent_q),
+      .visit_claim    (u_pool.u_visit.claim_q),
+      .visit_free     (u_pool.u_visit.free_q),
+      .visit_recall   (u_pool.u_visit.recall_q),
+      .borrowed_next  (u_pool.borrowed_next),
+      .lent_next      (u_pool.lent_next),
+      .claim_next     (u_pool.claim_next),
+      .free_next      (u_pool.free_next)
+  );
+
+endmodule
+
+// Free pool registers, held for the whole trace.
 module tq_formal_pool_cfg
   import tq_pkg::*;
 #(
     parameter int unsigned NUM_UNITS = 3,
-    parameter int unsigned TRIP = 15
+    parameter int unsigned ROUND_MIN = 8,
+    parameter int unsigned ROUND_MAX = 2 ** ROUND_W - 1,
+    parameter int unsigned LEASE_MAX = 2 ** LEASE_W - 1
 ) (
-    input  logic                                       clk,
-    output logic [          NUM_UNITS-1:0][  MW_W-1:0] base,
-    output logic [          NUM_UNITS-1:0][  MW_W-1:0] floor,
-    output logic [          NUM_UNITS-1:0][  MW_W-1:0] margin,
-    output logic [          NUM_UNITS-1:0][POOL_W-1:0] step,
-    output logic [          NUM_UNITS-1:0][POOL_W-1:0] max_borrow,
-    output logic [          NUM_UNITS-1:0]             enable,
-    output logic [$clog2(NUM_UNITS+1)-1:0]             master,
-    output logic [            LEASE_W-1:0]             lease,
-    output logic [            ROUND_W-1:0]             round
+    input  logic                            clk,
+    output logic [NUM_UNITS-1:0][  MW_W-1:0] base,
+    output logic [NUM_UNITS-1:0][  MW_W-1:0] floor,
+    output logic [NUM_UNITS-1:0][  MW_W-1:0] margin,
+    output logic [NUM_UNITS-1:0][POOL_W-1:0] step,
+    output logic [NUM_UNITS-1:0][POOL_W-1:0] max_borrow,
+    output logic [NUM_UNITS-1:0]             enable,
+    output logic [NUM_UNITS-1:0]             master,
+    output logic [  LEASE_W-1:0]             lease,
+    output logic [  ROUND_W-1:0]             round
 );
-
-  localparam int unsigned ROUND_MAX = 16;
-  localparam int unsigned LEASE_MAX = 24;
 
   // Flops with neither reset nor initial value start free and never change
   always_ff @(posedge clk) begin
@@ -481,35 +585,28 @@ module tq_formal_pool_cfg
     round      <= round;
   end
 
+  // Values the registers can hold: POOL_ROUND at least 8, POOL_LEASE at least POOL_ROUND and
+  // POOL_STEP at least 1
   always_comb begin
-    assume (master < NUM_UNITS);
-    assume (32'(round) >= TRIP && 32'(round) <= ROUND_MAX);
+    assume (32'(round) >= ROUND_MIN && 32'(round) <= ROUND_MAX);
     assume (32'(lease) >= 32'(round) && 32'(lease) <= LEASE_MAX);
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      assume (floor[u] <= base[u]);
-      assume (step[u] != '0);
-      assume (max_borrow[u] != '0);
-    end
+    for (int u = 0; u < NUM_UNITS; u++) assume (step[u] != '0);
   end
 
 endmodule
 
-// Harness of one tq_pool with free flits at its input, which proves the checks of the unit alone.
+// One tq_pool with free flits, resets and measurements at its inputs.
 module tq_formal_pool_alone
   import tq_pkg::*;
 (
     input logic              clk,
     input logic              rst_n,
-    input logic              commit,
     input logic [  MW_W-1:0] meas_mw,
     input logic              meas_valid,
     input logic              bound,
     input logic              in_valid,
     input logic [FLIT_W-1:0] in_data
 );
-
-  localparam int unsigned SUM_W = ELIMIT_W + 2;
-  localparam int unsigned AGE_W = 8;
 
   logic started = 1'b0;
 
@@ -530,8 +627,7 @@ module tq_formal_pool_alone
   logic [ROUND_W-1:0] round;
 
   tq_formal_pool_cfg #(
-      .NUM_UNITS(1),
-      .TRIP     (15)
+      .NUM_UNITS(1)
   ) u_cfg (
       .clk       (clk),
       .base      (base),
@@ -540,91 +636,50 @@ module tq_formal_pool_alone
       .step      (step),
       .max_borrow(max_borrow),
       .enable    (enable),
-      .master    (),
+      .master    (master),
       .lease     (lease),
       .round     (round)
   );
 
-  // Whether the unit is the master is free as well
-  always_ff @(posedge clk) master <= master;
-
-  tq_cfg_if cfg_if ();
-  tq_pool_if pool_if ();
-
-  always_comb begin
-    cfg_if.cfg                 = tq_csr_pkg::CFG_RESET;
-    cfg_if.cfg.pwr_limit       = base;
-    cfg_if.cfg.pool_enable     = enable;
-    cfg_if.cfg.pool_master     = master;
-    cfg_if.cfg.pool_step       = step;
-    cfg_if.cfg.pool_margin     = margin;
-    cfg_if.cfg.pool_floor      = floor;
-    cfg_if.cfg.pool_max_borrow = max_borrow;
-    cfg_if.cfg.pool_lease      = lease;
-    cfg_if.cfg.pool_round      = round;
-    cfg_if.commit              = commit;
-    cfg_if.bucket_end          = 1'b0;
-    cfg_if.window_end          = 1'b0;
-    cfg_if.period_end          = 1'b0;
-    cfg_if.bucket              = '0;
-
-    pool_if.meas_mw            = meas_mw;
-    pool_if.meas_valid         = meas_valid;
-    pool_if.bound              = bound;
-  end
-
-  logic              out_valid;
-  logic [FLIT_W-1:0] out_data;
-
-  tq_pool u_pool (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_if      (cfg_if),
-      .pool_if     (pool_if),
-      .ring_valid_i(in_valid),
-      .ring_data_i (in_data),
-      .ring_valid_o(out_valid),
-      .ring_data_o (out_data)
-  );
-
-  tq_formal_pool_unit #(
-      .SUM_W(SUM_W),
-      .AGE_W(AGE_W)
-  ) u_check (
-      .clk               (clk),
-      .started           (started),
-      .rst_n             (rst_n),
-      .base              (base),
-      .floor             (floor),
-      .max_borrow        (max_borrow),
-      .enable            (enable),
-      .active_master     (enable && master),
-      .lease             (lease),
-      .round             (round),
-      .in_valid          (in_valid),
-      .in_data           (in_data),
-      .out_valid         (out_valid),
-      .out_data          (out_data),
-      .pool_if           (pool_if),
-      .unit_idle         (u_pool.idle_q),
-      .unit_lease_seen   (u_pool.lease_seen_q),
-      .unit_restore_seen (u_pool.restore_seen_q),
-      .unit_first_dropped(u_pool.first_dropped_q),
-      .unit_enable       (u_pool.enable_q),
-      .unit_master       (u_pool.master_q),
-      .unit_issued       (u_pool.issued_q),
-      .unit_claim        (u_pool.claim_q),
-      .unit_valid        ({u_pool.out_valid_q, u_pool.stage2_valid_q, u_pool.stage1_valid_q}),
-      .unit_visit        ({u_pool.visit_write, u_pool.stage1_visit_q}),
-      .unit_flit         ({u_pool.stage2_flit_q, u_pool.stage1_flit_q}),
-      .kept              (),
-      .issued            (),
-      .kept_before       (),
-      .issued_before     (),
-      .flit_before       (),
-      .excess            (),
-      .idle              (),
-      .dropped_first     ()
+  tq_formal_pool_node u_node (
+      .clk          (clk),
+      .started      (started),
+      .rst_n        (rst_n),
+      .base         (base),
+      .floor        (floor),
+      .margin       (margin),
+      .step         (step),
+      .max_borrow   (max_borrow),
+      .enable       (enable),
+      .master       (master),
+      .lease        (lease),
+      .round        (round),
+      .meas_mw      (meas_mw),
+      .meas_valid   (meas_valid),
+      .bound        (bound),
+      .in_valid     (in_valid),
+      .in_data      (in_data),
+      .out_valid    (),
+      .out_data     (),
+      .idle         (),
+      .borrowed     (),
+      .lent         (),
+      .rejoin       (),
+      .first_dropped(),
+      .limit        (),
+      .excess       (),
+      .take         (),
+      .issue        (),
+      .stage1_valid (),
+      .stage1_flit  (),
+      .stage2_valid (),
+      .stage2_flit  (),
+      .visiting     (),
+      .raise        (),
+      .lend         (),
+      .borrow       (),
+      .recall       (),
+      .expiry       ()
   );
 
 endmodule
