@@ -27,18 +27,21 @@ formal_refresh:
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	exit $$status
 
-# The unit task proves the checks of one tq_pool, which the track and ring tasks assume, and the
-# ring task assumes the track lemmas as well. The reach run must fail its one assertion to pass,
-# so formal_result.sh, which reads proofs, is not run on it.
+# Each pool task assumes what the tasks before it prove, so all must pass. The reach run must fail
+# its one assertion to pass, so formal_result.sh, which reads proofs, is not run on it.
 formal_pool_reach = { rm -rf $(FORMAL_BUILD)/pool_reach; \
-                      scripts/run_test.sh $(TEST_LOGS) formal_pool_reach $(SBY) -f -d $(FORMAL_BUILD)/pool_reach dv/formal/pool.sby reach; }
+                      scripts/run_test.sh $(TEST_LOGS) formal_pool_reach \
+                        $(SBY) -f -d $(FORMAL_BUILD)/pool_reach dv/formal/pool.sby reach; }
 
 formal_pool:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
 	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
 	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
-	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
+	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
+	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
+	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
+	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
 	$(formal_pool_reach) || status=1; \
 	exit $$status
 
@@ -51,6 +54,9 @@ formal:
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
 	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
-	$(call formal_run,pool_ring,dv/formal/pool.sby ring) || status=1; \
+	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
+	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
+	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
+	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
 	$(formal_pool_reach) || status=1; \
 	exit $$status

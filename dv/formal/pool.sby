@@ -1,8 +1,10 @@
 [tasks]
 unit
 track
-ring
-ring_bmc
+share
+balance
+sum
+lemma
 reach
 
 [options]
@@ -10,49 +12,67 @@ unit: mode prove
 unit: depth 3
 track: mode prove
 track: depth 1
-ring: mode prove
-ring: depth 1
-ring_bmc: mode bmc
-ring_bmc: depth 100
+share: mode prove
+share: depth 1
+balance: mode prove
+balance: depth 1
+sum: mode prove
+sum: depth 1
+lemma: mode prove
+lemma: depth 1
 reach: mode bmc
-reach: depth 100
+reach: depth 90
 reach: expect fail
-timeout 300
+timeout 600
 
 [engines]
 unit: smtbmc bitwuzla
 track: smtbmc bitwuzla
-ring: smtbmc bitwuzla
-ring_bmc: abc bmc3
-reach: abc bmc3 -S 80
+share: smtbmc bitwuzla
+balance: smtbmc bitwuzla
+sum: smtbmc bitwuzla
+lemma: smtbmc yices
+reach: abc bmc3 -S 85
 
 [script]
-unit: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone --top tq_formal_pool
-track: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone --top tq_formal_pool
-ring: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone --top tq_formal_pool
-ring_bmc: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=13
-reach: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=13 -G REACH=1
+unit: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone
 unit: prep -top tq_formal_pool_alone
+
+track: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool
 track: prep -top tq_formal_pool
 track: chformal -remove a:src=*tq_formal_pool_ports.sv*
 track: chformal -assert2assume a:src=*tq_formal_pool_unit.sv*
 track: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
-track: chformal -assert -remove a:src=tq_formal_pool.sv*
-ring: prep -top tq_formal_pool
-ring: chformal -remove a:src=*tq_formal_pool_ports.sv*
-ring: chformal -assert2assume a:src=*tq_formal_pool_unit.sv*
-ring: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
-ring: chformal -assert2assume a:src=*tq_formal_pool_track.sv*
-ring_bmc: prep -top tq_formal_pool
-ring_bmc: chformal -remove a:src=*tq_formal_pool_ports.sv*
-ring_bmc: chformal -assert2assume a:src=*tq_formal_pool_unit.sv*
-ring_bmc: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
-ring_bmc: chformal -assert2assume a:src=*tq_formal_pool_track.sv*
+track: chformal -assert -remove a:src=tq_formal_pool.sv* a:src=*tq_formal_pool_share.sv* a:src=*tq_formal_pool_balance.sv* a:src=*tq_formal_pool_sum.sv*
+
+share: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool
+share: prep -top tq_formal_pool
+share: chformal -remove a:src=*tq_formal_pool_ports.sv*
+share: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv*
+share: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
+share: chformal -assert -remove a:src=tq_formal_pool.sv* a:src=*tq_formal_pool_balance.sv* a:src=*tq_formal_pool_sum.sv*
+
+balance: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool
+balance: prep -top tq_formal_pool
+balance: chformal -remove a:src=*tq_formal_pool_ports.sv*
+balance: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv* a:src=*tq_formal_pool_share.sv*
+balance: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
+balance: chformal -assert -remove a:src=tq_formal_pool.sv* a:src=*tq_formal_pool_sum.sv*
+
+sum: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool
+sum: prep -top tq_formal_pool
+sum: chformal -remove a:src=*tq_formal_pool_ports.sv*
+sum: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv* a:src=*tq_formal_pool_share.sv* a:src=*tq_formal_pool_balance.sv* a:src=*tq_formal_pool_sum.sv*
+sum: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_next w:*.u_visit.free_next w:*.u_visit.recall_next w:*.u_visit.free_sum w:*.u_visit.recall_sum w:*.u_visit.lend w:*.u_visit.borrow w:*.u_visit.recall_raised
+
+lemma: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_sum
+lemma: prep -top tq_formal_pool_sum
+
+reach: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=13 -G REACH=1
 reach: prep -top tq_formal_pool
 reach: chformal -remove a:src=*tq_formal_pool_ports.sv*
-reach: chformal -assert2assume a:src=*tq_formal_pool_unit.sv*
-reach: chformal -assert2assume a:src=*tq_formal_pool_track.sv*
-reach: chformal -assert -remove a:src=tq_formal_pool.sv*
+reach: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv*
+reach: chformal -assert -remove a:src=tq_formal_pool.sv* a:src=*tq_formal_pool_share.sv* a:src=*tq_formal_pool_balance.sv* a:src=*tq_formal_pool_sum.sv*
 
 [files]
 rtl/pkg/tq_pkg.sv
@@ -64,5 +84,8 @@ rtl/pool/tq_pool.sv
 dv/formal/tq_formal_pool_unit.sv
 dv/formal/tq_formal_pool_ports.sv
 dv/formal/tq_formal_pool_track.sv
+dv/formal/tq_formal_pool_share.sv
+dv/formal/tq_formal_pool_balance.sv
+dv/formal/tq_formal_pool_sum.sv
 dv/formal/tq_formal_pool_reach.sv
 dv/formal/tq_formal_pool.sv

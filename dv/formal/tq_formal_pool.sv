@@ -92,29 +92,29 @@ module tq_formal_pool
   always_ff @(posedge clk) master_index <= master_index;
 
   // UNITS
-  logic        [NUM_UNITS-1:0]                in_valid;
-  logic        [NUM_UNITS-1:0][   FLIT_W-1:0] in_data;
-  logic        [NUM_UNITS-1:0]                out_valid;
-  logic        [NUM_UNITS-1:0][   FLIT_W-1:0] out_data;
-  logic        [NUM_UNITS-1:0][   IDLE_W-1:0] idle;
-  logic        [NUM_UNITS-1:0][   POOL_W-1:0] borrowed;
-  logic        [NUM_UNITS-1:0][   LENT_W-1:0] lent;
-  logic        [NUM_UNITS-1:0]                rejoin;
-  logic        [NUM_UNITS-1:0]                first_dropped;
-  logic signed [ ELIMIT_W-1:0]                limit         [NUM_UNITS];
-  logic signed [    SUM_W-1:0]                excess        [NUM_UNITS];
-  logic        [NUM_UNITS-1:0]                take;
-  logic        [NUM_UNITS-1:0]                issue;
-  logic        [NUM_UNITS-1:0]                stage1_valid;
-  token_t      [NUM_UNITS-1:0]                stage1_flit;
-  logic        [NUM_UNITS-1:0]                stage2_valid;
-  token_t      [NUM_UNITS-1:0]                stage2_flit;
-  logic        [NUM_UNITS-1:0]                visiting;
-  logic        [NUM_UNITS-1:0]                raise;
-  logic        [NUM_UNITS-1:0]                lend;
-  logic        [NUM_UNITS-1:0]                borrow;
-  logic        [NUM_UNITS-1:0]                recall;
-  logic        [NUM_UNITS-1:0]                expiry;
+  logic        [NUM_UNITS-1:0]             in_valid;
+  logic        [NUM_UNITS-1:0][FLIT_W-1:0] in_data;
+  logic        [NUM_UNITS-1:0]             out_valid;
+  logic        [NUM_UNITS-1:0][FLIT_W-1:0] out_data;
+  logic        [NUM_UNITS-1:0][IDLE_W-1:0] idle;
+  logic        [NUM_UNITS-1:0][POOL_W-1:0] borrowed;
+  logic        [NUM_UNITS-1:0]             rejoin;
+  logic        [NUM_UNITS-1:0]             first_dropped;
+  logic signed [    SUM_W-1:0]             excess        [NUM_UNITS];
+  logic signed [    SUM_W-1:0]             excess_next   [NUM_UNITS];
+  logic        [NUM_UNITS-1:0]             write;
+  logic        [NUM_UNITS-1:0]             take;
+  logic        [NUM_UNITS-1:0]             issue;
+  logic        [NUM_UNITS-1:0]             stage1_valid;
+  token_t      [NUM_UNITS-1:0]             stage1_flit;
+  logic        [NUM_UNITS-1:0]             stage2_valid;
+  token_t      [NUM_UNITS-1:0]             stage2_flit;
+  logic        [NUM_UNITS-1:0]             visiting;
+  logic        [NUM_UNITS-1:0]             raise;
+  logic        [NUM_UNITS-1:0]             lend;
+  logic        [NUM_UNITS-1:0]             borrow;
+  logic        [NUM_UNITS-1:0]             recall;
+  logic        [NUM_UNITS-1:0]             expiry;
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
     tq_formal_pool_node u_node (
@@ -139,11 +139,11 @@ module tq_formal_pool
         .out_data     (out_data[u]),
         .idle         (idle[u]),
         .borrowed     (borrowed[u]),
-        .lent         (lent[u]),
         .rejoin       (rejoin[u]),
         .first_dropped(first_dropped[u]),
-        .limit        (limit[u]),
         .excess       (excess[u]),
+        .excess_next  (excess_next[u]),
+        .write        (write[u]),
         .take         (take[u]),
         .issue        (issue[u]),
         .stage1_valid (stage1_valid[u]),
@@ -205,11 +205,11 @@ module tq_formal_pool
   // A token is counted where it is held: the first or second stage of a unit, its output, or the
   // stage of the hop after it. A token on a hop that bypasses the stage is counted at the output
   // of the unit before.
-  logic [NUM_UNITS-1:0][3:0]          held;  // hop stage, output, second and first stage
+  logic [NUM_UNITS-1:0][3:0] held;  // hop stage, output, second and first stage
   logic [NUM_UNITS-1:0][3:0][POOL_W-1:0] held_free;
-  logic                                live;
-  logic [         3:0]                tokens;
-  logic [POOL_W-1:0]                   free;
+  logic live;
+  logic [3:0] tokens;
+  logic [POOL_W-1:0] free;
   logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive;  // cycles until the token arrives, at most
 
   always_comb begin
@@ -231,8 +231,7 @@ module tq_formal_pool
         if (held[w][k]) begin
           live = 1'b1;
           free |= held_free[w][k];
-          for (int u = 0; u < NUM_UNITS; u++)
-          arrive[u] |= ARRIVE_W'(k + UNIT_TRIP * ahead(w, u));
+          for (int u = 0; u < NUM_UNITS; u++) arrive[u] |= ARRIVE_W'(k + UNIT_TRIP * ahead(w, u));
         end
         tokens += 4'(held[w][k]);
       end
@@ -261,9 +260,9 @@ module tq_formal_pool
   // BUDGET OUT OF THE POOL
   // Budget out belongs to the units that took the token issued last and to the token itself,
   // and these units keep it in balance. Every other unit holds E at or below PWR_LIMIT.
-  logic [NUM_UNITS-1:0] current;
-  logic                 issued;
-  logic signed [SUM_W-1:0] current_sum;
+  logic        [NUM_UNITS-1:0] current;
+  logic                        issued;
+  logic signed [    SUM_W-1:0] current_sum;
 
   tq_formal_pool_track #(
       .NUM_UNITS(NUM_UNITS),
@@ -292,9 +291,54 @@ module tq_formal_pool
 
   assign issued = (issue & rst_n) != '0;
 
+  // SHARES
+  // The current units and the token each hold a share of the budget out, and the shares never
+  // add up above 0. The sum itself follows from the shares by a lemma on the arithmetic alone,
+  // because no solver finished the induction step on the sum directly.
+  logic signed [SUM_W-1:0] share[NUM_UNITS];
+  logic signed [SUM_W-1:0] token_share;
+
+  tq_formal_pool_share #(
+      .NUM_UNITS(NUM_UNITS),
+      .SUM_W    (SUM_W)
+  ) u_share (
+      .clk        (clk),
+      .started    (started),
+      .rst_n      (rst_n),
+      .current    (current),
+      .borrowed   (borrowed),
+      .live       (live),
+      .issued     (issued),
+      .write      (write),
+      .excess     (excess),
+      .excess_next(excess_next),
+      .share      (share),
+      .token_share(token_share)
+  );
+
+  tq_formal_pool_balance #(
+      .NUM_UNITS(NUM_UNITS),
+      .SUM_W    (SUM_W)
+  ) u_balance (
+      .started    (started),
+      .share      (share),
+      .token_share(token_share),
+      .free       (free)
+  );
+
+  tq_formal_pool_sum #(
+      .NUM_UNITS(NUM_UNITS),
+      .SUM_W    (SUM_W)
+  ) u_sum (
+      .current    (current),
+      .excess     (excess),
+      .share      (share),
+      .token_share(token_share),
+      .free       (free),
+      .current_sum(current_sum)
+  );
+
   always_comb begin
-    current_sum = $signed(SUM_W'(free));
-    for (int u = 0; u < NUM_UNITS; u++) if (current[u]) current_sum += excess[u];
     if (started) assert (current_sum <= 0);
   end
 
@@ -366,11 +410,11 @@ module tq_formal_pool_node
 
     output logic        [  IDLE_W-1:0] idle,
     output logic        [  POOL_W-1:0] borrowed,
-    output logic        [  LENT_W-1:0] lent,
     output logic                       rejoin,
     output logic                       first_dropped,
-    output logic signed [ELIMIT_W-1:0] limit,
-    output logic signed [ELIMIT_W+1:0] excess,  // E - PWR_LIMIT, as the checks take it
+    output logic signed [ELIMIT_W+1:0] excess,         // E - PWR_LIMIT, as the checks take it
+    output logic signed [ELIMIT_W+1:0] excess_next,
+    output logic                       write,
     output logic                       take,
     output logic                       issue,
     output logic                       stage1_valid,
@@ -423,10 +467,8 @@ module tq_formal_pool_node
 
   assign idle          = u_pool.idle_q;
   assign borrowed      = u_pool.borrowed_q;
-  assign lent          = u_pool.lent_q;
   assign rejoin        = u_pool.rejoin_q;
   assign first_dropped = u_pool.first_dropped_q;
-  assign limit         = u_pool.limit;
   assign take          = u_pool.take;
   assign issue         = u_pool.issue;
   assign stage1_valid  = u_pool.stage1_valid_q;
@@ -492,8 +534,11 @@ module tq_formal_pool_node
       .lent_next      (u_pool.lent_next),
       .claim_next     (u_pool.claim_next),
       .free_next      (u_pool.free_next),
-      .excess         (excess)
+      .excess         (excess),
+      .excess_next    (excess_next)
   );
+
+  assign write = u_pool.visit_write;
 
   tq_formal_pool_ports u_ports (
       .clk            (clk),
@@ -546,7 +591,12 @@ module tq_formal_pool_node
       .borrowed_next  (u_pool.borrowed_next),
       .lent_next      (u_pool.lent_next),
       .claim_next     (u_pool.claim_next),
-      .free_next      (u_pool.free_next)
+      .free_next      (u_pool.free_next),
+      .lend           (u_pool.lend),
+      .borrow         (u_pool.borrow),
+      .recall         (u_pool.recall_raised),
+      .expiry         (u_pool.expiry),
+      .issue_epoch    (u_pool.new_token.epoch)
   );
 
 endmodule
@@ -560,7 +610,7 @@ module tq_formal_pool_cfg
     parameter int unsigned ROUND_MAX = 2 ** ROUND_W - 1,
     parameter int unsigned LEASE_MAX = 2 ** LEASE_W - 1
 ) (
-    input  logic                            clk,
+    input  logic                             clk,
     output logic [NUM_UNITS-1:0][  MW_W-1:0] base,
     output logic [NUM_UNITS-1:0][  MW_W-1:0] floor,
     output logic [NUM_UNITS-1:0][  MW_W-1:0] margin,
@@ -663,11 +713,11 @@ module tq_formal_pool_alone
       .out_data     (),
       .idle         (),
       .borrowed     (),
-      .lent         (),
       .rejoin       (),
       .first_dropped(),
-      .limit        (),
       .excess       (),
+      .excess_next  (),
+      .write        (),
       .take         (),
       .issue        (),
       .stage1_valid (),

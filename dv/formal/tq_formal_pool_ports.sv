@@ -62,7 +62,14 @@ module tq_formal_pool_ports
     input logic [POOL_W-1:0] borrowed_next,
     input logic [LENT_W-1:0] lent_next,
     input logic [LENT_W-1:0] claim_next,
-    input logic [POOL_W-1:0] free_next
+    input logic [POOL_W-1:0] free_next,
+
+    // Events inside the unit
+    input logic               lend,
+    input logic               borrow,
+    input logic               recall,
+    input logic               expiry,
+    input logic [EPOCH_W-1:0] issue_epoch
 );
 
   localparam int unsigned HIST = 3;
@@ -92,29 +99,30 @@ module tq_formal_pool_ports
   end
 
   // HISTORY
-  logic                             was_running;
-  logic        [HIST-1:0]           kept_before;  // 1 to 3 cycles ago
-  logic        [HIST-1:0]           foreign_before;
-  logic        [HIST-1:0]           issued_before;
-  logic        [HIST-1:0][FLIT_W-1:0] flit_before;
-  logic        [     EPOCH_W-1:0]   issue_epoch;
-  logic        [HIST-1:0][EPOCH_W-1:0] issue_epoch_before;
-  logic                             rejoin_before;
-  logic                             in_use_before;
-  logic                             written_before;
-  logic        [  POOL_W-1:0]       borrowed_before;
-  logic        [  LENT_W-1:0]       lent_before;
-  logic        [  IDLE_W-1:0]       idle_before;
-  logic                             issue_before;
-  logic                             second_token_before;
-  logic signed [ELIMIT_W-1:0]       limit_before;
-  logic                             first_dropped;
-  logic                             kept;
-  logic                             foreign;
+  logic                                    was_running;
+  logic        [    HIST-1:0]              kept_before;  // 1 to 3 cycles ago
+  logic        [    HIST-1:0]              foreign_before;
+  logic        [    HIST-1:0]              issued_before;
+  logic        [    HIST-1:0][ FLIT_W-1:0] flit_before;
+  logic        [    HIST-1:0][EPOCH_W-1:0] issue_epoch_before;
+  logic                                    rejoin_before;
+  logic                                    in_use_before;
+  logic                                    written_before;
+  logic        [  POOL_W-1:0]              borrowed_before;
+  logic        [  LENT_W-1:0]              lent_before;
+  logic        [  IDLE_W-1:0]              idle_before;
+  logic                                    issue_before;
+  logic                                    second_token_before;
+  logic signed [ELIMIT_W-1:0]              limit_before;
+  logic                                    first_dropped;
+  logic                                    started_before;
+  pool_event_t                             events_before;  // what the unit saw in the cycle before
+  pool_state_t                             state_before;
+  logic                                    kept;
+  logic                                    foreign;
 
-  assign kept        = rst_n && is_token(in_valid, in_data) && !dropped;
-  assign foreign     = rst_n && in_valid && !is_token(in_valid, in_data);
-  assign issue_epoch = events.issue_epoch;
+  assign kept    = rst_n && is_token(in_valid, in_data) && !dropped;
+  assign foreign = rst_n && in_valid && !is_token(in_valid, in_data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,18 +136,40 @@ module tq_formal_pool_ports
       issued_before  <= {issued_before[HIST-2:0], issue};
       if (dropped && rejoin && !active_master) first_dropped <= 1'b1;
     end
-    flit_before         <= {flit_before[HIST-2:0], in_data};
-    issue_epoch_before  <= {issue_epoch_before[HIST-2:0], issue_epoch};
-    was_running         <= started && rst_n;
-    rejoin_before       <= rejoin;
-    in_use_before       <= rejoin || enable || holder;
-    written_before      <= write;
-    borrowed_before     <= borrowed;
-    lent_before         <= lent;
-    idle_before         <= idle;
-    issue_before        <= rst_n && issue;
-    second_token_before <= is_token(in_valid, in_data) && first_dropped && !active_master;
-    limit_before        <= limit;
+    flit_before           <= {flit_before[HIST-2:0], in_data};
+    issue_epoch_before    <= {issue_epoch_before[HIST-2:0], issue_epoch};
+    was_running           <= started && rst_n;
+    rejoin_before         <= rejoin;
+    in_use_before         <= rejoin || enable || holder;
+    written_before        <= write;
+    borrowed_before       <= borrowed;
+    lent_before           <= lent;
+    idle_before           <= idle;
+    issue_before          <= rst_n && issue;
+    second_token_before   <= is_token(in_valid, in_data) && first_dropped && !active_master;
+    limit_before          <= limit;
+    started_before        <= started;
+
+    state_before          <= '0;
+    state_before.borrowed <= borrowed;
+    state_before.lent     <= lent;
+    state_before.limit    <= limit;
+    state_before.rejoin   <= rejoin;
+    state_before.drain    <= !enable && holder;
+
+    events_before         <= '0;
+    if (rst_n) begin
+      events_before.token           <= is_token(in_valid, in_data);
+      events_before.unknown         <= in_valid && !is_token(in_valid, in_data);
+      events_before.dropped         <= dropped;
+      events_before.lend            <= lend;
+      events_before.borrow          <= borrow;
+      events_before.recall          <= recall;
+      events_before.expiry          <= expiry && borrowed != '0;
+      events_before.issue           <= issue;
+      events_before.expiry_borrowed <= borrowed;
+      events_before.issue_epoch     <= issue_epoch;
+    end
   end
 
   // CHANGES OF STATE
@@ -159,8 +189,7 @@ module tq_formal_pool_ports
       if (borrowed_before != '0 && borrowed == '0 && !written_before)
         assert (32'(idle_before) >= lease_end);
       if (rejoin) assert (rejoin_before);
-      if (rejoined)
-        assert (32'(idle_before) >= regen_end || issue_before || second_token_before);
+      if (rejoined) assert (32'(idle_before) >= regen_end || issue_before || second_token_before);
     end
     if (started && !was_running) assert (rejoin && !holder && claim == '0 && !issued);
   end
@@ -169,21 +198,19 @@ module tq_formal_pool_ports
   always_comb begin
     if (rst_n) begin
       assert (out_valid == out_valid_q && out_data == out_flit);
-      assert (events.token == is_token(in_valid, in_data));
-      assert (events.unknown == (in_valid && !is_token(in_valid, in_data)));
-      assert (events.dropped == dropped);
-      assert (events.issue == issue);
     end
     if (started) assert (first_dropped_q == first_dropped);
 
     if (started && rst_n) begin
       if (kept_before[HIST-1])
-        assert (is_token(out_valid, out_data) &&
-                out_data[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] ==
-                flit_before[HIST-1][FLIT_W-FLIT_TYPE_W-1-:EPOCH_W]);
+        assert (is_token(
+            out_valid, out_data
+        ) && out_data[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] ==
+            flit_before[HIST-1][FLIT_W-FLIT_TYPE_W-1-:EPOCH_W]);
       if (issued_before[HIST-1])
-        assert (is_token(out_valid, out_data) &&
-                out_data[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] == issue_epoch_before[HIST-1]);
+        assert (is_token(
+            out_valid, out_data
+        ) && out_data[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] == issue_epoch_before[HIST-1]);
       if (foreign_before[HIST-1]) assert (out_valid && out_data == flit_before[HIST-1]);
       if (!kept_before[HIST-1] && !issued_before[HIST-1] && !foreign_before[HIST-1])
         assert (!out_valid);
@@ -192,7 +219,7 @@ module tq_formal_pool_ports
     // The pipeline holds what the history gives even in a cycle with rst_n low
     if (started) begin
       for (int k = 0; k < HIST; k++)
-        assert (32'(kept_before[k]) + 32'(foreign_before[k]) + 32'(issued_before[k]) <= 1);
+      assert (32'(kept_before[k]) + 32'(foreign_before[k]) + 32'(issued_before[k]) <= 1);
       assert (stage1_valid == (kept_before[0] || foreign_before[0] || issued_before[0]));
       assert (stage2_valid == (kept_before[1] || foreign_before[1] || issued_before[1]));
       assert (out_valid_q == (kept_before[2] || foreign_before[2] || issued_before[2]));
@@ -218,10 +245,21 @@ module tq_formal_pool_ports
       assert (in_use_out == in_use_before);
       assert (rejoin_out == rejoin_before);
     end
-    if (started) begin
-      assert (state.borrowed == borrowed && state.lent == lent && state.limit == limit);
-      assert (state.rejoin == rejoin && state.drain == (!enable && holder));
+    // Events and state leave from registers, one cycle after the unit has them
+    if (started && started_before) begin
+      assert (state.borrowed == state_before.borrowed && state.lent == state_before.lent);
+      assert (state.limit == state_before.limit && state.rejoin == state_before.rejoin);
+      assert (state.drain == state_before.drain);
     end
+    if (started && was_running) begin
+      assert (events.token == events_before.token && events.unknown == events_before.unknown);
+      assert (events.dropped == events_before.dropped && events.issue == events_before.issue);
+      assert (events.lend == events_before.lend && events.borrow == events_before.borrow);
+      assert (events.recall == events_before.recall && events.expiry == events_before.expiry);
+      if (events.expiry) assert (events.expiry_borrowed == events_before.expiry_borrowed);
+      if (events.issue) assert (events.issue_epoch == events_before.issue_epoch);
+    end
+    if (started && !was_running) assert (events == '0);
   end
 
 endmodule

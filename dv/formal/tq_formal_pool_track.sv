@@ -9,21 +9,21 @@ module tq_formal_pool_track
     input logic clk,
     input logic started,
 
-    input logic [NUM_UNITS-1:0]             rst_n,
-    input logic [NUM_UNITS-1:0]             enable,
-    input logic [NUM_UNITS-1:0]             master,
+    input logic [NUM_UNITS-1:0] rst_n,
+    input logic [NUM_UNITS-1:0] enable,
+    input logic [NUM_UNITS-1:0] master,
     input logic [NUM_UNITS-1:0][IDLE_W-1:0] idle,
     input logic [NUM_UNITS-1:0][POOL_W-1:0] borrowed,
-    input logic [NUM_UNITS-1:0]             rejoin,
-    input logic [NUM_UNITS-1:0]             first_dropped,
-    input logic [NUM_UNITS-1:0]             take,
-    input logic [NUM_UNITS-1:0]             issue,
-    input logic [NUM_UNITS-1:0]             visiting,
-    input logic [NUM_UNITS-1:0]             raise,  // E rises by the idle count alone
-    input logic signed [ELIMIT_W+1:0]       excess  [NUM_UNITS],
+    input logic [NUM_UNITS-1:0] rejoin,
+    input logic [NUM_UNITS-1:0] first_dropped,
+    input logic [NUM_UNITS-1:0] take,
+    input logic [NUM_UNITS-1:0] issue,
+    input logic [NUM_UNITS-1:0] visiting,
+    input logic [NUM_UNITS-1:0] raise,  // E rises by the idle count alone
+    input logic signed [ELIMIT_W+1:0] excess[NUM_UNITS],
 
     input logic                               live,
-    input logic [                        3:0] tokens,
+    input logic [          3:0]               tokens,
     input logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive,  // cycles until the token arrives, at most
 
     output logic [NUM_UNITS-1:0] current

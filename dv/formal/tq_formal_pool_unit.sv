@@ -64,7 +64,8 @@ module tq_formal_pool_unit
     input logic [LENT_W-1:0] claim_next,
     input logic [POOL_W-1:0] free_next,
 
-    output logic signed [SUM_W-1:0] excess  // E - PWR_LIMIT
+    output logic signed [SUM_W-1:0] excess,  // E - PWR_LIMIT
+    output logic signed [SUM_W-1:0] excess_next  // as the visit writes it
 );
 
   localparam int unsigned HIST = 3;
@@ -75,7 +76,6 @@ module tq_formal_pool_unit
 
   // LIMITS
   logic signed [SUM_W-1:0] floor_excess;  // min(G, PWR_LIMIT) - PWR_LIMIT
-  logic signed [SUM_W-1:0] excess_next;
   logic                    holder;
   logic        [     31:0] lease_end;
   logic        [     31:0] restore_end;
@@ -99,8 +99,9 @@ module tq_formal_pool_unit
       assert (!(borrowed != '0 && lent != '0));
       assert (claim <= lent);
       assert (borrowed <= max_borrow);
-      if (rejoin) assert (!holder && claim == '0);
-      else assert (excess >= floor_excess);
+      if (rejoin)
+        assert (!holder && claim == '0);
+        else assert (excess >= floor_excess);
       assert (floor_excess <= 0 && floor_excess >= -$signed(SUM_W'(2 ** MW_W - 1)));
       assert (excess <= $signed(SUM_W'(POOL_MAX)));
       if (!enable) assert (!holder);
@@ -130,8 +131,11 @@ module tq_formal_pool_unit
         assert (visit_free == stage2_flit.free && visit_recall == stage2_flit.recall);
 
         // A visit moves budget between the state and the token, never creates it
-        assert (excess_next + $signed(SUM_W'(free_next)) <=
-                excess + $signed(SUM_W'(stage2_flit.free)));
+        assert (excess_next + $signed(
+            SUM_W'(free_next)
+        ) <= excess + $signed(
+            SUM_W'(stage2_flit.free)
+        ));
         assert (excess_next >= floor_excess);
         assert (!(borrowed_next != '0 && lent_next != '0));
         assert (claim_next <= lent_next);

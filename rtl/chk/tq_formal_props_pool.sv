@@ -1,4 +1,4 @@
-// Port checks of tq_pool that the formal proof of the ring also makes.
+// Checks of tq_pool that the pool proof also makes, ahead of its boundary registers.
 module tq_formal_props_pool
   import tq_pkg::*;
 (

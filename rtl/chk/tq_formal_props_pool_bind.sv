@@ -1,4 +1,4 @@
-// Binds the pool port properties into every tq_pool.
+// Binds the pool properties into every tq_pool, ahead of its boundary registers.
 bind tq_pool tq_formal_props_pool u_formal_props (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -10,6 +10,6 @@ bind tq_pool tq_formal_props_pool u_formal_props (
     .limit       (pool_if.limit),
     .in_use      (pool_if.in_use),
     .rejoin      (pool_if.rejoin),
-    .events      (pool_if.events),
-    .state       (pool_if.state)
+    .events      (events),
+    .state       (state)
 );
