@@ -858,6 +858,185 @@ Limits
 - Per-bank order across a replay also needs scheduler obligations 2 and 4. The proof covers the
   gate's part, the hold and the in-offer order, and the protocol model covers the rest.
 
+Budget pooling
+~~~~~~~~~~~~~~
+
+The pool proof (``make formal_pool``, also part of ``make formal``) shows the conservation sum of
+the interface specification, section "Budget pooling", on a ring of three tq_pool instances.
+The harness ``tq_formal_pool`` connects the three units through hops of its own and drives every
+other input freely. The sum is taken as the sum of ``E - PWR_LIMIT`` over the instances plus the
+free budget of every token in a unit pipeline, on a unit output or in a hop stage, and it must
+never be above 0.
+
+The harness assumes:
+
+- PWR_LIMIT and the pool registers of each instance take any value at the start and are held for
+  the whole trace. POOL_STEP is at least 1, POOL_ROUND at least 12 and POOL_LEASE at least
+  POOL_ROUND, as the sanitizer gives them. POOL_ENABLE is free per instance and exactly one
+  instance has POOL_CTRL.MASTER set.
+- A hop passes a flit on in the cycle it leaves the unit or one cycle later, keeps the order of
+  flits and may lose any flit. A flit of another type may take an idle slot. A trip round the
+  ring therefore takes at most 12 cycles, which is why POOL_ROUND starts at 12.
+- Each tq_pool is in reset in the first cycle and may be reset alone in any later cycle. The
+  measurement, valid and bound inputs are free in every cycle.
+
+The proof is split into tasks of ``dv/formal/pool.sby``. Each task takes the assertions of the
+tasks above it in the table as assumptions, so none of them is assumed without being proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Task
+     - Proves
+   * - ``unit``
+     - For one tq_pool with free flits at its input (``tq_formal_pool_alone``), the state lemmas
+       of ``tq_formal_pool_unit`` and the port checks of ``tq_formal_pool_ports``. The lemmas
+       give ``E - PWR_LIMIT`` as ``B - Lt`` or the floor in rejoin, the bounds on B, Lt and C,
+       that B is 0 after POOL_LEASE idle cycles and Lt after POOL_LEASE + POOL_ROUND, that a
+       visit holds the token in the pipeline and never raises ``E - PWR_LIMIT`` plus the token's
+       F. The port checks cover the three-cycle ring latency, the limit, and the events and state
+       one cycle late.
+   * - ``track``
+     - On the ring, that at most one token exists, that only the units which took the token
+       issued last (the current units) hold borrowed budget, that while the token lives every
+       current unit sees it again within 12 cycles, and that every current unit has taken the
+       token at most 11 cycles before every current borrower. From these, lent budget returns
+       and rejoin ends only when no token lives and no current unit has borrowed.
+   * - ``share``
+     - That each current unit holds a share of the budget (``tq_formal_pool_share``) of at least
+       its ``E - PWR_LIMIT``, and every other unit a share of 0. A visit sets the unit's share to
+       its new ``E - PWR_LIMIT`` and moves the difference to the token's share.
+   * - ``balance``
+     - That the token's share is at least its F and that the shares add up to 0 or less
+       (``tq_formal_pool_balance``).
+   * - ``lemma``
+     - For any values, that shares bounded as above give a sum over the current units and the
+       token of 0 or less (``tq_formal_pool_sum``).
+   * - ``sum``
+     - The sum over the current units and the token, and the sum over all three units and every
+       token, are never above 0.
+   * - ``reach``
+     - A bounded run from reset that must fail its one assertion. It finds a trace in which a
+       lend, a borrow, a recall and a lease expiry happen, the token is lost on a hop while budget
+       is borrowed, the master issues a new token, and an instance is reset in the middle of a
+       visit.
+
+In the track, share, balance and sum tasks the arithmetic of the visit is cut (``cutpoint`` on the
+visit's new B, Lt, C, F and R). The state lemmas of the unit task, taken as assumptions, then stand
+for the visit. We split the sum in this way because bitwuzla did not finish the induction step on
+the sum itself within 15 minutes, nor yices, boolector or z3 within 3 minutes. The sum counts the
+free budget of the token once, which is exact because the track task proves that at most one token
+exists. The reach run keeps the real visit and narrows the search to POOL_LEASE = POOL_ROUND = 12,
+one register setting (base 10 W, floor 2 W, step 250 mW, margin 500 mW, borrow limit 4 W), unit 0 as
+the master and hops without a stage.
+
+Results
+^^^^^^^
+
+Times are the wall-clock seconds that sby reports in one run of ``make formal_pool`` on the shared
+machine while other jobs kept its load near 16 on eight cores. Every task ran on the RTL with the
+registered event and state records. The whole target took 440 s of wall time and 428 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Depth
+     - Time (s)
+     - Result
+   * - ``formal_pool_unit``
+     - k-induction
+     - 3
+     - 94
+     - proved
+   * - ``formal_pool_track``
+     - k-induction
+     - 1
+     - 13
+     - proved
+   * - ``formal_pool_share``
+     - k-induction
+     - 1
+     - 6
+     - proved
+   * - ``formal_pool_balance``
+     - k-induction
+     - 1
+     - 88
+     - proved
+   * - ``formal_pool_lemma``
+     - k-induction (no state)
+     - 1
+     - 7
+     - proved
+   * - ``formal_pool_sum``
+     - k-induction
+     - 1
+     - 10
+     - proved
+   * - ``formal_pool_reach``
+     - bounded, expected to fail
+     - 90, from step 85
+     - 215
+     - trace found at step 85
+
+In the trace of the reach run the master issues the token at step 37 and lends in its own visit,
+unit 1 borrows at step 42, the master recalls at step 48, the token is lost on the next hop at step
+49 while unit 1 holds its loan, the lease of unit 1 expires at step 53, the master issues a new
+token at step 83 and is reset in the visit of that token at step 84. The reach run checks frames
+from step 85 on only. The flags it asserts on stay set once reached, so a trace found earlier also
+shows at step 85.
+
+Fault injection
+^^^^^^^^^^^^^^^
+
+Each fault was put into a copy of the RTL, or of the harness for the last row, and run with the
+proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it. For
+the first two we also ran a bounded check from reset of the sum alone on the ring, with the real
+visit and the narrowed search of the reach run, to show that the fault breaks the sum itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Broken copy
+     - Task
+     - Failing assertion
+   * - tq_pool restores Lt at ``Q >= POOL_LEASE`` instead of ``POOL_LEASE + POOL_ROUND``
+     - ``unit``
+     - restore flag set exactly above ``POOL_LEASE + POOL_ROUND`` (induction). From reset the
+       sum is above 0 at step 54, after the token is lost with budget borrowed.
+   * - tq_pool_visit borrows without taking the amount from F
+     - ``unit``
+     - a visit never raises ``E - PWR_LIMIT`` plus F (induction). From reset the sum is above 0
+       at step 43.
+   * - tq_pool issues a token at ``Q >= POOL_LEASE + POOL_ROUND``
+     - ``unit``
+     - issue only at ``Q >= POOL_LEASE + 2 x POOL_ROUND`` (induction)
+   * - tq_pool drops B at ``Q >= POOL_LEASE + POOL_ROUND``
+     - ``unit``
+     - lease flag set exactly above POOL_LEASE (induction)
+   * - tq_pool leaves rejoin at the first token after reset
+     - ``unit``
+     - rejoin ends only as the specification gives, from reset at step 2
+   * - harness with a trip bound of 11 cycles (and POOL_ROUND from 11)
+     - ``track``
+     - a current unit sees the token again within the trip (induction)
+
+Limits
+^^^^^^
+
+- The registers never change. Register writes, enabling and disabling (drain) and the exception
+  of the specification for a base written below the loan are not covered.
+- The ring has three instances and hops of at most one stage, so POOL_ROUND values of 8 to 11,
+  which the register allows, are not covered. Longer hops need a larger POOL_ROUND and change
+  only the constants of the track lemmas, but that is not proved.
+- Free budget lost when the token is dropped only lowers the sum. The proof does not show that
+  the budget is ever given back to the instances, or that a new token ever comes, except in the
+  one trace of the reach run.
+
 Coverage
 --------
 
