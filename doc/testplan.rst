@@ -992,8 +992,8 @@ shows at step 85.
 Fault injection
 ^^^^^^^^^^^^^^^
 
-Each fault was put into a copy of the RTL, or of the harness for the last row, and run with the
-proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it. For
+Each fault was put into a copy of the RTL, or of the harness for the last three rows, and run with
+the proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it. For
 the first two we also ran a bounded check from reset of the sum alone on the ring, with the real
 visit and the narrowed search of the reach run, to show that the fault breaks the sum itself.
 
@@ -1024,6 +1024,12 @@ visit and the narrowed search of the reach run, to show that the fault breaks th
    * - harness with a trip bound of 11 cycles (and POOL_ROUND from 11)
      - ``track``
      - a current unit sees the token again within the trip (induction)
+   * - harness whose visit leaves the unit's old share out of the token's share
+     - ``balance``
+     - the shares add up to 0 or less (induction)
+   * - lemma that allows each current ``E - PWR_LIMIT`` 1 mW above its share
+     - ``lemma``
+     - the sum over the current units and the token is 0 or less (counterexample)
 
 Limits
 ^^^^^^
