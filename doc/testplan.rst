@@ -935,8 +935,9 @@ Results
 ^^^^^^^
 
 Times are the wall-clock seconds that sby reports in one run of ``make formal_pool`` on the shared
-machine while other jobs kept its load near 16 on eight cores. Every task ran on the RTL with the
-registered event and state records. The whole target took 440 s of wall time and 428 s of CPU time.
+machine while other jobs kept its load between 15 and 20 on eight cores. Every task ran on the RTL
+with the registered event and state records. The whole target took 421 s of wall time and 420 s of
+CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -949,22 +950,22 @@ registered event and state records. The whole target took 440 s of wall time and
    * - ``formal_pool_unit``
      - k-induction
      - 3
-     - 94
+     - 71
      - proved
    * - ``formal_pool_track``
      - k-induction
      - 1
-     - 13
+     - 16
      - proved
    * - ``formal_pool_share``
      - k-induction
      - 1
-     - 6
+     - 8
      - proved
    * - ``formal_pool_balance``
      - k-induction
      - 1
-     - 88
+     - 102
      - proved
    * - ``formal_pool_lemma``
      - k-induction (no state)
@@ -974,17 +975,17 @@ registered event and state records. The whole target took 440 s of wall time and
    * - ``formal_pool_sum``
      - k-induction
      - 1
-     - 10
+     - 8
      - proved
    * - ``formal_pool_reach``
      - bounded, expected to fail
      - 90, from step 85
-     - 215
+     - 202
      - trace found at step 85
 
-In the trace of the reach run the master issues the token at step 37 and lends in its own visit,
-unit 1 borrows at step 42, the master recalls at step 48, the token is lost on the next hop at step
-49 while unit 1 holds its loan, the lease of unit 1 expires at step 53, the master issues a new
+In the trace of the reach run the master issues the token at step 37, unit 1 lends at step 42, the
+master borrows at step 48, unit 1 recalls at step 51, the token is lost on the next hop at step 52
+while the master holds its loan, the master's lease expires at step 59, the master issues a new
 token at step 83 and is reset in the visit of that token at step 84. The reach run checks frames
 from step 85 on only. The flags it asserts on stay set once reached, so a trace found earlier also
 shows at step 85.
@@ -993,8 +994,8 @@ Fault injection
 ^^^^^^^^^^^^^^^
 
 Each fault was put into a copy of the RTL, or of the harness for the last three rows, and run with
-the proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it. For
-the first two we also ran a bounded check from reset of the sum alone on the ring, with the real
+the proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it.
+For the first two we also ran a bounded check from reset of the sum alone on the ring, with the real
 visit and the narrowed search of the reach run, to show that the fault breaks the sum itself.
 
 .. list-table::
