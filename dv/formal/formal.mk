@@ -10,7 +10,7 @@ formal_run    = { rm -rf $(FORMAL_BUILD)/$(1); \
                   dv/formal/formal_result.sh formal_$(1) $(FORMAL_BUILD)/$(1) || run_status=1; \
                   test $$run_status -eq 0; }
 
-.PHONY: formal formal_faw formal_order formal_refresh
+.PHONY: formal formal_faw formal_order formal_refresh formal_pool
 
 formal_faw:
 	@mkdir -p $(FORMAL_BUILD)
@@ -27,6 +27,24 @@ formal_refresh:
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
 	exit $$status
 
+# Each pool task assumes what the tasks before it prove, so all must pass. The reach run must fail
+# its one assertion to pass, so formal_result.sh, which reads proofs, is not run on it.
+formal_pool_reach = { rm -rf $(FORMAL_BUILD)/pool_reach; \
+                      scripts/run_test.sh $(TEST_LOGS) formal_pool_reach \
+                        $(SBY) -f -d $(FORMAL_BUILD)/pool_reach dv/formal/pool.sby reach; }
+
+formal_pool:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; \
+	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
+	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
+	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
+	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
+	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
+	$(formal_pool_reach) || status=1; \
+	exit $$status
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
@@ -34,4 +52,11 @@ formal:
 	$(call formal_run,order,dv/formal/order.sby) || status=1; \
 	$(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
+	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
+	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
+	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
+	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
+	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
+	$(formal_pool_reach) || status=1; \
 	exit $$status
