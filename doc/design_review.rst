@@ -311,7 +311,8 @@ Review of budget pooling
 
 The same reviewer read the pooling plan with the requirements (findings B1 and B2). The Murphi model
 and the ring testbench then found four more cases in the plan and in our first specification (P1 to
-P4). The tests named below run each case against ``tq_pool`` and also run the plan's rule in the
+P4), and the top-level tests, the protocol model and the ring testbench three more in our second
+(P5 to P7). The tests named below run each case against ``tq_pool`` and also run the plan's rule in the
 ring testbench's own reference model, which must break the sum or stay stuck where the unit does
 not.
 
@@ -374,6 +375,30 @@ not.
      - high
      - An instance leaving reset holds its floor and drops the first token it sees.
      - model variant ``pool_rejoin_plan``; ``ring_case_pool_reset_rejoin``; ``ring_unit_reset``
+   * - P5
+     - A borrower whose limit ran more than a margin above its measurement returned the excess, and
+       at its next visit wanted it back: 55 lends and 55 borrows in one period of
+       ``test_top_pool_borrow`` seed 1.
+     - low
+     - A surplus starts two margins above the measurement and a return stops at that level, so
+       a margin-wide dead band lies between a surplus and a want.
+     - ``ring_dead_band``; ``test_top_pool_borrow``; model variant ``pool_band_plan``;
+       ``ring_case_pool_dead_band``
+   * - P6
+     - Lenders filled the token to 8191 while nobody borrowed. A borrower that was then disabled, or
+       asked to pay a recall, could hand back nothing and kept its loan for as long as the lenders
+       kept their surplus.
+     - medium
+     - Lenders fill the token only to ``H = 8191 - POOL_STEP`` and take back what is above ``H``
+       and the recall amount. A return may fill the token to 8191 with borrowed budget only.
+     - ``ring_full_token``; ``ring_keep_claim``; model variants ``pool_keep_plan`` and
+       ``pool_return_spec``; ``ring_case_pool_drain_full``; ``ring_case_pool_return_above_h``
+   * - P7
+     - Every instance raised a lease expiry when pooling started and after a master change, with
+       nothing borrowed, so the count, the log and the interrupt said nothing about lost loans.
+     - low
+     - An expiry is raised only when it drops borrowed budget.
+     - ``ring_expiry_quiet``; ``test_top_pool_regs``; ``test_top_pool_loss``; ``reg_pool``
 
 How the ring tests fail on the plan as first written, from the runs of the ring testbench's
 reference model with the plan's rule switched on (seed 1):
@@ -388,6 +413,23 @@ reference model with the plan's rule switched on (seed 1):
 - ``ring_b2_base``: without a recall, unit 0 stays at -2 W. The unit brings it to its 2 W floor. The
   same test resets the short unit and checks that the sum is over by at most its shortfall, as the
   specification allows.
+
+For P5 to P7 the earlier rule was put back in a scratch copy of the ring reference model or run
+on the RTL before the change, and not kept as a switch:
+
+- ``ring_dead_band``: with the surplus at one margin, 62 and 63 alternations of a lend and a borrow
+  at consecutive visits on seeds 1 and 2, and 8 and 15 periods over the bound of one move. The
+  RTL before the change failed the same checks.
+- ``ring_full_token``: on the RTL before the change the lenders filled the token to 8,191, a unit
+  lent its own budget above ``H``, and the draining unit 6 still held 5,000 mW after the bound of
+  24 rounds.
+- ``ring_expiry_quiet``: on the RTL before the change all twelve units raised an expiry with
+  nothing borrowed.
+- With a return capped at 8191 whatever it lends of its own (our first form of P6), the check that
+  no unit lends its own budget into a token above ``H`` failed on seeds 1, 2, 4, 7 and 8 of
+  ``ring_random`` and in ``ring_case_pool_return_above_h``.
+- ``test_top_pool_borrow`` seed 1 counted 83 lends and borrows in one period on the RTL before the
+  change, against its bound of 2.
 
 The case that a base written while an instance rejoins can leave the sum over, by at most the
 floor less the new base plus the forgotten loan, until the leases end, is stated in the

@@ -148,20 +148,20 @@ if it starts to pass.
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 21 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 10 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 11 top-level runs | `make test` (`ring_*`, `test_top_pool_*`) |
-| Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,561 and 1,416 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
-| Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 1,001 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
-| Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,852 and 2,672 cycles after the peers' load rose | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `test_top_pool_recall`) |
-| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (24,576 cycles, 2.12 % overshoot), both recall seeds (30,720 and 36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
+| Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 28 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 13 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 11 top-level runs. Proved unbounded on a ring of three units with the registers held (see the formal row) | `make test` (`ring_*`, `test_top_pool_*`), `make formal` |
+| Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,561 and 1,416 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds (112 and 114 cycles) at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
+| Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 982 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
+| Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,604 and 2,444 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 13 and 15 rounds, and paid a recall of it in 15 and 17 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
+| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (30,720 cycles, 0.81 % overshoot, no lend or borrow in any period once borrowed), both recall seeds (36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +382.3 ps with budget pooling (+234.2 ps at the reduced sizes); +302.7 ps on the release RTL before it | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1264.1 ps into the activate tracker and +1330.1 ps into the energy credit's lane weights with budget pooling; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 210,158 with budget pooling (`tq_pool` 5,339 in the hierarchical run), 119,194 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) routed with 0 DRC violations and positive hold but missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events` (6,833 cells, 0.83 h) | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. The second, with the unit's event and state records registered, passed every criterion: +215.9 ps setup and +36.8 ps hold at WC, +865.2 and +16.2 ps at BC, 0 DRC violations, 7,280 cells, 1.22 h, 2.9 GB, on the RTL of commit b286fd7, which differs from main's in two visit details (known issues) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.3 % of lines and 95.4 % of branches, and all 648 test-plan bins, merged from 104 top-level runs with budget pooling, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks | `make formal` |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 69 s, token tracking 18 s, shares 7 s, balance 95 s, an arithmetic lemma 11 s, the sum 8 s), with the registers held and POOL_ROUND at least 12 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 85 steps | `make formal` (`formal_pool_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 43 rows: the four drawn for `tq_pool` (M042 to M045) are killed by `test_pool`, and the last `.ci/run` ran every row (40 killed, M019 equivalent, M030 and M036 waived). On the release RTL, 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 7 runs (up to 1.9 million states and 58 s each), and 8 variants with a rule of the plan or of the first specification put back each give their counterexample, which a case file replays against the unit | `make model` |
@@ -169,34 +169,38 @@ if it starts to pass.
 
 ## Known issues
 
-- Budget pooling is not finished. The SymbiYosys proof of the conservation sum on a ring of three
-  `tq_pool` units with free hop delays, lost flits and resets is not on main: a first harness
-  (with a proof of one unit's checks assumed in the ring) had not closed by induction at the stop.
-  The sum is checked every cycle by the ring testbench's model and by a concurrent assertion on it
-  (`tb_ring.sv`), and by the Murphi model at three instances. The first layout of the `tq_pool`
-  partition misses timing (see the layout row): the event and state records leave the unit straight
-  from its configuration and ring inputs, so a path from a partition input to a partition output
-  has to fit in the part of the cycle that the constraints give neither side. Those records must
-  be registered at the unit's boundary, which moves the counts, the log entries and the readouts
-  of the pool one cycle later in the specification and the testbenches.
-- Budget pooling has no dead band between a surplus and a want. A borrower whose limit runs more
-  than POOL_MARGIN above its measurement, which changes once per period, returns a few milliwatts
-  at one visit and borrows them back at the next (55 lends and 55 borrows in one period of
-  `test_top_pool_borrow` seed 1), and a busy lender drops and raises its claim in turn, so a recall
-  then proceeds by about one margin per period. The sum holds throughout. A hysteresis of one
-  margin would stop it and is not built.
+- The SymbiYosys proof of the pooling sum (`make formal_pool`) holds the registers for the whole
+  trace, so register writes, a drain, a master change and the specification's exception for a base
+  written below a loan are covered only by the ring testbench and the protocol model. Its ring has
+  three units and hops of at most one stage, so it needs POOL_ROUND of at least 12, and POOL_ROUND 8
+  to 11 is not proved. The sum itself is proved through shares that the units hold, in four tasks,
+  because no solver here finished the induction step of the sum on the units directly. The reach
+  task is one trace from reset, at step 85, with one register setting.
+- The `tq_pool` partition passed `make pnr` on an RTL that differs from main's in two visit
+  details (the claim of a visit with no loan and the cap of a return). Main's RTL is not yet laid
+  out (see the layout row).
+- With POOL_MARGIN at 0 there is no dead band, and a borrower can again return budget at one visit
+  and borrow it back at the next. With POOL_STEP above 8190 a lender puts none of its own budget
+  into the token. Neither value is clamped.
+- The protocol model shows that a draining borrower hands back at every visit with three instances.
+  On a longer ring a second borrower's return can fill the token above `H` between the lenders and
+  a draining borrower, which costs that borrower a round per step. This is not modelled, and
+  `ring_full_token` measured 13 to 15 rounds for a drain of 20 steps.
 - `top_pool_borrow_2` settles at 67,584 cycles after the last borrow, over the 64,000 of the
   power-cap target, because one period dips 4.3 % where the traffic falls below the budget, as in
   `top_pwr_cap_acts_clean_1`. The block's limit held at base plus borrowed throughout.
-- A lease expiry is raised whenever the lease runs out, with or without a loan, so every instance
-  raises one when pooling starts, before the master's first token, and after a master change.
-  With FREE at 8191 a borrower cannot return budget until the token has room.
-- The top-level pooling tests keep POOL_LEASE and POOL_ROUND at their reset values and do not reset
-  the block in mid-run or make it rejoin by a dropped first token; the ring testbench covers those.
-  The unit bench has no directed case for a re-enable in drain or a new master dropping its loan;
-  `ring_lease_restart` and `ring_case_pool_enable_drain` cover both. The cycles of the protocol
-  model's case files were laid out by hand from the specification's timing, so each check sits at
-  least 10 cycles from the event it depends on.
+- The specification does not give the pool's state and event records in the first cycle after a
+  reset cycle, and the ring scoreboard skips them there. The top-level tests check counts,
+  log entries and readouts within windows of two cycles, so the one-cycle move of the registered
+  boundary is checked exactly only by `reg_pool` and the unit bench. The top-level pooling tests keep
+  POOL_LEASE and POOL_ROUND at their reset values and do not reset the block in mid-run or make it
+  rejoin by a dropped first token; the ring testbench covers those. The unit bench has no directed
+  case for a re-enable in drain or a new master dropping its loan; `ring_lease_restart` and
+  `ring_case_pool_enable_drain` cover both. The cycles of the protocol model's case files were laid
+  out by hand from the specification's timing, so each check sits at least 10 cycles from the
+  event it depends on.
+- `tq_energy_credit` repeats the energy-weight select of `tq_energy_sum`. Sharing it moves the lines
+  of four mutant rows (M038 to M041), and it waits for the next change of the decision partition.
 - The power-cap target is missed in two of the seven power-cap runs, and the test stays listed in
   `dv/known_issues.txt`. The power cap now acts through the channel energy credit with one gain
   rule for every mix (KI 0x0800, KP 0x0100), and one tuning round of the test settings (estimation
