@@ -164,7 +164,7 @@ if it starts to pass.
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 69 s, token tracking 18 s, shares 7 s, balance 95 s, an arithmetic lemma 11 s, the sum 8 s), with the registers held and POOL_ROUND at least 12 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 85 steps | `make formal` (`formal_pool_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 43 rows: the four drawn for `tq_pool` (M042 to M045) are killed by `test_pool`, and the last `.ci/run` ran every row (40 killed, M019 equivalent, M030 and M036 waived). On the release RTL, 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
-| Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 7 runs (up to 1.9 million states and 58 s each), and 8 variants with a rule of the plan or of the first specification put back each give their counterexample, which a case file replays against the unit | `make model` |
+| Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | estimated, not run pinned to two cores: 64 to 72 minutes. `make ci` at `-j4` with `MUTANT_JOBS=4` used 8,573 CPU seconds (user and system of every child, the gate test and its mutant rows from a separate run after they moved to -O0) while layouts loaded all eight threads, and half of that plus a minute of serial tail gives 72 minutes. The identical top-level build and runs took 13 % more CPU time than in the same measurement of the previous suite (12,476 CPU seconds, about 104 minutes on two cores), which gives 64 minutes at that load. 83 minutes on eight cores at `-j4` with the layouts running. With budget pooling, a clean clone of this tree with an empty HOME passed 266 checks with 0 failures and 3 known failures in 55 minutes (pinned to four cores for its first 17 minutes while two layouts ran, then on all eight), and every mutant row gave its verdict (40 killed, 1 equivalent, 2 waived) | `.ci/run` |
 
 ## Known issues
