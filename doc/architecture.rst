@@ -355,12 +355,22 @@ flow's run time and the peak memory of its largest process in the report:
 - ``tq_cap_loop`` passed every criterion: +563.3 ps and +20.5 ps at WC, +840.8 ps and +9.5 ps at
   BC, 15,371 cells, 3.2 h, 6.0 GB. Its detailed router took four passes and three tile passes from
   3,611 violations to 0 on a machine that the other layouts and the test runs shared.
-- ``tq_csr`` (27,792 cells after synthesis) and ``tq_stats`` (27,255) were started again on the
-  release RTL, with up to three layouts and the test runs at a time, and did not finish. Their
-  global routing alone took about an hour each. The detailed router of ``tq_stats`` was killed by
-  the kernel for lack of memory at 9.5 GB in its second pass, with 5,528 violations left, and the
-  one of ``tq_csr`` was stopped at 90 % of its first pass with 5,106, because it could not finish
-  in the time left. Each needs the machine to itself.
+- ``tq_csr`` (27,792 cells after synthesis) and ``tq_stats`` (27,255) did not finish when they were
+  started again with up to three layouts and the test runs at a time. Their global routing alone
+  took about an hour each. The detailed router of ``tq_stats`` was killed by the kernel for lack of
+  memory at 9.5 GB in its second pass, and the one of ``tq_csr`` was stopped at 90 % of its first
+  pass because it could not finish in the time left. We then continued both flows from their
+  global routing, on the same RTL and flow settings, with the two routers and no other layout of
+  that size on the machine. Both passed every criterion:
+
+  - ``tq_csr``: +515.3 ps setup and +24.7 ps hold at WC, +730.2 ps and +10.5 ps at BC, 27,441
+    cells, 0 DRC violations. The router took seven passes from 8,992 violations to 0 in 2.1 h, and
+    the flow steps from synthesis to the report took 4.3 h in all, with 9.5 GB at most.
+  - ``tq_stats``: +399.8 ps and +13.3 ps at WC, +776.6 ps and +2.7 ps at BC, 25,789 cells,
+    0 DRC violations. Seven router passes from 7,284 violations to 0 in 2.6 h, 3.7 h of flow steps
+    in all, 10.1 GB at most.
+
+  With that, every partition of the release RTL has passed ``make pnr``'s criteria.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on

@@ -81,8 +81,11 @@ subchannel, in order, three cycles later. The contract at the ports and register
   readouts, a 64-entry event log and every interrupt cause.
 - Budget pooling with the other channel instances of a CPU over a one-way sideband ring
   (`tq_pool`). One token carries the free budget and a recall amount; each instance lends measured
-  surplus less a margin down to its floor, returns borrowed budget first, borrows a step per visit
-  while its energy credit bound in the last period, and pays recalls before anyone borrows again.
+  surplus less two margins down to its floor, returns borrowed budget first, borrows a step per
+  visit while its energy credit bound in the last period and its mean sat within a margin of its
+  limit, and pays recalls before anyone borrows again. The margin between a want and a surplus is a
+  dead band, and lenders fill the token only to a step below its full scale and take back what is
+  above it, so a borrower can always hand back.
   Its effective limit (base plus borrowed less lent) is the limit of its power loop. Leases drop a
   loan when the token stops coming, lent budget is restored a round later, the master issues a new
   token of the next epoch after POOL_LEASE plus two rounds, an instance leaving reset holds its
@@ -157,7 +160,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1264.1 ps into the activate tracker and +1330.1 ps into the energy credit's lane weights with budget pooling; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 210,158 with budget pooling (`tq_pool` 5,339 in the hierarchical run), 119,194 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not yet passed on every partition: five of seven passed every criterion on the release RTL, `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h); `tq_csr` and `tq_stats` did not finish (the router of `tq_stats` ran out of memory; see known issues and `doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. The second, with the unit's event and state records registered, passed every criterion: +215.9 ps setup and +36.8 ps hold at WC, +865.2 and +16.2 ps at BC, 0 DRC violations, 7,280 cells, 1.22 h, 2.9 GB, on the RTL of commit b286fd7, which differs from main's in two visit details (known issues) | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. The second, with the unit's event and state records registered, passed every criterion: +215.9 ps setup and +36.8 ps hold at WC, +865.2 and +16.2 ps at BC, 0 DRC violations, 7,280 cells, 1.22 h, 2.9 GB, on the RTL of commit b286fd7, which differs from main's in two visit details (known issues) | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.3 % of lines and 95.4 % of branches, and all 648 test-plan bins, merged from 104 top-level runs with budget pooling, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
@@ -216,20 +219,12 @@ if it starts to pass.
 - The lull test cannot kill a mutant that freezes the integrator whenever the credit reached its
   depth while it is itself a known failure. That the plan's first rule fails it is argued in
   `doc/design_review.rst`, not run.
-- Release 1.0 is not tagged, because `make pnr` has not passed on every partition of the release
-  RTL. The release is the tree of commit fa84c21, the last before budget pooling, and the tag goes
-  there once `tq_csr` and `tq_stats` pass on its RTL, so the release does not carry pooling, which
-  changed the RTL of both. Five of the seven partitions pass every criterion on it: `tq_decide`, `tq_telem` and
-  `tq_energy_est`, and now `tq_thermal` (laid out again after the emergency level left its reset
-  gate) and `tq_cap_loop`. `tq_csr` and `tq_stats` were laid out again but did not finish. Their
-  global routing alone took about an hour each on a machine that the other layouts and the test
-  runs shared. The detailed router of `tq_stats` was killed by the kernel for lack of memory at
-  9.5 GB in its second pass (5,528 violations left, 1.9 h into its flow) while three other flows
-  and a test run shared the 23 GB, and the one of `tq_csr` was stopped in its first pass (5,106
-  violations at 90 %) because it could not finish before the stop. The next attempt must run these
-  two alone, one at a time, with nothing else on the machine. The release RTL is that
-  of this commit's tree, and a later change that touches the RTL of either partition must be laid
-  out again before the tag.
+- The release layouts of `tq_csr` and `tq_stats` continued the flows of their earlier attempt from
+  its global routing, on the same RTL and flow settings, because a flow from synthesis did not fit
+  in the time left. The seven partitions passed in separate runs, and the
+  build folders of `tq_decide`, `tq_telem` and `tq_energy_est` are no longer on the machine, so no
+  single `make pnr` report covers all seven. Budget pooling changed the RTL of `tq_csr`, `tq_stats`
+  and `tq_cap_loop` after the release, and those partitions are not laid out on main's RTL.
 - The two-core time of `.ci/run` is an estimate from CPU time, not a run pinned to two cores, and
   it leaves little margin under the 70 minutes we aim for. The mutant copies reuse the objects of
   the repository's own build through ccache (the models of their targets are built first in
