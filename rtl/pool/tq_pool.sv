@@ -113,8 +113,8 @@ module tq_pool
   assign idle_clear    = take || issue || rejoin_drop || master_rise ||
                          (enable_rise && borrowed_q == '0 && lent_q == '0);
   assign participating = (enable || drain) && !rejoin_q;
-  assign expiry = participating && past_lease && !lease_seen_q;
-  assign restore = participating && past_restore && !restore_seen_q;
+  assign expiry        = participating && past_lease && !lease_seen_q;
+  assign restore       = participating && past_restore && !restore_seen_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle_clear) begin
