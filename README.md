@@ -156,11 +156,11 @@ if it starts to pass.
 | Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 982 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
 | Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,604 and 2,444 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 13 and 15 rounds, and paid a recall of it in 15 and 17 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
 | Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (30,720 cycles, 0.81 % overshoot, no lend or borrow in any period once borrowed), both recall seeds (36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +382.3 ps with budget pooling (+234.2 ps at the reduced sizes); +302.7 ps on the release RTL before it | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1264.1 ps into the activate tracker and +1330.1 ps into the energy credit's lane weights with budget pooling; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +300.0 ps on main, from PADDR into the register decode (+366.1 ps at the reduced sizes); +302.7 ps on the release RTL | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1171.4 ps into the activate tracker and +1292.7 ps into the energy credit's lane weights on main; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 210,158 with budget pooling (`tq_pool` 5,339 in the hierarchical run), 119,194 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. The second, with the unit's event and state records registered, passed every criterion: +215.9 ps setup and +36.8 ps hold at WC, +865.2 and +16.2 ps at BC, 0 DRC violations, 7,280 cells, 1.22 h, 2.9 GB, on the RTL of commit b286fd7, which differs from main's in two visit details (known issues) | `make pnr` |
+| Cells, whole block | guide: 60,000 to 100,000 | 210,294 on main (`tq_pool` 5,919 in the hierarchical run), 119,580 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.3 % of lines and 95.4 % of branches, and all 648 test-plan bins, merged from 104 top-level runs with budget pooling, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
@@ -179,9 +179,6 @@ if it starts to pass.
   to 11 is not proved. The sum itself is proved through shares that the units hold, in four tasks,
   because no solver here finished the induction step of the sum on the units directly. The reach
   task is one trace from reset, at step 85, with one register setting.
-- The `tq_pool` partition passed `make pnr` on an RTL that differs from main's in two visit
-  details (the claim of a visit with no loan and the cap of a return). Main's RTL is not yet laid
-  out (see the layout row).
 - With POOL_MARGIN at 0 there is no dead band, and a borrower can again return budget at one visit
   and borrow it back at the next. With POOL_STEP above 8190 a lender puts none of its own budget
   into the token. Neither value is clamped.
