@@ -171,7 +171,14 @@ output. A visit is split over the two cycles after the arrival (``tq_pool_visit`
 Only one visit can be in progress, because a token that meets a visit is dropped, so no state
 bypass is needed. The idle counter and its three thresholds are compared by subtraction in the
 arrival cycle. The limit, ``in_use`` and ``rejoin`` are registered one cycle after the state and
-reach the loop together. In the loop, ``tq_cap_pi`` takes the pool's limit as the setpoint target,
+reach the loop together. The event and state records for the statistics leave from registers of
+their own, so no path runs from the partition's inputs (the active registers and the ring) to its
+outputs. The first layout of the partition, with those records combinational, missed setup by
+−1043.9 ps at the slow corner from ``cfg_if.cfg`` to ``pool_if.events``, because such a path has
+only the part of the cycle that the constraints give neither side. The dead band and the room in
+the token add four sums to the first cycle of a visit (the want level beside the surplus, ``H - F``,
+``H - F - B`` and ``F + B - 8191``), whose signs pick the cap of a return without a compare after
+them. In the loop, ``tq_cap_pi`` takes the pool's limit as the setpoint target,
 steps straight down to it while pooling is in use, and follows it in every cycle of a rejoin.
 ``tq_csr`` holds the five pool registers after CREDIT_CFG in the shadow range, and ``tq_stats``
 has the readouts, the eight counters and two more pending-event sources for the log.
