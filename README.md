@@ -163,12 +163,12 @@ if it starts to pass.
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
-| Line and branch coverage of the RTL | 90 % each | 98.3 % of lines and 95.4 % of branches, and all 648 test-plan bins, merged from 104 top-level runs with budget pooling, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each | 97.9 % of lines and 95.2 % of branches, and all 648 test-plan bins, merged from 104 top-level runs on main, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 69 s, token tracking 18 s, shares 7 s, balance 95 s, an arithmetic lemma 11 s, the sum 8 s), with the registers held and POOL_ROUND at least 12 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 85 steps | `make formal` (`formal_pool_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 43 rows: the four drawn for `tq_pool` (M042 to M045) are killed by `test_pool`, and the last `.ci/run` ran every row (40 killed, M019 equivalent, M030 and M036 waived). On the release RTL, 39 rows. The rows of every unit whose RTL or tests this change set touched (gate, column and energy credits, loop, budget, registers, estimator, thermal, statistics) were run again on the release RTL: 21 killed (the four new rows M038 to M041 by `test_credit`), M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M023 left the table with its line (the power-cap source of the combiner) and M013 follows its renamed line. The rows of the tap, tracker, refresh guard and telemetry units were last run before the energy credit, all killed | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 44 rows, all run by the last `.ci/run`: 41 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The six rows of `tq_pool` (M042 to M044, M046 and M047, the last two drawn with the existing script for the new visit rules) are killed by `test_pool`. M045 left the table with its line: after the Keep row every visit with a loan sets the claim, so the claim's default could only be reached with no claim, and it is now a clear (as M023 left with its line before). On the release RTL, 39 rows | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | estimated, not run pinned to two cores: 64 to 72 minutes. `make ci` at `-j4` with `MUTANT_JOBS=4` used 8,573 CPU seconds (user and system of every child, the gate test and its mutant rows from a separate run after they moved to -O0) while layouts loaded all eight threads, and half of that plus a minute of serial tail gives 72 minutes. The identical top-level build and runs took 13 % more CPU time than in the same measurement of the previous suite (12,476 CPU seconds, about 104 minutes on two cores), which gives 64 minutes at that load. 83 minutes on eight cores at `-j4` with the layouts running. With budget pooling, a clean clone of this tree with an empty HOME passed 266 checks with 0 failures and 3 known failures in 55 minutes (pinned to four cores for its first 17 minutes while two layouts ran, then on all eight), and every mutant row gave its verdict (40 killed, 1 equivalent, 2 waived) | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 97 minutes pinned to two cores (`taskset -c 0,1`, so `make ci` ran at `-j2` with two mutant copies), a clean clone with an empty HOME: 284 checks passed, 0 failed, 3 known failures, about 11,300 CPU seconds. Inside the two hours, with 23 minutes to spare, which is less than we aim for (known issues). A clean clone of a later commit with only documents and whitespace changed ran on six cores (`taskset -c 2-7`) in 35 minutes with the same verdicts | `.ci/run` |
 
 ## Known issues
 
@@ -222,13 +222,13 @@ if it starts to pass.
   build folders of `tq_decide`, `tq_telem` and `tq_energy_est` are no longer on the machine, so no
   single `make pnr` report covers all seven. Budget pooling changed the RTL of `tq_csr`, `tq_stats`
   and `tq_cap_loop` after the release, and those partitions are not laid out on main's RTL.
-- The two-core time of `.ci/run` is an estimate from CPU time, not a run pinned to two cores, and
-  it leaves little margin under the 70 minutes we aim for. The mutant copies reuse the objects of
-  the repository's own build through ccache (the models of their targets are built first in
-  `make ci`), and the register and gate unit testbenches compile at -O0. The other mutant rows still
-  rebuild about a third of a model or more when the mutant ties a signal to a constant (M008,
-  M009, M018, M020 and M031 use about 1,270 CPU seconds together), and the eight power-cap runs take
-  about 1,600 CPU seconds. Every check still runs on every commit.
+- `.ci/run` took 97 minutes pinned to two cores, inside the two-hour limit but not well inside it.
+  The largest single costs are the mutant rows (the rows that tie a signal to a constant rebuild a
+  third of a model or more), the seven power-cap and stuck-telemetry runs (180 to 220 CPU seconds
+  each) and the top-level pooling runs (about 800 CPU seconds together, because the testbench
+  models eleven other instances). The mutant copies already reuse the repository build through
+  ccache, and the register and gate unit testbenches compile at -O0. Every check still runs on
+  every commit.
 - The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
