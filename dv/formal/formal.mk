@@ -22,10 +22,7 @@ formal_order:
 
 formal_refresh:
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	$(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
-	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
-	exit $$status
+	@status=0; $(formal_refresh_runs); exit $$status
 
 # Each pool task assumes what the tasks before it prove, so all must pass. The reach run must fail
 # its one assertion to pass, so formal_result.sh, which reads proofs, is not run on it.
@@ -33,30 +30,26 @@ formal_pool_reach = { rm -rf $(FORMAL_BUILD)/pool_reach; \
                       scripts/run_test.sh $(TEST_LOGS) formal_pool_reach \
                         $(SBY) -f -d $(FORMAL_BUILD)/pool_reach dv/formal/pool.sby reach; }
 
-formal_pool:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
+# Each run sets status on failure and the next one still runs
+formal_refresh_runs = $(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
+	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1
+formal_pool_runs = $(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
 	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
 	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
 	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
 	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
 	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
-	$(formal_pool_reach) || status=1; \
-	exit $$status
+	$(formal_pool_reach) || status=1
+
+formal_pool:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; $(formal_pool_runs); exit $$status
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
 	$(call formal_run,faw,dv/formal/faw.sby) || status=1; \
 	$(call formal_run,order,dv/formal/order.sby) || status=1; \
-	$(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
-	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1; \
-	$(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
-	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \
-	$(call formal_run,pool_share,dv/formal/pool.sby share) || status=1; \
-	$(call formal_run,pool_balance,dv/formal/pool.sby balance) || status=1; \
-	$(call formal_run,pool_lemma,dv/formal/pool.sby lemma) || status=1; \
-	$(call formal_run,pool_sum,dv/formal/pool.sby sum) || status=1; \
-	$(formal_pool_reach) || status=1; \
+	$(formal_refresh_runs); \
+	$(formal_pool_runs); \
 	exit $$status
