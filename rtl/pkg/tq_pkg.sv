@@ -459,4 +459,31 @@ package tq_pkg;
   localparam int unsigned CLF_POOL_LEASE = 54;
   localparam int unsigned NUM_CLAMP_FLAGS = 55;
 
+  // ENERGY WEIGHTS
+  // One select for every unit that charges or counts command energy
+  function automatic logic [WEIGHT_W-1:0] command_weight(
+      input cmd_class_e cls, input logic [WEIGHT_W-1:0] ew_act, input logic [WEIGHT_W-1:0] ew_rd,
+      input logic [WEIGHT_W-1:0] ew_wr, input logic [WEIGHT_W-1:0] ew_ref_ab,
+      input logic [WEIGHT_W-1:0] ew_ref_sb);
+    case (cls)
+      CLS_ACT:    return ew_act;
+      CLS_RD:     return ew_rd;
+      CLS_WR:     return ew_wr;
+      CLS_REF_AB: return ew_ref_ab;
+      CLS_REF_SB: return ew_ref_sb;
+      default:    return '0;
+    endcase
+  endfunction
+
+  // Largest weight of the throttled kinds
+  function automatic logic [WEIGHT_W-1:0] heaviest_weight(input logic [WEIGHT_W-1:0] ew_act,
+                                                          input logic [WEIGHT_W-1:0] ew_rd,
+                                                          input logic [WEIGHT_W-1:0] ew_wr);
+    logic [WEIGHT_W-1:0] heaviest;
+    heaviest = ew_act;
+    if (ew_rd > heaviest) heaviest = ew_rd;
+    if (ew_wr > heaviest) heaviest = ew_wr;
+    return heaviest;
+  endfunction
+
 endpackage
