@@ -87,6 +87,11 @@ gated only with ``rst_n``.
      - in
      - 2x4x3
      - DRAM-clock slot of the first CA word, 0 to 7.
+   * - ``sched_class_i``
+     - in
+     - 2x4x4
+     - Request class of the request the command serves, 0 to 15. Read for activates only (see
+       `Tenant activate budgets (tq_tenant)`_).
    * - ``sched_accept_o``
      - out
      - 2x4
@@ -393,8 +398,9 @@ fails gives the outcome. A candidate is eligible when it passes all of them.
      - An activate to a bank at RAAMMT.
    * - ``THROTTLE``
      - A throttled candidate (see below) that a throttle does not permit, unless the starvation guard
-       forces it. The throttles are the activate budget, the read and write credits, the energy
-       credit and, while the qualified emergency level is high, the emergency permits.
+       forces it. The throttles are the activate budget, the tenant budget, the read and write
+       credits, the energy credit and, while the qualified emergency level is high, the emergency
+       permits.
    * - ``PASS``, ``PASS_FORCED``
      - Passed. ``PASS_FORCED`` marks a pass that only the starvation guard allowed.
 
@@ -416,9 +422,11 @@ The throttle permits are registered in the cycle before the decision. ``n`` belo
 activates (or reads, or writes) of the subchannel that passed earlier in the same offer, exempt and
 forced ones included, plus one for the candidate itself.
 
-- An activate is permitted when ``min_share_ok`` of its rank is set, or when ``rank_ok`` of its
-  rank is set, ``subch_allow >= n``, ``chan_allow >= n`` and the energy credit permit
-  ``ecredit_if.permit`` is 1.
+- An activate of tenant ``u`` is permitted when ``min_share_ok`` of its rank is set, or when
+  ``rank_ok`` of its rank is set, ``subch_allow >= n``, ``chan_allow >= n``,
+  ``tenant_if.allow[s][u] >= m`` and the energy credit permit ``ecredit_if.permit`` is 1. ``m``
+  counts the activates of tenant ``u`` of the subchannel that passed earlier in the same offer, forced
+  ones included, plus one for the candidate itself.
 - A read is permitted when ``rd_allow >= n`` and the energy credit permit is 1, and a write when
   ``wr_allow >= n`` and the energy credit permit is 1.
 - While the qualified emergency level is high, the emergency permits must also hold:
@@ -446,8 +454,15 @@ bits can be set for one candidate.
        candidate (a read, a write, or an activate whose rank has ``min_share_ok`` clear).
    * - ``other_out[s][c]``
      - The outcome is ``THROTTLE`` and the candidate would still be refused with the energy credit
-       permit at 1. That is, the activate budget, the read or write credit or, in emergency, an
-       emergency permit refuses it on its own, with the same ``n``.
+       permit at 1. That is, the activate budget, the tenant budget, the read or write credit or, in
+       emergency, an emergency permit refuses it on its own, with the same ``n`` and ``m``.
+   * - ``tenant_out[s][c]``
+     - The outcome is ``THROTTLE``, the candidate is an activate whose rank has ``min_share_ok``
+       clear, and ``tenant_if.allow[s][u] < m`` for its tenant ``u``.
+   * - ``split_out[s][c]``
+     - The outcome is ``THROTTLE``, the candidate is an activate whose rank has ``min_share_ok``
+       clear, and ``chan_allow < n`` or ``tenant_if.allow[s][u] < m``. This is a withhold on a
+       channel-wide headroom, which sets the subchannel's split flag.
 
 Passes beyond the caps
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1035,41 +1050,29 @@ stay closed until enough buckets drop out.
 Channel split
 ~~~~~~~~~~~~~
 
-The channel headroom is ``h = max(0, chan_act_limit - S_chan(t))``. One subchannel has priority, and
-the split is:
+The channel headroom is ``h = min(4, max(0, chan_act_limit - S_chan(t)))``, and the demand ``d[s]`` is
+``cand_if.demand_act[s]`` of cycle ``t``, the activates of the offer that the gate decides in cycle
+``t + 1``. One subchannel ``p`` has priority and the other is ``o``. The share of ``o`` is:
 
-.. list-table::
-   :header-rows: 1
+- ``d[o]`` when ``d[0] + d[1] <= h``;
+- 0 when ``d[p] >= h``;
+- ``h - d[p]`` otherwise.
 
-   * - ``h``
-     - Priority subchannel
-     - Other subchannel
-   * - 4 or more
-     - 2
-     - 2
-   * - 3
-     - 2
-     - 1
-   * - 2
-     - 1
-     - 1
-   * - 1
-     - 1
-     - 0
-   * - 0
-     - 0
-     - 0
+The share of ``p`` is ``min(2, h - share of o)``. When the headroom covers both demands each
+subchannel gets at least its demand, so the split never delays an activate that the channel limit
+allows. Only when the demand exceeds the headroom does the priority decide. The two shares never add
+up to more than ``h``, so the activates that the budget permits never take the channel over its
+limit. The tenant permits use the same rule on each tenant's headroom and demand, with the same
+priority.
 
-The two shares never add up to more than ``h``. Since the gate passes a non-exempt, non-forced
-activate outside the minimum share only when ``chan_allow >= n``, the activates that the budget
-permits never take the channel over its limit.
+Priority follows one withheld flag per subchannel, shared by the channel split and every tenant
+split, so a subchannel which replays on a fixed period cannot keep losing the last unit of a
+channel-wide headroom to the other one, and the last units of the channel and of a tenant in one
+cycle go to the same subchannel:
 
-Priority follows a withheld flag per subchannel, so that a subchannel which replays on a fixed
-period cannot keep losing the last unit of headroom to the other one:
-
-- The flag of subchannel ``s`` is set in cycle ``t`` when an activate of ``s`` is withheld by a
-  throttle (``withheld[s][r][KIND_ACT]`` for any rank) and ``chan_allow[s]`` in force in cycle ``t``
-  is below 2.
+- The flag of subchannel ``s`` is set in cycle ``t`` when ``issue_if.split_out[s][c]`` is set for
+  some candidate ``c``, that is when an activate of ``s`` is withheld on the channel headroom or on
+  its tenant's headroom.
 - It is cleared in cycle ``t`` when an activate of ``s`` passes. A pass wins over a withhold in the
   same cycle.
 - A flag is older when it was set in an earlier cycle than the other subchannel's flag and has been
@@ -1085,13 +1088,14 @@ the update of cycle ``t``:
    this priority to subchannel ``c mod 2``, so the first permits after reset (cycle 2) favour
    subchannel 0.
 
+tq_act_budget keeps the flags and gives the priority to tq_tenant as ``tenant_if.split_priority``.
+
 Rule 2 is needed because the other subchannel sets its own flag as soon as it is held back for the
 flagged one. With plain alternation under both flags, a subchannel that replays every 4 cycles then
 meets the same parity at nearly every replay and keeps losing.
 
-Note that the flag does not record why the activate was withheld. A subchannel held back by a rank
-limit or the emergency limit while its ``chan_allow`` is below 2 also takes priority. This costs the
-other subchannel at most the odd unit of headroom until the flagged subchannel passes an activate.
+A withhold by a rank limit, a subchannel limit or the emergency limit sets no flag, because the
+headroom it lacks is not shared with the other subchannel.
 
 Reset
 ~~~~~
@@ -1130,6 +1134,110 @@ The sums less the dropping bucket are formed from registered state. For each pos
 passes in the cycle (0 or 1 per rank, 0 to 2 per subchannel, 0 to 4 for the channel) the next sum,
 its comparisons with the limits and the split for either priority are computed ahead. The issue bus
 then only selects among them before the output flops.
+
+Tenant activate budgets (tq_tenant)
+-----------------------------------
+
+A channel is shared by tenants, and each tenant gets its own activate budget over the same rolling
+window as the rank budgets, so one tenant's row misses cannot take the activate rate that the others
+were promised. The scheduler gives every candidate the request class of the request it serves
+(``sched_class_i``). The block reads the class of activates only and passes no class to the PHY.
+
+Tenant of a command
+~~~~~~~~~~~~~~~~~~~
+
+The class is registered with the offer at the end of C0. In C1 the tap turns it into a tenant
+through TENANT_MAP of the active configuration in that cycle (``cand.tenant``). The issue bus
+carries the tenant of every lane. A commit that changes the map moves only later charges: an
+activate stays in the window of the tenant that it was charged to until its bucket drops out.
+
+In the same cycle the tap gives the demand of the offer in C1, which is the offer that the gate
+decides in the next cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Value
+   * - ``cand_if.demand_act[s]``
+     - ``min(2, number of valid ACT candidates of subchannel s)``
+   * - ``cand_if.demand_tenant[s][t]``
+     - ``min(2, number of valid ACT candidates of subchannel s whose tenant is t)``
+
+Windows
+~~~~~~~
+
+tq_tenant keeps one window per tenant, with 16 bucket counts on the bucket timebase of the rank
+budgets and a running sum. An activate on a lane of the issue bus is charged to the lane's tenant,
+whatever its rank, forced and minimum-share passes included. Up to
+four activates of one tenant pass in a cycle, so a bucket holds up to 1024 and a window up to
+16384. The window sum ``S_t(t)`` follows the definition of ``S(t)`` in `Counting`_ with the
+activates of tenant ``t``. Counting does not depend on MODE, so enabling the tenant budget finds
+the windows full.
+
+Ramped limit
+~~~~~~~~~~~~
+
+Each tenant has a ramped limit ``L_t``, which follows a target through the ramp rule of every other
+limit. The target is TENANT_ACT_LIMIT\ *t* while MODE.TENANT is set, and the channel ceiling
+``4W`` while it is clear.
+
+- A target at or below ``L_t`` applies within two cycles: the target is registered, and the next
+  cycle sets ``L_t`` to it.
+- A target above ``L_t`` raises ``L_t`` by RAMP.ACT_STEP at each bucket end, never past the target.
+- A commit in which tenant ``t`` gains a class (some class maps to ``t`` in the new map and did not
+  in the old one) while MODE.TENANT is set in the new configuration is a loosening: in the cycle
+  after the commit ``L_t`` becomes the smaller of its ramped value and ``S_t`` of the commit cycle,
+  and it ramps up from there. A class moved from a held tenant to an idle one therefore releases no
+  burst of its backlog.
+- Emergency does not clamp ``L_t``. The emergency activate limit is per rank and applies on top.
+
+While MODE.TENANT is clear and ``L_t`` has reached ``4W``, tenant ``t`` is unbound and its permits
+are 2 whatever its window holds, so no tenant budget binds in any other mode.
+
+Reset sets every ``L_t`` to the ceiling of the reset window and every count to 0.
+
+Permits
+~~~~~~~
+
+Every permit is registered at the end of cycle ``t`` and used by the gate in cycle ``t + 1``, as in
+`Permits`_. The headroom of tenant ``u`` is ``h_u = min(4, max(0, L_u(t) - S_u(t)))``, with
+``S_u(t)`` including the activates of tenant ``u`` on the issue bus in cycle ``t``.
+``allow[s][u]`` is subchannel ``s``'s part of ``h_u`` under the split rule of `Channel split`_, with
+the demand ``demand_tenant[.][u]`` of cycle ``t`` and the priority shared with the channel split,
+or 2 for both subchannels while tenant ``u`` is unbound. Apart from minimum-share and forced passes,
+the activates of tenant ``u`` that pass in cycle ``t + 1`` therefore never take ``S_u`` above
+``L_u(t)``, and over any window the passes of a tenant never exceed its limit by more than its
+minimum-share and forced passes (plus what was in the window when the limit was lowered).
+
+At the gate the ``m``-th activate of tenant ``u`` in one subchannel's offer, counting the earlier
+activates of ``u`` in the offer that pass and the candidate itself, is permitted by the tenant
+budget only when ``allow[s][u] >= m`` (see `Exempt and throttled classes`_). A tenant withhold is a
+throttle leave-out like any other: outcome ``THROTTLE``, a root withhold that holds the bank scope,
+counted in WITHHELD, stalls its rank, starts the starvation age of its bank. A rank under its
+minimum share and the starvation guard pass the activate anyway, and it is charged to its tenant.
+Commands of other tenants to the same bank wait behind the withheld activate for its replay, so
+isolation between tenants holds per bank only as far as the scheduler's own bank queues allow.
+
+Readouts and events
+~~~~~~~~~~~~~~~~~~~
+
+``tenant_if.sum[u]`` is ``S_u(t)``. A tenant is at its limit in cycle ``t`` when MODE.TENANT is set
+and ``S_u(t) >= TENANT_ACT_LIMIT``\ *u* of the active configuration. ``tenant_if.reached[u]`` is a
+one-cycle pulse in cycle ``t + 1`` after a cycle ``t`` in which the tenant is at its limit and was
+not in cycle ``t - 1`` (the cycle before the first with ``rst_n`` high counts as not at its limit).
+The statistics unit turns each pulse into the TENANT_AT_LIMIT flag, the TENANT_LIMIT interrupt
+cause and an event-log entry (see `Statistics and event log`_).
+
+Timing
+~~~~~~
+
+The window sums less the dropping bucket and the ramped limits are registered state. For each
+possible number of passes of a tenant in the cycle (0 to 4) the next sum, its headroom and the split
+for either priority are formed ahead, and the demand comes from the tap's C1 decode, which does not
+depend on the decision. The issue bus then only counts each tenant's lanes and selects among the
+results before the output flops.
 
 Read and write credits (tq_cas_limit)
 -------------------------------------
@@ -3037,12 +3145,13 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
    0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,22:0,W1C,0,Clamp flags 32 to 54
+   0x010,CLAMP_FLAGS1,FLAGS,30:0,W1C,0,Clamp flags 32 to 62
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
-   0x018,INT_STATUS,CAUSE,11:0,W1C,0,Interrupt causes (see the interrupt table)
-   0x01C,INT_ENABLE,ENABLE,11:0,RW,0,Interrupt enables
+   0x018,INT_STATUS,CAUSE,12:0,W1C,0,Interrupt causes (see the interrupt table)
+   0x01C,INT_ENABLE,ENABLE,12:0,RW,0,Interrupt enables
    0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
-   0x100,MODE,MODE,3:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal. None set is monitor only
+   0x024,TENANT_INT_ENABLE,ENABLE,7:0,RW,0,Tenants whose TENANT_AT_LIMIT flag raises the TENANT_LIMIT cause; one bit per tenant
+   0x100,MODE,MODE,4:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal; bit 4 tenant budget. None set is monitor only
    0x104,WINDOW,BUCKET_LEN,8:0,RW,64,Bucket length in cycles. Below 4 becomes 4 and above 256 becomes 256
    0x108,EST_PERIOD,PERIOD,19:0,RW,16384,Estimation period in cycles. Rounded up to a multiple of W; zero becomes W; above 0xFFFFF the largest multiple of W that fits
    0x10C,TIMING,TFAW,7:0,RW,32,tFAW in DRAM clocks. Below TRRD_L becomes TRRD_L
@@ -3119,6 +3228,8 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x208,POOL_BOUNDS,MAX_BORROW,28:16,RW,4000,Largest borrowed budget in milliwatts. Zero becomes 1
    0x20C,POOL_LEASE,LEASE,19:0,RW,1024,Cycles without a token before borrowed budget is dropped. Below POOL_ROUND becomes POOL_ROUND
    0x210,POOL_ROUND,ROUND,15:0,RW,128,Bound in cycles on one trip of a flit round the ring. Below 8 becomes 8
+   0x214,TENANT_MAP0..1,CLASS,31:0,RW,0,Tenant of each request class; class 8i+k of register i in bits 4k+2:4k; the other bits read 0
+   0x21C,TENANT_ACT_LIMIT0..7,LIMIT,15:0,RW,4096,Activates per window of a tenant (register index tenant). Zero becomes 1; above 4C becomes 4C; while MODE bit 0 is set above CHAN_ACT_LIMIT becomes CHAN_ACT_LIMIT
    0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
    0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
    0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
@@ -3148,6 +3259,9 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x8F4,POOL_REGENS,COUNT,31:0,RW,0,Tokens issued by this instance as master
    0x8F8,POOL_DROPPED,COUNT,31:0,RW,0,Tokens dropped
    0x8FC,POOL_UNKNOWN,COUNT,31:0,RW,0,Flits of another type forwarded
+   0x900,TENANT_WITHHELD0..7,COUNT,31:0,RW,0,Activates of a tenant left out by its tenant budget (register index tenant)
+   0x920,TENANT_SUM0..7,SUM,14:0,RO,0,Window sum of a tenant's activates
+   0x940,TENANT_AT_LIMIT,FLAGS,7:0,W1C,0,Tenant reached its limit since the flag was cleared; one bit per tenant
    0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
    0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
    0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
@@ -3174,6 +3288,15 @@ PSLVERR, and its clamp flag is never set. The rules that count ranks take only t
 MIN_SHARE is compared with the smallest present rank limit, and with ``R`` ranks per subchannel the
 consistency rules below use ``floor(S / R)``, ``floor(CHAN_ACT_LIMIT / 2R)`` and
 ``ceil(256 R / Rmin)``, which the table gives for ``R = 4``.
+
+Tenant ``u`` has the index ``u`` in every build: TENANT_ACT_LIMIT\ *u*, clamp flag ``55 + u``,
+TENANT_WITHHELD\ *u*, TENANT_SUM\ *u*, bit ``u`` of TENANT_AT_LIMIT and TENANT_INT_ENABLE and the
+argument of event-log code 9. A build with fewer tenants (the define ``TQ_TENANTS`` below 8, 4 in
+the layout's reduced build) keeps the map. The registers and bits of an absent tenant read 0 and
+ignore writes without PSLVERR, its clamp flag is never set, and a TENANT_MAP field keeps only the
+low ``log2(TQ_TENANTS)`` bits, the others reading 0. The TENANT_ACT_LIMIT rule uses the channel's
+``4C`` whatever the build, so the limits of a reduced build may stay above what its ranks can
+issue.
 
 Consistency rules
 ~~~~~~~~~~~~~~~~~
@@ -3296,6 +3419,8 @@ Clamp flags
      - POOL_ROUND
    * - 54
      - POOL_LEASE
+   * - 55 to 62
+     - TENANT_ACT_LIMIT0 to 7
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
@@ -3333,6 +3458,8 @@ Interrupts
      - POOL_LEASE: the pool's lease ran out
    * - 11
      - POOL_REGEN: the pool issued a token as master
+   * - 12
+     - TENANT_LIMIT: a tenant enabled in TENANT_INT_ENABLE reached its limit
 
 Timebase
 ~~~~~~~~
@@ -3371,6 +3498,8 @@ Counters
    * - WITHHELD\ *i*
      - every cycle in which rank ``r`` of subchannel ``s`` had a candidate of kind ``k`` with outcome
        ``THROTTLE``, with ``i = 8k + 4s + r`` (kind 0 activate, 1 read, 2 write)
+   * - TENANT_WITHHELD\ *u*
+     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set, so up to four in one cycle
    * - PT_REJECT\ *j*, TT_REJECT\ *j*
      - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
        time-out, as the telemetry unit reports them
@@ -3379,6 +3508,15 @@ A counter counts the events of a gate decision cycle at the end of that cycle. S
 a counter. The write loads the bytes whose PSTRB bit is set, and an event in the cycle of the load
 is added to the loaded value, so no event is lost. Loading a value just below 2^32 is the way to
 test a wrap. When a counter rolls over from 0xFFFFFFFF to 0, INT_STATUS.COUNTER_WRAP is set.
+
+Tenant flags
+~~~~~~~~~~~~
+
+A pulse of ``tenant_if.reached[u]`` sets bit ``u`` of TENANT_AT_LIMIT two cycles after the pulse,
+in the cycle in which it sets INT_STATUS.TENANT_LIMIT when TENANT_INT_ENABLE bit ``u`` is set. The
+flag is set whatever the enable. A write of 1 clears the flag at the end of cycle ``a + 1`` (see
+below), and a flag set in that cycle stays set. TENANT_SUM\ *u* reads ``tenant_if.sum[u]`` in cycle
+``a + 1`` like the other readouts.
 
 Access timing
 ~~~~~~~~~~~~~
@@ -3399,7 +3537,7 @@ Interrupt causes
 ~~~~~~~~~~~~~~~~
 
 The statistics unit raises FALLBACK, EMERGENCY, TELEM_REJECT, THERM_STEP, REF_URGENT, STARVE,
-COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE and POOL_REGEN. Each sets its INT_STATUS bit two cycles after the event
+COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE, POOL_REGEN and TENANT_LIMIT. Each sets its INT_STATUS bit two cycles after the event
 (``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three. For the
 two pool causes the event is the pulse on the pool's ``events`` record, one cycle after the pool's
 own event (see `Statistics and events`_).
@@ -3430,6 +3568,10 @@ own event (see `Statistics and events`_).
      - a lease expiry of the pool
    * - POOL_REGEN
      - the pool issued a token as master
+   * - TENANT_LIMIT
+     - a pulse of ``tenant_if.reached[u]`` for a tenant ``u`` whose TENANT_INT_ENABLE bit is set.
+       The event is the pulse, one cycle after the decision cycle in which the tenant reached its
+       limit
 
 Event log
 ~~~~~~~~~
@@ -3496,10 +3638,14 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - Pool token issued
      - 0
      - the new epoch
+   * - 9
+     - Tenant reached its limit
+     - tenant ``u``
+     - ``tenant_if.sum[u]`` in the cycle of the pulse
 
 Several events can arrive in one cycle. Each source (commit, power source, emergency, each DIMM's
 step, each rank's urgent flag, each of the four PHY lanes' forced pass, the pool's lease expiry and
-its token issue) keeps one pending event,
+its token issue, each tenant's limit) keeps one pending event,
 and one pending event is written per cycle in round-robin order, so entries of one cycle may be
 written over several cycles and keep their time. A second event of a source that arrives before
 its pending one is written is lost, and sets OVERFLOW.
@@ -3510,6 +3656,15 @@ and the loss of one says nothing about the other.
 
 Changes from the plan
 ---------------------
+
+- The channel headroom split and every tenant split follow the demand of the next offer, so a
+  subchannel whose demand the headroom covers is never held back by the split. The flag that gives
+  priority is shared by all the splits and is set only by a withhold on a channel-wide headroom, so
+  the last units of the channel and of a tenant go to the same subchannel (design-review cases T1
+  and T4).
+- A tenant that gains a class in a remap restarts its ramped limit at no more than its window sum
+  (case T3), and a tenant is unbound while the tenant mode is clear and its ramp has reached the
+  channel ceiling.
 
 - Every left-out candidate renews the hold on its scope, including one left out by a hold. In the
   plan a held candidate armed no hold, so a command offered just after the hold expired could pass an

@@ -10,6 +10,8 @@ interface tq_issue_if;
   logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] charged;   // throttled kinds passed and charged
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] credit_out;  // throttle leave-out with the energy credit closed
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] other_out;  // throttle leave-out that another throttle refused
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] tenant_out;  // throttle leave-out of an activate, tenant permit short
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] split_out;  // the same, channel or tenant permit short
 
   modport gate(
       output lane,
@@ -19,7 +21,9 @@ interface tq_issue_if;
       output withheld,
       output charged,
       output credit_out,
-      output other_out
+      output other_out,
+      output tenant_out,
+      output split_out
   );
   modport unit(
       input lane,
@@ -29,6 +33,8 @@ interface tq_issue_if;
       input withheld,
       input charged,
       input credit_out,
-      input other_out
+      input other_out,
+      input tenant_out,
+      input split_out
   );
 endinterface

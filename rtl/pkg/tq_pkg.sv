@@ -21,6 +21,12 @@ package tq_pkg;
   localparam int unsigned NUM_SLOTS = 8;  // DRAM clocks per controller cycle
   localparam int unsigned NUM_BUCKETS = 16;
   localparam int unsigned LATENCY = 3;  // offer to response and PHY, in cycles
+  localparam int unsigned NUM_REQ_CLASSES = 16;
+  localparam int unsigned MAX_TENANTS = 8;  // tenants in the register map
+`ifndef TQ_TENANTS
+`define TQ_TENANTS 8
+`endif
+  localparam int unsigned NUM_TENANTS = `TQ_TENANTS;  // tenants built, at most MAX_TENANTS
 
   localparam int unsigned CA_W = 14;
   localparam int unsigned RANK_W = $clog2(NUM_RANKS);
@@ -33,6 +39,9 @@ package tq_pkg;
   localparam int unsigned DIST_W = 8;  // saturating DRAM-clock distances
   localparam int unsigned FIRST_SLOT_W = SLOT_W + 1;  // 0..8, 8 means not this cycle
   localparam int unsigned ALLOW_W = 2;  // 0..NUM_PASS commands of one kind this cycle
+  localparam int unsigned REQ_CLASS_W = $clog2(NUM_REQ_CLASSES);
+  localparam int unsigned TENANT_W = (NUM_TENANTS > 1) ? $clog2(NUM_TENANTS) : 1;
+  localparam int unsigned HEAD_W = 3;  // channel-wide headroom clamped to 0..2 x NUM_PASS
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -47,6 +56,7 @@ package tq_pkg;
   localparam int unsigned PERIOD_W = 20;
   localparam int unsigned RECIP_W = 32;
   localparam int unsigned ACT_LIMIT_W = 16;
+  localparam int unsigned TENANT_SUM_W = 15;  // four activates a cycle over 16 buckets of 256
   localparam int unsigned RATE_W = 10;  // tokens per cycle, 2 integer and 8 fraction bits
   localparam int unsigned DEPTH_W = 10;
   localparam int unsigned BOUND_W = 16;
@@ -144,6 +154,7 @@ package tq_pkg;
     logic [CA_W-1:0]      ca0;
     logic [CA_W-1:0]      ca1;
     logic [STAMP_W-1:0]   stamp;      // DRAM-clock time of the offer
+    logic [TENANT_W-1:0]  tenant;     // tenant of the request class, from the active map
   } cand_t;
 
   // ISSUE BUS LANE (stage C2)
@@ -157,6 +168,7 @@ package tq_pkg;
     logic              exempt;  // passed without any throttle check
     logic              forced;  // passed by the starvation guard
     logic [CAND_W-1:0] index;   // candidate position in the offer
+    logic [TENANT_W-1:0] tenant;
   } issue_t;
 
   typedef enum logic [1:0] {
@@ -177,8 +189,10 @@ package tq_pkg;
   localparam int unsigned NUM_REJECT = 5;
 
   // ACTIVE CONFIGURATION
+  localparam int unsigned NUM_MODES = 5;
+
   typedef struct packed {
-    logic [3:0] mode;  // MODE_* bits
+    logic [NUM_MODES-1:0] mode;  // MODE_* bits
     logic [BUCKET_LEN_W-1:0] bucket_len;
     logic [PERIOD_W-1:0] est_period;
     logic [RECIP_W-1:0] est_recip;
@@ -256,6 +270,8 @@ package tq_pkg;
     logic [POOL_W-1:0] pool_max_borrow;
     logic [LEASE_W-1:0] pool_lease;
     logic [ROUND_W-1:0] pool_round;
+    logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0] tenant_map;
+    logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] tenant_act_limit;
   } cfg_t;
 
   // POOL RING FLIT
@@ -300,6 +316,7 @@ package tq_pkg;
   localparam int unsigned MODE_BWCAP = 1;
   localparam int unsigned MODE_PWRCAP = 2;
   localparam int unsigned MODE_THERMAL = 3;
+  localparam int unsigned MODE_TENANT = 4;
 
   // REGISTER MAP (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -311,13 +328,14 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_EST_RECIP = 12'h020;  // computed by the sanitizer
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_INT_ENABLE = 12'h024;
 
   localparam logic [31:0] ID_VALUE = 32'h5451_0100;
 
   // Shadow registers; each active copy is read-only at the same offset plus ACTIVE_OFFSET
   localparam logic [APB_ADDR_W-1:0] ACTIVE_OFFSET = 12'h400;
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h238;
 
   localparam logic [APB_ADDR_W-1:0] REG_MODE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_WINDOW = 12'h104;
@@ -369,6 +387,8 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_BOUNDS = 12'h208;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_LEASE = 12'h20C;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_ROUND = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_MAP0 = 12'h214;  // 2 registers, classes 0..7, 8..15
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_ACT_LIMIT0 = 12'h21C;  // 8 registers, by tenant
 
   // Statistics and readouts, served by tq_stats through the register bus
   localparam logic [APB_ADDR_W-1:0] STATS_BASE = 12'h800;
@@ -391,6 +411,9 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_LIMIT = 12'h8D8;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_STATUS = 12'h8DC;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_TOKENS = 12'h8E0;  // 8 counters to 0x8FC
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_WITHHELD0 = 12'h900;  // 8 counters, by tenant
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_SUM0 = 12'h920;  // 8 readouts, by tenant
+  localparam logic [APB_ADDR_W-1:0] REG_TENANT_AT_LIMIT = 12'h940;  // sticky flags, write 1 to clear
   localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'hC00;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_INDEX = 12'hC04;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA_LO = 12'hC08;
@@ -409,7 +432,8 @@ package tq_pkg;
   localparam int unsigned INT_LOG_OVERFLOW = 9;
   localparam int unsigned INT_POOL_LEASE = 10;
   localparam int unsigned INT_POOL_REGEN = 11;
-  localparam int unsigned NUM_INT = 12;
+  localparam int unsigned INT_TENANT_LIMIT = 12;
+  localparam int unsigned NUM_INT = 13;
 
   // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63)
   localparam int unsigned CLF_BUCKET_LEN = 0;
@@ -457,7 +481,8 @@ package tq_pkg;
   localparam int unsigned CLF_POOL_MAX_BORROW = 52;
   localparam int unsigned CLF_POOL_ROUND = 53;
   localparam int unsigned CLF_POOL_LEASE = 54;
-  localparam int unsigned NUM_CLAMP_FLAGS = 55;
+  localparam int unsigned CLF_TENANT_LIMIT0 = 55;  // 8 flags, 55..62
+  localparam int unsigned NUM_CLAMP_FLAGS = 63;
 
   // ENERGY WEIGHTS
   // One select for every unit that charges or counts command energy
@@ -484,6 +509,25 @@ package tq_pkg;
     if (ew_rd > heaviest) heaviest = ew_rd;
     if (ew_wr > heaviest) heaviest = ew_wr;
     return heaviest;
+  endfunction
+
+  // CHANNEL-WIDE HEADROOM SPLIT
+  // The subchannel without priority gets its demand, or nothing while the priority subchannel's
+  // demand alone reaches the headroom. The priority subchannel gets what is left, up to two, so
+  // the permits never add up to more than the headroom.
+  function automatic logic [NUM_SUBCH-1:0][ALLOW_W-1:0] split_allow(
+      input logic [HEAD_W-1:0] head, input logic [NUM_SUBCH-1:0][ALLOW_W-1:0] demand,
+      input logic priority_subch);
+    logic [NUM_SUBCH-1:0][ALLOW_W-1:0] allow;
+    logic [HEAD_W-1:0] other;
+    logic [HEAD_W-1:0] rest;
+    if (HEAD_W'(demand[0]) + HEAD_W'(demand[1]) <= head) other = HEAD_W'(demand[!priority_subch]);
+    else if (HEAD_W'(demand[priority_subch]) >= head) other = '0;
+    else other = head - HEAD_W'(demand[priority_subch]);
+    rest = head - other;
+    allow[!priority_subch] = other[ALLOW_W-1:0];
+    allow[priority_subch] = (rest >= HEAD_W'(NUM_PASS)) ? ALLOW_W'(NUM_PASS) : rest[ALLOW_W-1:0];
+    return allow;
   endfunction
 
 endpackage

@@ -11,6 +11,7 @@ module tq_decide
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] sched_ca1_i,
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs_i,
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot_i,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class_i,
 
     // SCHEDULER RESPONSE AND PHY COMMAND LANES
     output logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept_o,
@@ -32,7 +33,8 @@ module tq_decide
     // TO THE OTHER PARTITIONS
     tq_cand_if.tap      cand_out,
     tq_issue_if.gate    issue_out,
-    tq_ref_if.ref_guard ref_out
+    tq_ref_if.ref_guard ref_out,
+    tq_tenant_if.source tenant_out
 );
 
   tq_cand_if cand_if ();
@@ -42,6 +44,7 @@ module tq_decide
   tq_budget_if budget_if ();
   tq_cas_if cas_if ();
   tq_ecredit_if ecredit_if ();
+  tq_tenant_if tenant_if ();
 
   // COMMAND PATH
   tq_cmd_tap u_cmd_tap (
@@ -52,6 +55,8 @@ module tq_decide
       .sched_ca1  (sched_ca1_i),
       .sched_cs   (sched_cs_i),
       .sched_slot (sched_slot_i),
+      .sched_class(sched_class_i),
+      .cfg_if     (cfg_if),
       .cand_if    (cand_if.tap)
   );
 
@@ -74,6 +79,7 @@ module tq_decide
       .ref_if      (ref_if.gate),
       .therm_if    (therm_if),
       .ecredit_if  (ecredit_if.gate),
+      .tenant_if   (tenant_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept_o),
       .phy_valid   (phy_valid_o),
@@ -99,7 +105,18 @@ module tq_decide
       .cfg_if   (cfg_if),
       .issue_if (issue_if.unit),
       .limit_if (limit_if),
+      .cand_if  (cand_if.unit),
+      .tenant_if(tenant_if.budget),
       .budget_if(budget_if.budget)
+  );
+
+  tq_tenant u_tenant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if),
+      .issue_if (issue_if.unit),
+      .cand_if  (cand_if.unit),
+      .tenant_if(tenant_if.tenant)
   );
 
   tq_cas_limit u_cas_limit (
@@ -131,6 +148,8 @@ module tq_decide
   // OUTPUTS TO THE OTHER PARTITIONS
   assign cand_out.cand      = cand_if.cand;
   assign cand_out.now       = cand_if.now;
+  assign cand_out.demand_act    = cand_if.demand_act;
+  assign cand_out.demand_tenant = cand_if.demand_tenant;
 
   assign issue_out.lane     = issue_if.lane;
   assign issue_out.outcome  = issue_if.outcome;
@@ -140,11 +159,17 @@ module tq_decide
   assign issue_out.charged  = issue_if.charged;
   assign issue_out.credit_out = issue_if.credit_out;
   assign issue_out.other_out  = issue_if.other_out;
+  assign issue_out.tenant_out = issue_if.tenant_out;
+  assign issue_out.split_out  = issue_if.split_out;
 
   assign ref_out.col_exempt = ref_if.col_exempt;
   assign ref_out.act_block  = ref_if.act_block;
   assign ref_out.pullin     = ref_if.pullin;
   assign ref_out.urgent     = ref_if.urgent;
   assign ref_out.rfm_req    = ref_if.rfm_req;
+
+  assign tenant_out.allow   = tenant_if.allow;
+  assign tenant_out.sum     = tenant_if.sum;
+  assign tenant_out.reached = tenant_if.reached;
 
 endmodule

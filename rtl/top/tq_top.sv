@@ -11,6 +11,7 @@ module tq_top
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] sched_ca1_i,
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs_i,
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot_i,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class_i,
 
     // SCHEDULER RESPONSE AND HINTS
     output logic [NUM_SUBCH-1:0][ NUM_CAND-1:0] sched_accept_o,
@@ -72,6 +73,7 @@ module tq_top
   tq_ecredit_if ecredit_if ();
   tq_regbus_if stats_bus ();
   tq_pool_if pool_if ();
+  tq_tenant_if tenant_if ();
 
   // REGISTERS
   tq_csr u_csr (
@@ -104,6 +106,7 @@ module tq_top
       .sched_ca1_i   (sched_ca1_i),
       .sched_cs_i    (sched_cs_i),
       .sched_slot_i  (sched_slot_i),
+      .sched_class_i (sched_class_i),
       .sched_accept_o(sched_accept_o),
       .phy_valid_o   (phy_valid_o),
       .phy_ca0_o     (phy_ca0_o),
@@ -117,7 +120,8 @@ module tq_top
       .ecredit_out   (ecredit_if.credit),
       .cand_out      (cand_if.tap),
       .issue_out     (issue_if.gate),
-      .ref_out       (ref_if.ref_guard)
+      .ref_out       (ref_if.ref_guard),
+      .tenant_out    (tenant_if.source)
   );
 
   // STATISTICS
@@ -134,6 +138,7 @@ module tq_top
       .loop_if  (loop_if.unit),
       .ecredit_if(ecredit_if.unit),
       .pool_if  (pool_if.stats),
+      .tenant_if(tenant_if.stats),
       .stats_bus(stats_bus.target)
   );
 
