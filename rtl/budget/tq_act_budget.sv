@@ -7,6 +7,8 @@ module tq_act_budget
           tq_cfg_if.unit      cfg_if,
           tq_issue_if.unit    issue_if,
           tq_limit_if.unit    limit_if,
+          tq_cand_if.unit     cand_if,
+          tq_tenant_if.budget tenant_if,
           tq_budget_if.budget budget_if
 );
 
@@ -39,7 +41,7 @@ module tq_act_budget
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_add;
   logic [NUM_SUBCH-1:0][SUBCH_ADD_W-1:0] subch_add;
   logic [CHAN_ADD_W-1:0] chan_add;
-  logic [NUM_SUBCH-1:0] act_withheld;
+  logic [NUM_SUBCH-1:0] split_withheld;
   logic [NUM_SUBCH-1:0] act_passed;
 
   always_comb begin
@@ -53,11 +55,8 @@ module tq_act_budget
         subch_add[s] += SUBCH_ADD_W'(lane_act[s][l]);
         chan_add += CHAN_ADD_W'(lane_act[s][l]);
       end
-      act_passed[s]   = |lane_act[s];
-      act_withheld[s] = 1'b0;
-      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        act_withheld[s] |= issue_if.withheld[s][r][KIND_ACT];
-      end
+      act_passed[s]     = |lane_act[s];
+      split_withheld[s] = |issue_if.split_out[s];
     end
   end
 
@@ -157,6 +156,7 @@ module tq_act_budget
 
   // CHANNEL SPLIT
   logic [NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow;
+  logic split_priority;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] split_flag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -168,14 +168,19 @@ module tq_act_budget
   ) u_split (
       .clk         (clk),
       .rst_n       (rst_n),
-      .chan_limit  (limit_if.chan_act_limit),
-      .sum_next    (chan_next),
-      .add         (chan_add),
-      .act_withheld(act_withheld),
-      .act_passed  (act_passed),
-      .chan_allow  (chan_allow),
-      .flag        (split_flag)
+      .chan_limit    (limit_if.chan_act_limit),
+      .sum_next      (chan_next),
+      .add           (chan_add),
+      .demand        (cand_if.demand_act),
+      .split_withheld(split_withheld),
+      .act_passed    (act_passed),
+      .chan_allow    (chan_allow),
+      .priority_subch(split_priority),
+      .flag          (split_flag)
   );
+
+  // Every tenant split of this cycle takes the same priority
+  assign tenant_if.split_priority = split_priority;
 
   // PERMIT FLOPS
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_ok_q;

@@ -1,4 +1,4 @@
-// Split of the channel activate headroom between the two subchannels.
+// Split of the channel activate headroom between the two subchannels, and the shared priority.
 module tq_act_split
   import tq_pkg::*;
 #(
@@ -11,16 +11,16 @@ module tq_act_split
     input  logic [ACT_LIMIT_W-1:0]              chan_limit,
     input  logic [      MAX_ADD:0][  SUM_W-1:0] sum_next,
     input  logic [      ADD_W-1:0]              add,
-    input  logic [  NUM_SUBCH-1:0]              act_withheld,
+    input  logic [  NUM_SUBCH-1:0][ALLOW_W-1:0] demand,          // activates of the next offer
+    input  logic [  NUM_SUBCH-1:0]              split_withheld,  // withheld on a channel-wide headroom
     input  logic [  NUM_SUBCH-1:0]              act_passed,
     output logic [  NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow,
+    output logic                                priority_subch,  // for the permits registered now
     output logic [  NUM_SUBCH-1:0]              flag
 );
 
   localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
-  localparam int unsigned HEAD_W = 3;  // headroom clamped to 0..4
-  localparam logic [HEAD_W-1:0] HEAD_MAX = HEAD_W'(2 * NUM_PASS);
-  localparam logic [ALLOW_W-1:0] ALLOW_MAX = ALLOW_W'(NUM_PASS);
+  localparam logic [HEAD_W-1:0] HEAD_MAX = HEAD_W'(NUM_SUBCH * NUM_PASS);
 
   function automatic logic [HEAD_W-1:0] headroom(input logic [ACT_LIMIT_W-1:0] limit,
                                                  input logic [SUM_W-1:0] sum);
@@ -32,21 +32,15 @@ module tq_act_split
   endfunction
 
   // SHARES PER OUTCOME
-  // Index [add][priority subchannel][subchannel]
+  // Index [add][priority subchannel]
   logic [MAX_ADD:0][NUM_SUBCH-1:0][NUM_SUBCH-1:0][ALLOW_W-1:0] share;
 
   always_comb begin
     for (int unsigned k = 0; k <= MAX_ADD; k++) begin
-      logic [ HEAD_W-1:0] head;
-      logic [ALLOW_W-1:0] lead_share;
-      logic [ALLOW_W-1:0] other_share;
+      logic [HEAD_W-1:0] head;
       head = headroom(chan_limit, sum_next[k]);
-      lead_share = (head >= HEAD_W'(3)) ? ALLOW_MAX : (head >= HEAD_W'(1)) ? ALLOW_W'(1) : '0;
-      other_share = (head >= HEAD_W'(4)) ? ALLOW_MAX : (head >= HEAD_W'(2)) ? ALLOW_W'(1) : '0;
       for (int unsigned p = 0; p < NUM_SUBCH; p++) begin
-        for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
-          share[k][p][s] = (p == s) ? lead_share : other_share;
-        end
+        share[k][p] = split_allow(head, demand, p[0]);
       end
     end
   end
@@ -64,7 +58,7 @@ module tq_act_split
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       if (act_passed[s]) flag_next[s] = 1'b0;
-      else if (act_withheld[s] && chan_allow_q[s] < ALLOW_MAX) flag_next[s] = 1'b1;
+      else if (split_withheld[s]) flag_next[s] = 1'b1;
       else flag_next[s] = flag_q[s];
     end
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
@@ -73,8 +67,6 @@ module tq_act_split
   end
 
   // PRIORITY
-  logic priority_subch;
-
   always_comb begin
     if (flag_next[0] != flag_next[1]) priority_subch = flag_next[1];
     else if (older_next[0]) priority_subch = 1'b0;

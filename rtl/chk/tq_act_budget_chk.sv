@@ -1,4 +1,4 @@
-// Bound checks of tq_act_budget on its sums, permit ranges, headroom split and honoured permits.
+// Bound checks of tq_act_budget on its sums, permit ranges, demand split, flags and honoured permits.
 module tq_act_budget_chk
   import tq_pkg::*;
 #(
@@ -17,6 +17,9 @@ module tq_act_budget_chk
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0][ RANK_SUM_W-1:0] rank_sum,
     input logic   [  NUM_SUBCH-1:0][SUBCH_SUM_W-1:0]                  subch_sum,
     input logic   [ CHAN_SUM_W-1:0]                                   chan_sum,
+    input logic   [  NUM_SUBCH-1:0][    ALLOW_W-1:0]                  demand,
+    input logic   [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  split_out,
+    input logic                                                       split_priority,
     input logic   [  NUM_SUBCH-1:0]                                   flag,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  rank_ok,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  min_share_ok,
@@ -28,9 +31,12 @@ module tq_act_budget_chk
   localparam int MAX_RANK_SUM = NUM_BUCKETS * 256;
   localparam int ALLOW_MAX = NUM_PASS;
 
-  // LIMITS OF THE PREVIOUS CYCLE
+  // LIMITS, DEMAND AND PRIORITY OF THE PREVIOUS CYCLE
   // The permits in force were computed from these.
   logic live_q;
+  logic [NUM_SUBCH-1:0][ALLOW_W-1:0] demand_q;
+  logic priority_q;
+  logic [NUM_SUBCH-1:0] flag_expect;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_limit_q;
   logic [NUM_SUBCH-1:0][ACT_LIMIT_W-1:0] subch_limit_q;
   logic [ACT_LIMIT_W-1:0] chan_limit_q;
@@ -45,13 +51,39 @@ module tq_act_budget_chk
     chan_limit_q  <= chan_limit;
     min_share_q   <= min_share;
     emer_limit_q  <= emer_limit;
+    demand_q      <= demand;
+    priority_q    <= split_priority;
+  end
+
+  // A pass clears the flag, and a withhold on a channel-wide headroom sets it
+  logic [NUM_SUBCH-1:0] act_passed;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      act_passed[s] = 1'b0;
+      for (int l = 0; l < NUM_PASS; l++) begin
+        act_passed[s] |= lane[s][l].valid && lane[s][l].cls == CLS_ACT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (!rst_n) flag_expect[s] <= 1'b0;
+      else if (act_passed[s]) flag_expect[s] <= 1'b0;
+      else if (|split_out[s]) flag_expect[s] <= 1'b1;
+      else flag_expect[s] <= flag[s];
+    end
   end
 
   // VIOLATIONS
   logic [NUM_SUBCH-1:0]                allow_range;
   logic [NUM_SUBCH-1:0]                subch_over;
   logic                                split_over;
+  logic                                split_short;
+  logic                                split_contest;
   logic                                split_order;
+  logic                                flag_update;
   logic [NUM_SUBCH-1:0]                subch_mismatch;
   logic                                chan_mismatch;
   logic                                sum_range;
@@ -62,11 +94,29 @@ module tq_act_budget_chk
   always_comb begin
     int total;
     int chan_head;
+    int lead;
     total = 0;
     chan_head = int'(chan_limit_q) - int'(chan_sum);
     if (chan_head < 0) chan_head = 0;
-    split_over  = live_q && (int'(chan_allow[0]) + int'(chan_allow[1]) > chan_head);
-    split_order = live_q && (flag[0] != flag[1]) && (chan_allow[flag[1]] < chan_allow[!flag[1]]);
+    if (chan_head > 2 * ALLOW_MAX) chan_head = 2 * ALLOW_MAX;
+    split_over = live_q && (int'(chan_allow[0]) + int'(chan_allow[1]) > chan_head);
+
+    // Demand the headroom covers is granted, and a larger demand is met first on the priority
+    // subchannel, which gets min(h, d[p]) while the other takes the rest
+    split_short = 1'b0;
+    split_contest = 1'b0;
+    lead = 0;
+    if (int'(demand_q[0]) + int'(demand_q[1]) <= chan_head) begin
+      for (int s = 0; s < NUM_SUBCH; s++) split_short |= live_q && chan_allow[s] < demand_q[s];
+    end else begin
+      lead = (int'(demand_q[priority_q]) < chan_head) ? int'(demand_q[priority_q]) : chan_head;
+      split_contest = live_q && (int'(chan_allow[priority_q]) != lead ||
+                                 int'(chan_allow[!priority_q]) != chan_head - lead);
+    end
+
+    // The flags after the last update chose the priority of the permits in force
+    split_order = live_q && (flag[0] != flag[1]) && (priority_q != flag[1]);
+    flag_update = live_q && (flag != flag_expect);
     sum_range   = 1'b0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int ranks_total;
@@ -126,9 +176,36 @@ module tq_act_budget_chk
         chan_sum
     );
 
+  a_split_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_short)
+  else
+    $error(
+        "chan_allow %0d %0d below a demand of %0d %0d that the headroom covers",
+        chan_allow[0],
+        chan_allow[1],
+        demand_q[0],
+        demand_q[1]
+    );
+
+  a_split_contest :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_contest)
+  else
+    $error(
+        "chan_allow %0d %0d for demand %0d %0d and priority %0d",
+        chan_allow[0],
+        chan_allow[1],
+        demand_q[0],
+        demand_q[1],
+        priority_q
+    );
+
   a_split_priority :
   assert property (@(posedge clk) disable iff (!rst_n) !split_order)
-  else $error("flagged subchannel %0d got the smaller share", flag[1]);
+  else $error("priority %0d while only subchannel %0d holds its flag", priority_q, flag[1]);
+
+  a_split_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) !flag_update)
+  else $error("split flags %b, expected %b", flag, flag_expect);
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     a_allow_range :

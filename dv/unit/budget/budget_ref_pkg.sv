@@ -12,7 +12,22 @@ package budget_ref_pkg;
     int reads[NUM_SUBCH];
     int writes[NUM_SUBCH];
     bit act_withheld[NUM_SUBCH];
+    bit split_withheld[NUM_SUBCH];  // an activate withheld with chan_allow below its n
+    int demand[NUM_SUBCH];  // activates of the next offer, at most 2
   } bus_t;
+
+  // Split of a channel-wide headroom (at most 4) by the demand of the next offer
+  function automatic void split_headroom(int head, int demand[NUM_SUBCH], int lead,
+                                         output int allow[NUM_SUBCH]);
+    int other;
+    int rest;
+    other = 1 - lead;
+    if (demand[0] + demand[1] <= head) allow[other] = demand[other];
+    else if (demand[lead] >= head) allow[other] = 0;
+    else allow[other] = head - demand[lead];
+    rest = head - allow[other];
+    allow[lead] = (rest > 2) ? 2 : rest;
+  endfunction
 
   // ACTIVATE BUDGET
   // The window is a list of buckets, oldest first, each holding its activates per rank.
@@ -91,11 +106,11 @@ package budget_ref_pkg;
         end
       end
 
-      // Withheld flags against the split in force this cycle
+      // Split flags, set by a withhold on the channel headroom
       for (int s = 0; s < NUM_SUBCH; s++) begin
         if (passed[s]) begin
           flag[s] = 0;
-        end else if (bus.act_withheld[s] && chan_allow[s] < 2 && !flag[s]) begin
+        end else if (bus.split_withheld[s] && !flag[s]) begin
           flag[s] = 1;
           flag_since[s] = cycle;
         end
@@ -128,10 +143,7 @@ package budget_ref_pkg;
         priority_subch = (flag_since[0] < flag_since[1]) ? 0 : 1;
       else priority_subch = int'((cycle + 1) % 2);
 
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        if (s == priority_subch) chan_allow[s] = (headroom >= 3) ? 2 : (headroom >= 1) ? 1 : 0;
-        else chan_allow[s] = (headroom >= 4) ? 2 : (headroom >= 2) ? 1 : 0;
-      end
+      split_headroom((headroom > 4) ? 4 : headroom, bus.demand, priority_subch, chan_allow);
     endfunction
   endclass
 

@@ -16,6 +16,8 @@ module tb_budget;
   tq_budget_if budget_if ();
   tq_cas_if cas_if ();
   tq_therm_if therm_if ();
+  tq_cand_if cand_if ();
+  tq_tenant_if tenant_if ();
 
   tq_act_budget u_budget (
       .clk      (clk),
@@ -23,6 +25,8 @@ module tb_budget;
       .cfg_if   (cfg_if.unit),
       .issue_if (issue_if.unit),
       .limit_if (limit_if.unit),
+      .cand_if  (cand_if.unit),
+      .tenant_if(tenant_if.budget),
       .budget_if(budget_if.budget)
   );
 
@@ -43,6 +47,11 @@ module tb_budget;
   assign therm_if.step_change    = '0;
   assign therm_if.pd_req         = '0;
 
+  // Only the demand of the offer is read
+  assign cand_if.cand            = '0;
+  assign cand_if.now             = '0;
+  assign cand_if.demand_tenant   = '0;
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -62,6 +71,9 @@ module tb_budget;
   bit started;
   bit emergency;
   cand_s cand[NUM_SUBCH][NUM_CAND];
+  cand_s ahead[NUM_SUBCH][NUM_CAND];  // the next offer, whose demand the tap shows now
+  bit lookahead;  // the demand comes from ahead; otherwise the offer is taken to repeat
+  int last_priority;  // split priority of the last cycle, for the permits it registered
   bus_t bus;
 
   int unsigned checks;
@@ -100,6 +112,9 @@ module tb_budget;
     flags += $countones(u_budget.u_act_budget_chk.subch_over);
     flags += $countones(u_budget.u_act_budget_chk.split_over);
     flags += $countones(u_budget.u_act_budget_chk.split_order);
+    flags += $countones(u_budget.u_act_budget_chk.split_short);
+    flags += $countones(u_budget.u_act_budget_chk.split_contest);
+    flags += $countones(u_budget.u_act_budget_chk.flag_update);
     flags += $countones(u_budget.u_act_budget_chk.subch_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.chan_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.sum_range);
@@ -162,12 +177,34 @@ module tb_budget;
   // CANDIDATES
   task automatic clear_cands();
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int c = 0; c < NUM_CAND; c++) cand[s][c] = '{0, CLS_NONE, 0, 0, 0};
+      for (int c = 0; c < NUM_CAND; c++) begin
+        cand[s][c]  = lookahead ? ahead[s][c] : '{0, CLS_NONE, 0, 0, 0};
+        ahead[s][c] = '{0, CLS_NONE, 0, 0, 0};
+      end
     end
   endtask
 
   task automatic put_cand(int s, int c, cmd_class_e cls, int rank, bit exempt = 0, bit expired = 0);
     cand[s][c] = '{1, cls, rank, exempt, expired};
+  endtask
+
+  task automatic put_ahead(int s, int c, cmd_class_e cls, int rank, bit exempt = 0,
+                           bit expired = 0);
+    ahead[s][c] = '{1, cls, rank, exempt, expired};
+  endtask
+
+  // Activates of the next offer, clipped to 2, as the tap counts them in C1
+  task automatic show_demand();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int acts = 0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (lookahead ? (ahead[s][c].valid && ahead[s][c].cls == CLS_ACT) :
+                        (cand[s][c].valid && cand[s][c].cls == CLS_ACT))
+          acts++;
+      end
+      bus.demand[s] = (acts > 2) ? 2 : acts;
+      cand_if.demand_act[s] = ALLOW_W'(bus.demand[s]);
+    end
   endtask
 
   // GATE MODEL
@@ -178,6 +215,10 @@ module tb_budget;
     issue_if.charged  = '0;
     issue_if.stalled  = '0;
     issue_if.offered  = '0;
+    issue_if.credit_out = '0;
+    issue_if.other_out = '0;
+    issue_if.tenant_out = '0;
+    issue_if.split_out = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
       int acts = 0;
@@ -187,6 +228,7 @@ module tb_budget;
       bus.reads[s] = 0;
       bus.writes[s] = 0;
       bus.act_withheld[s] = 0;
+      bus.split_withheld[s] = 0;
       for (int l = 0; l < NUM_PASS; l++) begin
         bus.act[s][l]  = 0;
         bus.rank[s][l] = 0;
@@ -277,6 +319,11 @@ module tb_budget;
           if (kind == KIND_ACT) begin
             bus.act_withheld[s] = 1;
             acts_withheld++;
+            // A withhold on the channel headroom, the only channel-wide one in this bench
+            if (!budget_if.min_share_ok[s][r] && int'(budget_if.chan_allow[s]) < n) begin
+              issue_if.split_out[s][c] = 1'b1;
+              bus.split_withheld[s] = 1;
+            end
           end else begin
             cols_withheld++;
           end
@@ -353,6 +400,7 @@ module tb_budget;
     cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
     cfg_if.bucket     = 4'(bucket_count % NUM_BUCKETS);
     cfg_if.commit     = cfg_if.bucket_end && commit_pending;
+    show_demand();
     decide();
     #1;
     in_reset = !rst_n;
@@ -376,6 +424,10 @@ module tb_budget;
       end
       act_model.step(bus, cfg_if.bucket_end, rank_limit, subch_limit, int'(limit_if.chan_act_limit),
                      int'(cfg_if.cfg.min_share), int'(cfg_if.cfg.emer_act_limit));
+      checks++;
+      last_priority = int'(tenant_if.split_priority);
+      if (int'(tenant_if.split_priority) !== act_model.priority_subch)
+        mismatch("split_priority", act_model.priority_subch, tenant_if.split_priority);
       cas_model.step(bus, rd_rate, wr_rate, rd_depth, wr_depth, int'(cfg_if.cfg.emer_rd_rate),
                      int'(cfg_if.cfg.emer_wr_rate), emergency);
       if (bus.act_withheld[0] && bus.act_withheld[1]) split_contested++;
@@ -476,12 +528,16 @@ module tb_budget;
 
   // DIRECTED: LAST UNIT OF CHANNEL HEADROOM
   // Every bucket end frees one unit. Subchannel 0 asks every cycle and subchannel 1 every 4
-  // cycles, at each of the four phases. A replay of subchannel 1 loses the split when subchannel 0
-  // takes a unit in the same cycle. It must never lose twice in a row, and must pass at least one
-  // replay in four.
+  // cycles, at each of the four phases, and the tap shows each offer's demand a cycle ahead. A
+  // replay of subchannel 1 contests the split when a unit is free in its cycle, and loses it when
+  // subchannel 0 takes the unit. It must never lose twice in a row, and must win at least one
+  // contest in four. A unit freed in a cycle without a replay goes to subchannel 0, which asks,
+  // so only the replays right after a bucket end (phase 0) meet many contests.
   task automatic case_split_replay(int phase);
     int b_offers;
     int b_passes;
+    int b_contests;
+    int b_wins;
     int a_passes;
     int lost_run;
     int worst_run;
@@ -497,13 +553,22 @@ module tb_budget;
     limit_if.chan_act_limit = ACT_LIMIT_W'(NUM_BUCKETS - 1);
     b_offers = 0;
     b_passes = 0;
+    b_contests = 0;
+    b_wins = 0;
     a_passes = 0;
     lost_run = 0;
     worst_run = 0;
+    lookahead = 1'b1;
+    put_cand(0, 0, CLS_ACT, 0);
+    if (phase == 0) put_cand(1, 0, CLS_ACT, 0);
     for (int i = 0; i < 60 * 4; i++) begin
-      put_cand(0, 0, CLS_ACT, 0);
-      if (i % 4 == phase) put_cand(1, 0, CLS_ACT, 0);
+      put_ahead(0, 0, CLS_ACT, 0);
+      if ((i + 1) % 4 == phase) put_ahead(1, 0, CLS_ACT, 0);
       a_had_unit = budget_if.chan_allow[0] != '0;
+      if (i % 4 == phase && i >= 8 && budget_if.chan_allow != '0) begin
+        b_contests++;
+        if (budget_if.chan_allow[1] != '0) b_wins++;
+      end
       tick();
       if (issue_if.lane[0][0].valid) a_passes++;
       if (i % 4 == phase && i >= 8) begin
@@ -517,14 +582,89 @@ module tb_budget;
         end
       end
     end
+    lookahead = 1'b0;
+    clear_cands();
     $display("split replay phase %0d: subchannel 1 passed %0d of %0d, subchannel 0 passed %0d",
              phase, b_passes, b_offers, a_passes);
+    $display("split replay phase %0d: subchannel 1 won %0d of %0d contests", phase, b_wins,
+             b_contests);
     expect_value($sformatf("split replay phase %0d: losses in a row at most 1", phase),
                  (worst_run <= 1) ? 1 : 0, 1);
-    expect_value($sformatf("split replay phase %0d: a quarter of the replays pass", phase),
-                 (4 * b_passes >= b_offers) ? 1 : 0, 1);
+    expect_value($sformatf("split replay phase %0d: a quarter of the contests won", phase),
+                 (4 * b_wins >= b_contests) ? 1 : 0, 1);
+    // At phase 0 every replay follows a bucket end, so it finds the freed unit
+    if (phase == 0) begin
+      expect_value("split replay phase 0: replays contest", (2 * b_contests >= b_offers) ? 1 : 0, 1);
+    end
     expect_value($sformatf("split replay phase %0d: subchannel 0 served", phase),
                  (a_passes > 0) ? 1 : 0, 1);
+  endtask
+
+  // DIRECTED: DEMAND ON ONE SUBCHANNEL (T4)
+  // One activate on each of ranks 0 and 1 of subchannel 0 puts both over MIN_SHARE 1, and a
+  // channel limit of 4 leaves a headroom of 2. Both activates of the next offer are on subchannel
+  // 0 and both pass in one cycle, whatever the priority. The fixed split of 1 and 1 withheld one.
+  task automatic case_split_one_side(int lead);
+    int passes;
+    int withheld_before;
+    set_defaults();
+    reset_block(2);
+    quiet(2);
+    put_cand(0, 0, CLS_ACT, 0);
+    put_cand(0, 1, CLS_ACT, 1);
+    tick();
+    limit_if.chan_act_limit = ACT_LIMIT_W'(4);
+    // With no flag the priority alternates, so the offer is shown in a cycle of the wanted parity
+    if (act_model.cycle % 2 != lead) quiet(1);
+    lookahead = 1'b1;
+    put_ahead(0, 0, CLS_ACT, 0);
+    put_ahead(0, 1, CLS_ACT, 1);
+    tick();
+    expect_value($sformatf("one side, priority %0d: priority", lead), last_priority, lead);
+    expect_value($sformatf("one side, priority %0d: chan_allow[0]", lead), budget_if.chan_allow[0],
+                 2);
+    expect_value($sformatf("one side, priority %0d: chan_allow[1]", lead), budget_if.chan_allow[1],
+                 0);
+    withheld_before = int'(acts_withheld);
+    tick();
+    lookahead = 1'b0;
+    passes = int'(issue_if.lane[0][0].valid) + int'(issue_if.lane[0][1].valid);
+    expect_value($sformatf("one side, priority %0d: activates passed together", lead), passes, 2);
+    expect_value($sformatf("one side, priority %0d: withheld", lead),
+                 int'(acts_withheld) - withheld_before, 0);
+    clear_cands();
+  endtask
+
+  // DIRECTED: DEMAND THE HEADROOM COVERS
+  // A headroom of 3 with the priority on subchannel 1 and a demand of 2 and 1: the fixed split
+  // gave subchannel 0 one unit, and the demand rule gives each its demand.
+  task automatic case_split_covered();
+    set_defaults();
+    reset_block(2);
+    quiet(2);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      put_cand(0, 0, CLS_ACT, r);
+      put_cand(1, 0, CLS_ACT, r);
+      tick();
+    end
+    limit_if.chan_act_limit = ACT_LIMIT_W'(2 * NUM_RANKS + 3);
+    if (act_model.cycle % 2 != 1) quiet(1);
+    lookahead = 1'b1;
+    put_ahead(0, 0, CLS_ACT, 0);
+    put_ahead(0, 2, CLS_ACT, 1);
+    put_ahead(1, 1, CLS_ACT, 2);
+    tick();
+    expect_value("covered: priority", last_priority, 1);
+    expect_value("covered: chan_allow[0]", budget_if.chan_allow[0], 2);
+    expect_value("covered: chan_allow[1]", budget_if.chan_allow[1], 1);
+    tick();
+    lookahead = 1'b0;
+    expect_value("covered: subchannel 0 passed", int'(issue_if.lane[0][0].valid) +
+                 int'(issue_if.lane[0][1].valid), 2);
+    expect_value("covered: subchannel 1 passed", int'(issue_if.lane[1][0].valid), 1);
+    expect_value("covered: headroom used up", int'(budget_if.chan_allow[0]) +
+                 int'(budget_if.chan_allow[1]), 0);
+    clear_cands();
   endtask
 
   // DIRECTED: MINIMUM SHARE WITH NO HEADROOM
@@ -822,7 +962,7 @@ module tb_budget;
         else if (pick < act_weight + rd_weight) cls = CLS_RD;
         else if (pick < act_weight + rd_weight + wr_weight) cls = CLS_WR;
         else cls = CLS_PRE_PB;
-        put_cand(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent));
+        put_ahead(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent));
       end
     end
     tick();
@@ -831,6 +971,7 @@ module tb_budget;
   task automatic random_run(int cycles);
     int phase_left;
     phase_left = 0;
+    lookahead  = 1'b1;
     for (int i = 0; i < cycles; i++) begin
       if (phase_left == 0) begin
         random_phase(i == 0 || chance(20));
@@ -840,6 +981,7 @@ module tb_budget;
       if (chance(1) && below(20) == 0) reset_block(1 + below(4));
       else random_cycle();
     end
+    lookahead = 1'b0;
   endtask
 
   // Every random run must reach each headroom of the split, an older flag and a debt deeper than the
@@ -909,6 +1051,7 @@ module tb_budget;
     commits           = 0;
     bucket_cycle      = 0;
     bucket_count      = 0;
+    lookahead         = 1'b0;
 
     cfg_if.commit     = 1'b0;
     cfg_if.bucket_end = 1'b0;
@@ -924,6 +1067,9 @@ module tb_budget;
     case_rollover();
     case_limit_one();
     for (int phase = 0; phase < 4; phase++) case_split_replay(phase);
+    case_split_one_side(0);
+    case_split_one_side(1);
+    case_split_covered();
     case_min_share();
     case_emergency();
     case_credit_debt();
