@@ -12,6 +12,8 @@ rtl/chk/tq_ref_guard_chk.sv
 rtl/chk/tq_ref_guard_bind.sv
 rtl/chk/tq_act_budget_chk.sv
 rtl/chk/tq_act_budget_bind.sv
+rtl/chk/tq_tenant_chk.sv
+rtl/chk/tq_tenant_bind.sv
 rtl/chk/tq_cas_limit_chk.sv
 rtl/chk/tq_cas_limit_bind.sv
 rtl/chk/tq_energy_credit_chk.sv

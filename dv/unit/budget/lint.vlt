@@ -7,3 +7,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/tq_pkg.sv"
 // nothing reads its outputs, and it reads only a few members. The top-level lint sees them whole.
 lint_off -rule UNDRIVEN -file "*rtl/if/*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/csr/tq_csr_pkg.sv"

@@ -1,5 +1,6 @@
 BUDGET_BUILD    := $(BUILD)/unit_budget
-BUDGET_RTL      := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f -f rtl/cas/cas.f
+BUDGET_RTL      := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f \
+                   -f rtl/cas/cas.f
 BUDGET_CHK      := rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv \
                    rtl/chk/tq_cas_limit_chk.sv rtl/chk/tq_cas_limit_bind.sv
 BUDGET_TB       := dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
@@ -24,10 +25,10 @@ test_budget:
 
 lint_budget:
 	$(VERILATOR) --lint-only -Wall --top-module tq_act_budget dv/unit/budget/lint.vlt \
-	  rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f rtl/chk/tq_act_budget_chk.sv \
+	  $(BUDGET_RTL) rtl/chk/tq_act_budget_chk.sv \
 	  rtl/chk/tq_act_budget_bind.sv
-	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_act_budget rtl/pkg/tq_pkg.sv \
-	  rtl/if/*.sv -f rtl/budget/budget.f rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv
+	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_act_budget $(BUDGET_RTL) \
+	  rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv
 	$(VERILATOR) --lint-only -Wall --top-module tq_cas_limit dv/unit/budget/lint.vlt \
 	  rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/cas/cas.f rtl/chk/tq_cas_limit_chk.sv \
 	  rtl/chk/tq_cas_limit_bind.sv
