@@ -1196,7 +1196,8 @@ limit. The target is TENANT_ACT_LIMIT\ *t* while MODE.TENANT is set, and the cha
 While MODE.TENANT is clear and ``L_t`` has reached ``4W``, tenant ``t`` is unbound and its permits
 are 2 whatever its window holds, so no tenant budget binds in any other mode.
 
-Reset sets every ``L_t`` to the ceiling of the reset window and every count to 0.
+Reset sets every ``L_t`` and its registered target to the ceiling of the reset window (4096) and
+every count to 0.
 
 Permits
 ~~~~~~~
