@@ -89,14 +89,45 @@ Budgets and credits
 ``tq_act_window`` keeps 16 bucket counts and a running sum. It is used per rank, per subchannel and
 for the channel, with the pass count of the cycle as the select of precomputed sums. The bucket
 that the next bucket reuses is subtracted at the bucket end, so no cycle adds more than one bucket.
-``tq_act_split`` divides the channel headroom with the older-flag priority. ``tq_cas_credit`` keeps
-one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
+``tq_act_split`` divides the channel headroom by the demand of the next offer, with the older-flag
+priority deciding only when the demand exceeds the headroom. It also drives that priority to
+``tq_tenant``. ``tq_cas_credit`` keeps one signed credit with 8 fraction bits and its permits for
+0, 1 and 2 charges.
 
 ``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
 four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
 the next cycle the credit adds the refill from the loop less the four weights, and the same sum
 less the depth is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
 reaches the permit two cycles later, which the overrun bound of the specification counts.
+
+Tenant budgets
+--------------
+
+``tq_tenant`` sits next to ``tq_act_budget`` in ``tq_decide`` and reuses its parts. Each tenant has
+a ``tq_act_window`` with 11-bit bucket counts and a 15-bit sum, sized for four activates a cycle.
+The lanes of the issue bus are compared with every tenant index and counted, and that count (0 to
+4) is the select of the window and of the permits.
+
+The ramped limit is a 16-bit flop per tenant behind a registered target, the same rule as in
+``tq_cap_combine`` but without the ceiling and emergency clamps. A class gain is found by
+comparing the active map with a copy of the map from the cycle before, in the cycle after a commit
+pulse. In that cycle the limit in force is the smaller of the ramp flop and the window sum flop,
+which is the sum of the commit cycle, and the ramp continues from it. The extra compare sits on
+register outputs only.
+
+Both the headroom and the at-limit compare start from the window sum less the dropping bucket,
+which comes from flops and the bucket end. One subtraction per tenant against the limit (and one
+against TENANT_ACT_LIMIT) is clipped to 0..8, so the results for 0 to 4 passes need only 4-bit
+logic. ``split_allow()`` then runs for every pass count and both priorities, 10 copies per tenant,
+on the demand from the tap's C1 decode. The decision reaches the permit flops through the lane
+count and a 10-way select per tenant and subchannel, and the shared priority from
+``tq_act_split`` is one of the select bits. That priority is a few gates after ``split_out``, so
+it arrives with the lanes.
+
+The reached pulse comes from a flop, and so does the sum readout, which is the window's own
+sum flop. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
+because excusing minimum-share passes needs ``budget_if.min_share_ok``. The unit bench
+instantiates it directly.
 
 Power loop and limit combiner
 -----------------------------
