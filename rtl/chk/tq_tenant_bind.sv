@@ -7,7 +7,7 @@ bind tq_decide tq_tenant_chk u_tenant_chk (
     .commit        (cfg_if.commit),
     .bucket_end    (cfg_if.bucket_end),
     .bucket        (cfg_if.bucket),
-    .mode_on       (cfg_if.cfg.mode[MODE_TENANT]),
+    .mode_on       (cfg_if.cfg.mode[tq_pkg::MODE_TENANT]),
     .bucket_len    (cfg_if.cfg.bucket_len),
     .ramp_step     (cfg_if.cfg.ramp_act),
     .tenant_map    (cfg_if.cfg.tenant_map),

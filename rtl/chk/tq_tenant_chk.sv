@@ -82,6 +82,7 @@ module tq_tenant_chk
   logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] target_qq;
   logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] limit_q;
   logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] demand_q;
+  logic [NUM_TENANTS-1:0] at_limit;  // at its limit in the last cycle, by the sum it left
   logic [NUM_TENANTS-1:0] at_limit_q;
 
   always_ff @(posedge clk) begin
@@ -113,7 +114,6 @@ module tq_tenant_chk
   end
 
   // VIOLATIONS
-  logic [NUM_TENANTS-1:0] at_limit;  // at its limit in the last cycle, by the sum it left
   logic [NUM_TENANTS-1:0] gained;
   logic [NUM_TENANTS-1:0] sum_mismatch;
   logic [NUM_TENANTS-1:0] split_over;
