@@ -2,15 +2,19 @@
 module tq_cmd_tap_chk
   import tq_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_valid,
-    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] sched_ca0,
-    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] sched_ca1,
-    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs,
-    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot,
-    input cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0]             cand,
-    input logic  [  STAMP_W-1:0]                           now
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0]                  sched_valid,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][       CA_W-1:0] sched_ca0,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][       CA_W-1:0] sched_ca1,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][     RANK_W-1:0] sched_cs,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][     SLOT_W-1:0] sched_slot,
+    input logic  [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class,
+    input logic  [NUM_REQ_CLASSES-1:0][TENANT_W-1:0]            tenant_map,  // active configuration
+    input cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0]                  cand,
+    input logic  [STAMP_W-1:0]                                  now,
+    input logic  [NUM_SUBCH-1:0][ALLOW_W-1:0]                   demand_act,
+    input logic  [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]  demand_tenant
 );
 
   localparam int unsigned OFFER_W = STAMP_W - SLOT_W;
@@ -27,12 +31,13 @@ module tq_cmd_tap_chk
 
   // OFFER HISTORY
   // Entry 0 holds the offer of the previous cycle and entry 1 the one before it.
-  logic [HIST-1:0]                                          hist_live;  // rst_n was high
-  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0]             hist_valid;
-  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] hist_ca0;
-  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][  CA_W-1:0] hist_ca1;
-  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] hist_cs;
-  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] hist_slot;
+  logic [HIST-1:0]                                               hist_live;  // rst_n was high
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0]                  hist_valid;
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][       CA_W-1:0] hist_ca0;
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][       CA_W-1:0] hist_ca1;
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][     RANK_W-1:0] hist_cs;
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][     SLOT_W-1:0] hist_slot;
+  logic [HIST-1:0][NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] hist_class;
 
   always_ff @(posedge clk) begin
     hist_live  <= {hist_live[0], rst_n};
@@ -41,6 +46,7 @@ module tq_cmd_tap_chk
     hist_ca1   <= {hist_ca1[0], sched_ca1};
     hist_cs    <= {hist_cs[0], sched_cs};
     hist_slot  <= {hist_slot[0], sched_slot};
+    hist_class <= {hist_class[0], sched_class};
   end
 
   logic seen;  // the offer on cand was made and kept with rst_n high
@@ -88,6 +94,54 @@ module tq_cmd_tap_chk
   a_reset_after :
   assert property (@(posedge clk) !rst_n |-> ##2 !any_valid)
   else fail("candidate valid two cycles after a reset cycle");
+
+  // TENANT MAP AND DEMAND OF C1
+  // The map in force while the offer was in C1, and the demand the tap gave for it then.
+  logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0]           map_q;
+  logic                                               demand_live;  // rst_n was high
+  logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                  demand_act_q;
+  logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] demand_tenant_q;
+
+  always_ff @(posedge clk) begin
+    map_q           <= tenant_map;
+    demand_live     <= rst_n;
+    demand_act_q    <= demand_act;
+    demand_tenant_q <= demand_tenant;
+  end
+
+  function automatic logic [ALLOW_W-1:0] clip(int unsigned count);
+    return (count >= NUM_PASS) ? ALLOW_W'(NUM_PASS) : ALLOW_W'(count);
+  endfunction
+
+  for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_demand
+    int unsigned acts;
+    int unsigned tenant_acts[NUM_TENANTS];
+
+    always_comb begin
+      acts = 0;
+      for (int t = 0; t < NUM_TENANTS; t++) tenant_acts[t] = 0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (cand[subch][c].valid && cand[subch][c].cls == CLS_ACT) begin
+          acts++;
+          tenant_acts[cand[subch][c].tenant]++;
+        end
+      end
+    end
+
+    a_demand_act :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      demand_live |-> demand_act_q[subch] == clip(acts))
+    else fail($sformatf("subch %0d demand_act %0d for %0d activates", subch, demand_act_q[subch],
+                        acts));
+
+    for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
+      a_demand_tenant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        demand_live |-> demand_tenant_q[subch][t] == clip(tenant_acts[t]))
+      else fail($sformatf("subch %0d tenant %0d demand %0d for %0d activates", subch, t,
+                          demand_tenant_q[subch][t], tenant_acts[t]));
+    end
+  end
 
   // PER CANDIDATE
   for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_subch
@@ -140,6 +194,19 @@ module tq_cmd_tap_chk
           cur.ba == cur.ca0[CA_BA_LSB+:BA_W] &&
           cur.two_cycle == !cur.ca0[1])
       else fail($sformatf("subch %0d cand %0d bank or two-cycle field", subch, index));
+
+      // Tenant from the map of C1
+      a_tenant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cur.valid |-> cur.tenant == map_q[hist_class[1][subch][index]])
+      else
+        fail($sformatf(
+             "subch %0d cand %0d tenant %0d is not that of class %0d",
+             subch,
+             index,
+             cur.tenant,
+             hist_class[1][subch][index]
+             ));
 
       // Stamp
       a_stamp :

@@ -9,33 +9,40 @@ module tb_tap;
   localparam int unsigned NUM_CLASSES = 1 << $bits(cmd_class_e);
   localparam int unsigned HIST = 4;
   localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned DEMAND_CYCLES = 4000;
   localparam int unsigned MAX_REPORTS = 20;
 
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0] cand_bits_t;
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0] cand_ca_t;
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] cand_cs_t;
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] cand_slot_t;
+  typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] cand_class_t;
+  typedef logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0] map_t;
 
   // One cycle of stimulus as driven
   typedef struct packed {
-    logic               live;   // rst_n high
-    logic [STAMP_W-1:0] time0;  // DRAM-clock time of slot 0, when live
+    logic               live;       // rst_n high
+    logic [STAMP_W-1:0] time0;      // DRAM-clock time of slot 0, when live
     cand_bits_t         valid;
     cand_ca_t           ca0;
     cand_ca_t           ca1;
     cand_cs_t           cs;
     cand_slot_t         slot;
+    cand_class_t        req_class;
+    map_t               map;        // active TENANT_MAP of the cycle
   } offer_t;
 
   // DUT
-  logic       clk;
-  logic       rst_n;
-  cand_bits_t sched_valid;
-  cand_ca_t   sched_ca0;
-  cand_ca_t   sched_ca1;
-  cand_cs_t   sched_cs;
-  cand_slot_t sched_slot;
+  logic        clk;
+  logic        rst_n;
+  cand_bits_t  sched_valid;
+  cand_ca_t    sched_ca0;
+  cand_ca_t    sched_ca1;
+  cand_cs_t    sched_cs;
+  cand_slot_t  sched_slot;
+  cand_class_t sched_class;
 
+  tq_cfg_if cfg_if ();
   tq_cand_if cand_if ();
 
   tq_cmd_tap u_dut (
@@ -46,6 +53,8 @@ module tb_tap;
       .sched_ca1  (sched_ca1),
       .sched_cs   (sched_cs),
       .sched_slot (sched_slot),
+      .sched_class(sched_class),
+      .cfg_if     (cfg_if.unit),
       .cand_if    (cand_if.tap)
   );
 
@@ -234,6 +243,14 @@ module tb_tap;
   int unsigned last_offer_seen;  // offer at time 2^32 - 8, before the wrap
   int unsigned wrap_run;
   int unsigned inject;  // checker self-test instead of the regular run
+  int unsigned req_class_hits[NUM_REQ_CLASSES];
+  int unsigned tenant_hits[NUM_TENANTS];
+  int unsigned act_count_hits[NUM_CAND+1];  // offers by activates in a subchannel
+  int unsigned tenant_count_hits[NUM_CAND+1];  // tenants of an offer by their activates
+  int unsigned tenant_demand_hits[NUM_TENANTS][NUM_PASS+1];
+  int unsigned map_changes;
+  int unsigned remapped_in_c1;  // tenant follows a map that changed after C0
+  int unsigned remapped_in_c2;  // tenant keeps the C1 map although C2 has another
 
   function automatic void mismatch(string what, int unsigned subch, int unsigned index,
                                    longint unsigned expected, longint unsigned seen);
@@ -312,6 +329,16 @@ module tb_tap;
           mismatch("stamp", subch, index, offer.time0 + STAMP_W'(offer.slot[subch][index]),
                    seen.stamp);
         end
+        begin
+          logic [REQ_CLASS_W-1:0] req_class;
+          logic [TENANT_W-1:0] tenant;
+          req_class = offer.req_class[subch][index];
+          tenant = hist[(cycle-1)%HIST].map[req_class];
+          if (seen.tenant !== tenant) mismatch("tenant", subch, index, tenant, seen.tenant);
+          req_class_hits[req_class]++;
+          tenant_hits[tenant]++;
+          if (offer.map[req_class] != tenant) remapped_in_c1++;
+        end
 
         class_hits[cls]++;
         op_hits[decode_ref::op_index(ca)][decode_ref::flag_index(ca)]++;
@@ -326,7 +353,62 @@ module tb_tap;
     end
   endfunction
 
+  // Checks once the inputs of the new cycle are applied: the demand of the offer in C1 with the
+  // map of this cycle, and the tenants of the offer in C2, which a new map must not change.
+  function automatic void check_applied();
+    offer_t offer;
+    offer_t in_c2;
+    bit     kept;
+
+    offer = hist[(cycle+HIST-1)%HIST];
+    in_c2 = hist[(cycle+HIST-2)%HIST];
+    kept  = cycle >= 2 && in_c2.live && offer.live;
+    for (int unsigned subch = 0; subch < NUM_SUBCH; subch++) begin
+      for (int unsigned index = 0; index < NUM_CAND; index++) begin
+        logic [TENANT_W-1:0] tenant;
+        tenant = offer.map[in_c2.req_class[subch][index]];
+        if (!kept || !in_c2.valid[subch][index]) continue;
+        if (cand_if.cand[subch][index].tenant !== tenant) begin
+          mismatch("tenant in C2", subch, index, tenant, cand_if.cand[subch][index].tenant);
+        end
+        if (drive.map[in_c2.req_class[subch][index]] != tenant) remapped_in_c2++;
+      end
+    end
+
+    for (int unsigned subch = 0; subch < NUM_SUBCH; subch++) begin
+      int unsigned acts;
+      int unsigned tenant_acts[NUM_TENANTS];
+      acts = 0;
+      foreach (tenant_acts[tenant]) tenant_acts[tenant] = 0;
+      for (int unsigned index = 0; index < NUM_CAND; index++) begin
+        if (offer.live && offer.valid[subch][index] && decode_ref::class_of(
+                offer.ca0[subch][index]
+            ) == CLS_ACT) begin
+          acts++;
+          tenant_acts[drive.map[offer.req_class[subch][index]]]++;
+        end
+      end
+      checks++;
+      if (cand_if.demand_act[subch] !== clip(acts)) begin
+        mismatch("demand_act", subch, 0, clip(acts), cand_if.demand_act[subch]);
+      end
+      for (int unsigned tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        if (cand_if.demand_tenant[subch][tenant] !== clip(tenant_acts[tenant])) begin
+          mismatch($sformatf("demand_tenant[%0d]", tenant), subch, 0, clip(tenant_acts[tenant]),
+                   cand_if.demand_tenant[subch][tenant]);
+        end
+        tenant_count_hits[tenant_acts[tenant]]++;
+        tenant_demand_hits[tenant][clip(tenant_acts[tenant])]++;
+      end
+      act_count_hits[acts]++;
+    end
+  endfunction
+
   // verilator lint_on WIDTHEXPAND
+
+  function automatic logic [ALLOW_W-1:0] clip(int unsigned count);
+    return (count >= NUM_PASS) ? ALLOW_W'(NUM_PASS) : ALLOW_W'(count);
+  endfunction
 
   // DRIVE
   offer_t          drive;
@@ -338,15 +420,32 @@ module tb_tap;
     drive.ca1   = '0;
     drive.cs    = '0;
     drive.slot  = '0;
+    drive.req_class = '0;
   endfunction
 
   function automatic void random_candidate(int unsigned subch, int unsigned index);
     drive.valid[subch][index] = 1'b1;
     if (rand_below(2) == 0) drive.ca0[subch][index] = row_word(rand_below(NUM_ROWS));
     else drive.ca0[subch][index] = CA_W'(rand32());
-    drive.ca1[subch][index]  = CA_W'(rand32());
-    drive.cs[subch][index]   = RANK_W'(rand32());
+    drive.ca1[subch][index] = CA_W'(rand32());
+    drive.cs[subch][index] = RANK_W'(rand32());
     drive.slot[subch][index] = SLOT_W'(rand32());
+    drive.req_class[subch][index] = REQ_CLASS_W'(rand32());
+  endfunction
+
+  // A commit that brings a new TENANT_MAP. The tap reads only the map, so the bucket timebase and
+  // the other fields stay still.
+  function automatic void commit_map(map_t map);
+    if (map != drive.map) map_changes++;
+    drive.map = map;
+  endfunction
+
+  function automatic map_t random_map(int unsigned tenants);
+    map_t map;
+    for (int unsigned req_class = 0; req_class < NUM_REQ_CLASSES; req_class++) begin
+      map[req_class] = TENANT_W'(rand_below(tenants));
+    end
+    return map;
   endfunction
 
   // Random candidates with the given percentage present
@@ -366,6 +465,7 @@ module tb_tap;
     if (forced) begin
       release cand_if.cand;
       release cand_if.now;
+      release cand_if.demand_act;
       forced = 1'b0;
     end
     check_cycle();
@@ -385,13 +485,18 @@ module tb_tap;
       next_offer  = 1;
     end
 
-    rst_n            = live;
-    sched_valid      = drive.valid;
-    sched_ca0        = drive.ca0;
-    sched_ca1        = drive.ca1;
-    sched_cs         = drive.cs;
-    sched_slot       = drive.slot;
-    hist[cycle%HIST] = drive;
+    rst_n                 = live;
+    sched_valid           = drive.valid;
+    sched_ca0             = drive.ca0;
+    sched_ca1             = drive.ca1;
+    sched_cs              = drive.cs;
+    sched_slot            = drive.slot;
+    sched_class           = drive.req_class;
+    cfg_if.commit         = cycle != 0 && drive.map != hist[(cycle+HIST-1)%HIST].map;
+    cfg_if.cfg.tenant_map = drive.map;
+    hist[cycle%HIST]      = drive;
+    #1;
+    check_applied();
     cycle++;
   endtask
 
@@ -413,7 +518,8 @@ module tb_tap;
     sched_valid = '0;
     for (int unsigned count = 0; count < cycles; count++) begin
       @(negedge clk);
-      drive.time0 = STAMP_W'(8 * (next_offer - 1));
+      cfg_if.commit = 1'b0;
+      drive.time0   = STAMP_W'(8 * (next_offer - 1));
       next_offer++;
       hist[cycle%HIST] = drive;
       cycle++;
@@ -483,6 +589,7 @@ module tb_tap;
     int unsigned density = 50;
     for (int unsigned count = 0; count < cycles; count++) begin
       if (rand_below(256) == 0) density = rand_below(101);
+      if (rand_below(64) == 0) commit_map(random_map(NUM_TENANTS));
       if (rand_below(2000) == 0) begin
         reset_block(1 + rand_below(4));
       end else if (rand_below(4000) == 0) begin
@@ -493,6 +600,49 @@ module tb_tap;
         random_offer(density);
         step(1'b1);
       end
+    end
+  endtask
+
+  // Offers of activates, with classes on few tenants so that one tenant can have up to four
+  function automatic void activate_offer(int unsigned act_pct, int unsigned classes);
+    clear_offer();
+    for (int unsigned subch = 0; subch < NUM_SUBCH; subch++) begin
+      for (int unsigned index = 0; index < NUM_CAND; index++) begin
+        random_candidate(subch, index);
+        drive.valid[subch][index] = rand_below(100) < 90;
+        if (rand_below(100) < act_pct) drive.ca0[subch][index] = row_word(0);
+        drive.req_class[subch][index] = REQ_CLASS_W'(rand_below(classes));
+      end
+    end
+  endfunction
+
+  task automatic demand_offers(int unsigned cycles);
+    for (int unsigned count = 0; count < cycles; count++) begin
+      if (count % 16 == 0) commit_map(random_map(1 + rand_below(NUM_TENANTS)));
+      activate_offer(40 + rand_below(61), 1 + rand_below(NUM_REQ_CLASSES));
+      step(rand_below(300) != 0);
+    end
+  endtask
+
+  // A commit in each stage of one offer: C0 and C1 change its tenant, C2 does not
+  task automatic remap_stages();
+    map_t first;
+    map_t second;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      first = random_map(NUM_TENANTS);
+      for (int unsigned req_class = 0; req_class < NUM_REQ_CLASSES; req_class++) begin
+        second[req_class] = first[req_class] + 1'b1;
+      end
+      commit_map(first);
+      activate_offer(100, NUM_REQ_CLASSES);
+      if (stage == 0) commit_map(second);
+      step(1'b1);
+      clear_offer();
+      if (stage == 1) commit_map(second);
+      step(1'b1);
+      if (stage == 2) commit_map(second);
+      step(1'b1);
+      step(1'b1);
     end
   endtask
 
@@ -508,18 +658,22 @@ module tb_tap;
     FAULT_EMPTY,
     FAULT_OFFER,
     FAULT_RESET,
+    FAULT_TENANT,
+    FAULT_DEMAND,
     NUM_FAULTS
   } fault_e;
 
   bit                                        forced;
   cand_t       [NUM_SUBCH-1:0][NUM_CAND-1:0] fault_cand;
   logic        [  STAMP_W-1:0]               fault_now;
+  logic        [NUM_SUBCH-1:0][ ALLOW_W-1:0] fault_demand;
   int unsigned                               faults_missed;
   int unsigned                               false_alarms;
 
   task automatic force_fault(fault_e fault);
-    fault_cand = cand_if.cand;
-    fault_now  = cand_if.now;
+    fault_cand   = cand_if.cand;
+    fault_now    = cand_if.now;
+    fault_demand = cand_if.demand_act;
     case (fault)
       FAULT_CLASS: fault_cand[0][1].cls = CLS_NONE;
       FAULT_STAMP: fault_cand[1][2].stamp[0] = ~fault_cand[1][2].stamp[0];
@@ -529,10 +683,13 @@ module tb_tap;
       fault_cand[0][0].scope = {fault_cand[0][0].scope[0], fault_cand[0][0].scope[31:1]};
       FAULT_EMPTY: fault_cand[1][0].scope[5] = 1'b1;
       FAULT_OFFER: fault_cand[0][3].ca1[13] = ~fault_cand[0][3].ca1[13];
+      FAULT_TENANT: fault_cand[1][1].tenant = fault_cand[1][1].tenant + 1'b1;
+      FAULT_DEMAND: fault_demand[1] = fault_demand[1] + 1'b1;
       default: fault_cand[0][2].valid = 1'b1;
     endcase
     force cand_if.cand = fault_cand;
     force cand_if.now = fault_now;
+    force cand_if.demand_act = fault_demand;
     forced = 1'b1;
   endtask
 
@@ -542,11 +699,14 @@ module tb_tap;
       int unsigned fired_before;
 
       // A reset brings the checker history back in step after the previous fault
+      commit_map(random_map(NUM_TENANTS));
       reset_block(1);
       u_dut.u_chk.failures = 0;
       for (int unsigned count = 0; count < 3; count++) begin
         random_offer(100);
         if (fault == FAULT_EMPTY) drive.valid[1][0] = 1'b0;
+        // A rotated scope must differ from the decoded one, which a rank-wide scope would not
+        if (fault == FAULT_SCOPE) drive.ca0[0][0] = row_word(1);
         step(1'b1);
       end
       if (u_dut.u_chk.failures != 0) begin
@@ -563,6 +723,11 @@ module tb_tap;
       force_fault(fault_e'(fault));
       random_offer(100);
       step(1'b1);
+      // The checker compares a demand with the offer that reaches C2 one cycle later
+      if (fault == FAULT_DEMAND) begin
+        random_offer(100);
+        step(1'b1);
+      end
       if (u_dut.u_chk.failures == fired_before) begin
         faults_missed++;
         $display("checker self-test: %s not reported", fault_e'(fault));
@@ -597,6 +762,41 @@ module tb_tap;
     if (offers_in_reset == 0) holes++;
     if (checker_cycles == 0) holes++;
     if (wrap_run != 0 && last_offer_seen == 0) holes++;
+    foreach (req_class_hits[req_class]) begin
+      if (req_class_hits[req_class] == 0) begin
+        $display("HOLE request class %0d", req_class);
+        holes++;
+      end
+    end
+    foreach (tenant_hits[tenant]) begin
+      if (tenant_hits[tenant] == 0) begin
+        $display("HOLE tenant %0d", tenant);
+        holes++;
+      end
+    end
+    foreach (act_count_hits[count]) begin
+      if (act_count_hits[count] == 0) begin
+        $display("HOLE offer with %0d activates", count);
+        holes++;
+      end
+    end
+    foreach (tenant_count_hits[count]) begin
+      if (tenant_count_hits[count] == 0) begin
+        $display("HOLE tenant with %0d activates in an offer", count);
+        holes++;
+      end
+    end
+    foreach (tenant_demand_hits[tenant, demand]) begin
+      if (tenant_demand_hits[tenant][demand] == 0) begin
+        $display("HOLE tenant %0d with demand %0d", tenant, demand);
+        holes++;
+      end
+    end
+    if (map_changes < 2 || remapped_in_c1 == 0 || remapped_in_c2 == 0) begin
+      $display("HOLE map changes %0d, remapped in C1 %0d, in C2 %0d", map_changes, remapped_in_c1,
+               remapped_in_c2);
+      holes++;
+    end
     return holes;
   endfunction
 
@@ -612,15 +812,23 @@ module tb_tap;
     rng = {32'h9E37_79B9, seed} ^ 64'h2545_F491_4F6C_DD1D;
     if (rng == 0) rng = 1;
 
-    rst_n       = 1'b0;
-    sched_valid = '0;
-    sched_ca0   = '0;
-    sched_ca1   = '0;
-    sched_cs    = '0;
-    sched_slot  = '0;
-    next_offer  = 1;
-    cycle       = 0;
+    rst_n             = 1'b0;
+    sched_valid       = '0;
+    sched_ca0         = '0;
+    sched_ca1         = '0;
+    sched_cs          = '0;
+    sched_slot        = '0;
+    sched_class       = '0;
+    cfg_if.cfg        = '0;
+    cfg_if.commit     = 1'b0;
+    cfg_if.bucket_end = 1'b0;
+    cfg_if.window_end = 1'b0;
+    cfg_if.period_end = 1'b0;
+    cfg_if.bucket     = '0;
+    next_offer        = 1;
+    cycle             = 0;
     clear_offer();
+    drive.map = '0;
     foreach (hist[entry]) hist[entry] = '0;
     forced = 1'b0;
 
@@ -639,6 +847,8 @@ module tb_tap;
     sweep_banks();
     slot7_two_cycle_offers();
     reset_block(2);
+    remap_stages();
+    demand_offers(DEMAND_CYCLES);
     random_traffic(RANDOM_CYCLES);
     reset_block(1);
     sweep_opcodes();

@@ -1,7 +1,7 @@
 UNIT_TESTS += test_tap test_lib
 
 TAP_BUILD := $(BUILD)/unit_tap
-TAP_RTL := rtl/pkg/tq_pkg.sv rtl/if/tq_cand_if.sv -f rtl/tap/tap.f
+TAP_RTL := rtl/pkg/tq_pkg.sv rtl/if/tq_cfg_if.sv rtl/if/tq_cand_if.sv -f rtl/tap/tap.f
 TAP_CHK := rtl/chk/tq_cmd_tap_chk.sv rtl/chk/tq_cmd_tap_bind.sv
 LIB_RTL := -f rtl/lib/lib.f
 
