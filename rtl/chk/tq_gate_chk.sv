@@ -1,23 +1,27 @@
-// Bound checks of the gate: scheduler obligations, holds, lanes, responses and the energy credit.
+// Bound checks of the gate: scheduler obligations, holds, lanes, responses, energy credit, tenants.
 module tq_gate_chk
   import tq_pkg::*;
 (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input cand_t    [NUM_SUBCH-1:0][ NUM_CAND-1:0]             cand,
-    input logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0]             col_exempt,
-    input logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0]             min_share_ok,
-    input logic                                                credit_ok,
-    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             credit_out,
-    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             other_out,
-    input outcome_e [NUM_SUBCH-1:0][ NUM_CAND-1:0]             outcome,
-    input issue_t   [NUM_SUBCH-1:0][ NUM_PASS-1:0]             lane,
-    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             sched_accept,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0]             phy_valid,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][  CA_W-1:0] phy_ca0,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][  CA_W-1:0] phy_ca1,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][RANK_W-1:0] phy_cs,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][SLOT_W-1:0] phy_slot
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input cand_t    [NUM_SUBCH-1:0][   NUM_CAND-1:0]              cand,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              col_exempt,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              min_share_ok,
+    input logic                                                   credit_ok,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              credit_out,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              other_out,
+    input logic     [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]              chan_allow,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              tenant_out,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              split_out,
+    input outcome_e [NUM_SUBCH-1:0][   NUM_CAND-1:0]              outcome,
+    input issue_t   [NUM_SUBCH-1:0][   NUM_PASS-1:0]              lane,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              sched_accept,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0]              phy_valid,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca0,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca1,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ RANK_W-1:0] phy_cs,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ SLOT_W-1:0] phy_slot
 );
 
   localparam int unsigned HOLD_OFFERS = 3;
@@ -57,6 +61,34 @@ module tq_gate_chk
         occupied[s][c][cand[s][c].slot] = 1'b1;
         if (cand[s][c].two_cycle && cand[s][c].slot != SLOT_W'(NUM_SLOTS - 1))
           occupied[s][c][cand[s][c].slot+1] = 1'b1;
+      end
+    end
+  end
+
+  // ACTIVATE COUNTS OF THE OFFER
+  // n and m of every candidate: the activates, and the activates of its tenant, that passed
+  // earlier in the offer, plus one.
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              is_act;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][COUNT_W-1:0] act_n;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][COUNT_W-1:0] act_m;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][ALLOW_W-1:0] own_allow;  // permit of the tenant
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              split_applies;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        is_act[s][c] = cand[s][c].valid && cand[s][c].cls == CLS_ACT;
+        act_n[s][c]  = COUNT_W'(1);
+        act_m[s][c]  = COUNT_W'(1);
+        for (int e = 0; e < c; e++) begin
+          if (passed[s][e] && cand[s][e].cls == CLS_ACT) begin
+            act_n[s][c] += COUNT_W'(1);
+            if (cand[s][e].tenant == cand[s][c].tenant) act_m[s][c] += COUNT_W'(1);
+          end
+        end
+        own_allow[s][c] = tenant_allow[s][cand[s][c].tenant];
+        split_applies[s][c] = outcome[s][c] == OUT_THROTTLE && is_act[s][c] &&
+                              !min_share_ok[s][cand[s][c].rank];
       end
     end
   end
@@ -273,6 +305,47 @@ module tq_gate_chk
                other_out[s][c]);
       end
 
+      // TENANT PERMITS
+      a_tenant_permit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (outcome[s][c] == OUT_PASS && is_act[s][c] && !min_share_ok[s][cand[s][c].rank]) |->
+          COUNT_W'(own_allow[s][c]) >= act_m[s][c])
+      else begin
+        failures++;
+        $error("activate %0d of subchannel %0d passed as activate %0d of tenant %0d, permit %0d",
+               c, s, act_m[s][c], cand[s][c].tenant, own_allow[s][c]);
+      end
+
+      a_tenant_out :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tenant_out[s][c] == (split_applies[s][c] && COUNT_W'(own_allow[s][c]) < act_m[s][c]))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: tenant_out %0b off its definition", c, s,
+               tenant_out[s][c]);
+      end
+
+      a_split_out :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        split_out[s][c] == (split_applies[s][c] &&
+                            (COUNT_W'(chan_allow[s]) < act_n[s][c] ||
+                             COUNT_W'(own_allow[s][c]) < act_m[s][c])))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: split_out %0b off its definition", c, s,
+               split_out[s][c]);
+      end
+
+      // A tenant or channel permit refuses with the energy credit open as well
+      a_split_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (tenant_out[s][c] || split_out[s][c]) |-> other_out[s][c])
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: tenant or split leave-out without other_out", c,
+               s);
+      end
+
       // EVERY PASS ON A LANE
       a_pass_on_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,7 +420,8 @@ module tq_gate_chk
            lane[s][l].rank == cand[s][lane[s][l].index].rank &&
            lane[s][l].bg == cand[s][lane[s][l].index].bg &&
            lane[s][l].ba == cand[s][lane[s][l].index].ba &&
-           lane[s][l].slot == cand[s][lane[s][l].index].slot))
+           lane[s][l].slot == cand[s][lane[s][l].index].slot &&
+           lane[s][l].tenant == cand[s][lane[s][l].index].tenant))
       else begin
         failures++;
         $error("lane %0d of subchannel %0d differs from its candidate", l, s);

@@ -12,6 +12,7 @@ module tq_gate
            tq_ref_if.gate                                              ref_if,
            tq_therm_if.unit                                            therm_if,
            tq_ecredit_if.gate                                          ecredit_if,
+           tq_tenant_if.gate                                           tenant_if,
            tq_issue_if.gate                                            issue_if,
     output logic             [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept,
     output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid,
@@ -99,6 +100,7 @@ module tq_gate
         .emer_rd_allow(cas_if.emer_rd_allow[s]),
         .emer_wr_allow(cas_if.emer_wr_allow[s]),
         .credit_ok    (ecredit_if.permit),
+        .tenant_allow (tenant_if.allow[s]),
         .col_exempt   (col_exempt[s]),
         .act_block    (ref_if.act_block[s]),
         .emergency    (therm_if.emergency),
@@ -114,7 +116,9 @@ module tq_gate
         .withheld     (issue_if.withheld[s]),
         .charged      (issue_if.charged[s]),
         .credit_out   (issue_if.credit_out[s]),
-        .other_out    (issue_if.other_out[s])
+        .other_out    (issue_if.other_out[s]),
+        .tenant_out   (issue_if.tenant_out[s]),
+        .split_out    (issue_if.split_out[s])
     );
 
     tq_gate_hold u_hold (

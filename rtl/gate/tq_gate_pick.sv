@@ -17,6 +17,7 @@ module tq_gate_pick
     input logic [ALLOW_W-1:0] emer_rd_allow,
     input logic [ALLOW_W-1:0] emer_wr_allow,
     input logic credit_ok,  // energy credit permit
+    input logic [NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
     input logic [NUM_RANKS-1:0] col_exempt,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
     input logic emergency,
@@ -32,7 +33,9 @@ module tq_gate_pick
     output logic [NUM_RANKS-1:0][NUM_KINDS-1:0] withheld,
     output logic [NUM_RANKS-1:0][NUM_KINDS-1:0] charged,
     output logic [NUM_CAND-1:0] credit_out,
-    output logic [NUM_CAND-1:0] other_out
+    output logic [NUM_CAND-1:0] other_out,
+    output logic [NUM_CAND-1:0] tenant_out,
+    output logic [NUM_CAND-1:0] split_out
 );
 
   // PERMITS FOR n = 1 AND n = 2
@@ -82,8 +85,15 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] expired_hit;
   logic [NUM_CAND-1:0] permit_one;
   logic [NUM_CAND-1:0] permit_two;
+  logic [NUM_CAND-1:0] permit_pair;  // second activate of its tenant
   logic [NUM_CAND-1:0] other_one;
   logic [NUM_CAND-1:0] other_two;
+  logic [NUM_CAND-1:0] other_pair;
+  logic [NUM_CAND-1:0] tenant_one;  // tenant permit for m = 1
+  logic [NUM_CAND-1:0] tenant_two;
+  logic [NUM_CAND-1:0] chan_one;
+  logic [NUM_CAND-1:0] chan_two;
+  logic [NUM_CAND-1:0] split_applies;  // an activate outside the minimum share
   logic [NUM_CAND-1:0] credit_applies;  // the energy credit can refuse the candidate
   logic [NUM_CAND-1:0] base_ok;  // valid, out of reset, not held, legal
 
@@ -98,28 +108,49 @@ module tq_gate_pick
       early[c] = is_act[c] && ({1'b0, cand[c].slot} < first_slot[cand[c].rank][cand[c].bg]);
       raa_hit[c] = is_act[c] && |(act_block[cand[c].rank] & cand[c].scope);
       expired_hit[c] = |(expired[cand[c].rank] & cand[c].scope);
-      permit_one[c]  = (is_act[c] && act_ok_one[cand[c].rank]) || (is_rd[c] && rd_ok_one) ||
-                       (is_wr[c] && wr_ok_one);
-      permit_two[c]  = (is_act[c] && act_ok_two[cand[c].rank]) || (is_rd[c] && rd_ok_two) ||
-                       (is_wr[c] && wr_ok_two);
-      other_one[c]   = (is_act[c] && act_other_one[cand[c].rank]) || (is_rd[c] && rd_other_one) ||
-                       (is_wr[c] && wr_other_one);
-      other_two[c]   = (is_act[c] && act_other_two[cand[c].rank]) || (is_rd[c] && rd_other_two) ||
-                       (is_wr[c] && wr_other_two);
+      tenant_one[c] = tenant_allow[cand[c].tenant] >= ALLOW_W'(1);
+      tenant_two[c] = tenant_allow[cand[c].tenant] >= ALLOW_W'(2);
+      chan_one[c] = chan_allow >= ALLOW_W'(1);
+      chan_two[c] = chan_allow >= ALLOW_W'(2);
+      split_applies[c] = is_act[c] && !min_share_ok[cand[c].rank];
+      permit_one[c]  = (is_act[c] && act_ok_one[cand[c].rank] &&
+                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                       (is_rd[c] && rd_ok_one) || (is_wr[c] && wr_ok_one);
+      permit_two[c]  = (is_act[c] && act_ok_two[cand[c].rank] &&
+                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                       (is_rd[c] && rd_ok_two) || (is_wr[c] && wr_ok_two);
+      permit_pair[c] = is_act[c] && act_ok_two[cand[c].rank] &&
+                       (min_share_ok[cand[c].rank] || tenant_two[c]);
+      other_one[c]   = (is_act[c] && act_other_one[cand[c].rank] &&
+                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                       (is_rd[c] && rd_other_one) || (is_wr[c] && wr_other_one);
+      other_two[c]   = (is_act[c] && act_other_two[cand[c].rank] &&
+                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                       (is_rd[c] && rd_other_two) || (is_wr[c] && wr_other_two);
+      other_pair[c]  = is_act[c] && act_other_two[cand[c].rank] &&
+                       (min_share_ok[cand[c].rank] || tenant_two[c]);
       credit_applies[c] = is_rd[c] || is_wr[c] || (is_act[c] && !min_share_ok[cand[c].rank]);
       base_ok[c] = cand[c].valid && !reset_phase && !held_hit[c] && !early[c] && !raa_hit[c];
     end
   end
 
   // PAIRS OF CANDIDATES, [later][earlier]
+  // The permits after a pass of the earlier candidate are formed here, so the chain only selects
+  // them by pass bits. A later candidate with two earlier passes fails the width anyway.
   logic [NUM_CAND-1:0][NUM_CAND-1:0] overlap;  // same rank, a shared bank
   logic [NUM_CAND-1:0][NUM_CAND-1:0] same_kind;  // both activates, both reads or both writes
   logic [NUM_CAND-1:0][NUM_CAND-1:0] rank_acts;  // two activates to one rank
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] tenant_acts;  // two activates of one tenant
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] permit_after;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] other_after;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] tenant_after;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] chan_after;
 
   always_comb begin
-    overlap   = '0;
-    same_kind = '0;
-    rank_acts = '0;
+    overlap     = '0;
+    same_kind   = '0;
+    rank_acts   = '0;
+    tenant_acts = '0;
     for (int c = 1; c < NUM_CAND; c++) begin
       for (int e = 0; e < c; e++) begin
         overlap[c][e]   = cand[e].valid && cand[c].rank == cand[e].rank &&
@@ -127,6 +158,30 @@ module tq_gate_pick
         same_kind[c][e] = (is_act[c] && is_act[e]) || (is_rd[c] && is_rd[e]) ||
                           (is_wr[c] && is_wr[e]);
         rank_acts[c][e] = is_act[c] && is_act[e] && cand[c].rank == cand[e].rank;
+        tenant_acts[c][e] = is_act[c] && is_act[e] && cand[c].tenant == cand[e].tenant;
+      end
+    end
+  end
+
+  always_comb begin
+    permit_after = '0;
+    other_after  = '0;
+    tenant_after = '0;
+    chan_after   = '0;
+    for (int c = 1; c < NUM_CAND; c++) begin
+      for (int e = 0; e < c; e++) begin
+        if (tenant_acts[c][e]) begin
+          permit_after[c][e] = permit_pair[c];
+          other_after[c][e]  = other_pair[c];
+        end else if (same_kind[c][e]) begin
+          permit_after[c][e] = permit_two[c];
+          other_after[c][e]  = other_two[c];
+        end else begin
+          permit_after[c][e] = permit_one[c];
+          other_after[c][e]  = other_one[c];
+        end
+        tenant_after[c][e] = tenant_acts[c][e] ? tenant_two[c] : tenant_one[c];
+        chan_after[c][e]   = same_kind[c][e] ? chan_two[c] : chan_one[c];
       end
     end
   end
@@ -136,8 +191,11 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] order_fail;
   logic [NUM_CAND-1:0] width_fail;
   logic [NUM_CAND-1:0] second_act;
+  logic [NUM_CAND-1:0] first_pass;  // no earlier candidate passed
   logic [NUM_CAND-1:0] permitted;
   logic [NUM_CAND-1:0] other_permitted;
+  logic [NUM_CAND-1:0] tenant_ok;
+  logic [NUM_CAND-1:0] chan_ok;
   logic [NUM_CAND-1:0] forced;
 
   always_comb begin
@@ -147,13 +205,22 @@ module tq_gate_pick
       order_fail[c] = |(overlap[c] & ~passed);
       width_fail[c] = $countones(passed) >= NUM_PASS;
       second_act[c] = |(rank_acts[c] & passed);
-      permitted[c] = (|(same_kind[c] & passed)) ? permit_two[c] : permit_one[c];
-      other_permitted[c] = (|(same_kind[c] & passed)) ? other_two[c] : other_one[c];
+      first_pass[c] = passed == '0;
+      permitted[c] = first_pass[c] ? permit_one[c] : |(permit_after[c] & passed);
       forced[c] = !exempt[c] && !permitted[c] && expired_hit[c];
       passed[c]     = base_ok[c] && !order_fail[c] && !width_fail[c] && !second_act[c] &&
                       (exempt[c] || permitted[c] || expired_hit[c]);
     end
     pass = passed;
+  end
+
+  // Sorting of the leave-outs only, off the chain
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      other_permitted[c] = first_pass[c] ? other_one[c] : |(other_after[c] & pass);
+      tenant_ok[c]       = first_pass[c] ? tenant_one[c] : |(tenant_after[c] & pass);
+      chan_ok[c]         = first_pass[c] ? chan_one[c] : |(chan_after[c] & pass);
+    end
   end
 
   // OUTCOMES
@@ -173,6 +240,8 @@ module tq_gate_pick
                     !exempt[c] && !permitted[c] && !expired_hit[c];
       credit_out[c] = throttle[c] && !credit_ok && credit_applies[c];
       other_out[c] = throttle[c] && !other_permitted[c];
+      tenant_out[c] = throttle[c] && split_applies[c] && !tenant_ok[c];
+      split_out[c] = throttle[c] && split_applies[c] && (!tenant_ok[c] || !chan_ok[c]);
     end
   end
 
@@ -207,6 +276,7 @@ module tq_gate_pick
           lane[l].exempt = exempt[c];
           lane[l].forced = forced[c];
           lane[l].index  = CAND_W'(c);
+          lane[l].tenant = cand[c].tenant;
           lane_ca0[l]    = cand[c].ca0;
           lane_ca1[l]    = cand[c].ca1;
         end

@@ -26,6 +26,7 @@ module tb_gate;
   tq_ref_if ref_if ();
   tq_therm_if therm_if ();
   tq_ecredit_if ecredit_if ();
+  tq_tenant_if tenant_if ();
   tq_issue_if issue_if ();
 
   tq_gate dut (
@@ -39,6 +40,7 @@ module tb_gate;
       .ref_if      (ref_if.gate),
       .therm_if    (therm_if.unit),
       .ecredit_if  (ecredit_if.gate),
+      .tenant_if   (tenant_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),
@@ -99,6 +101,13 @@ module tb_gate;
   int unsigned closed_urgent_hits;
   int unsigned closed_forced_hits;
 
+  // Tenant permits: leave-outs by kind, and passes over a tenant permit that would refuse
+  int unsigned tenant_out_hits;
+  int unsigned chan_split_hits;  // split_out with the tenant permit enough
+  int unsigned second_tenant_passes;  // m = 2
+  int unsigned tenant_min_share_hits;
+  int unsigned tenant_forced_hits;
+
   // DRIVE, SAMPLE AND COMPARE
   task automatic drive(input stim_t stim);
     rst_n                   = stim.rst_n;
@@ -118,6 +127,7 @@ module tb_gate;
     ref_if.act_block        = stim.act_block;
     therm_if.emergency      = stim.emergency;
     ecredit_if.permit       = stim.credit_ok;
+    tenant_if.allow         = stim.tenant_allow;
     cfg_if.cfg.starve_bound = stim.starve_bound;
   endtask
 
@@ -130,6 +140,8 @@ module tb_gate;
     seen.charged    = issue_if.charged;
     seen.credit_out = issue_if.credit_out;
     seen.other_out  = issue_if.other_out;
+    seen.tenant_out = issue_if.tenant_out;
+    seen.split_out  = issue_if.split_out;
     seen.accept     = sched_accept;
     seen.phy_valid  = phy_valid;
     seen.phy_ca0    = phy_ca0;
@@ -147,7 +159,7 @@ module tb_gate;
 
   function automatic string lane_text(issue_t lane);
     return $sformatf(
-        "{valid %b cls %0d rank %0d bg %0d ba %0d slot %0d exempt %b forced %b index %0d}",
+        "{valid %b cls %0d rank %0d bg %0d ba %0d slot %0d exempt %b forced %b index %0d tenant %0d}",
         lane.valid,
         lane.cls,
         lane.rank,
@@ -156,7 +168,8 @@ module tb_gate;
         lane.slot,
         lane.exempt,
         lane.forced,
-        lane.index
+        lane.index,
+        lane.tenant
     );
   endfunction
 
@@ -196,6 +209,11 @@ module tb_gate;
                ));
     if (seen.other_out !== expected.other_out)
       mismatch("other_out", $sformatf("%b", expected.other_out), $sformatf("%b", seen.other_out));
+    if (seen.tenant_out !== expected.tenant_out)
+      mismatch("tenant_out", $sformatf("%b", expected.tenant_out), $sformatf("%b", seen.tenant_out
+               ));
+    if (seen.split_out !== expected.split_out)
+      mismatch("split_out", $sformatf("%b", expected.split_out), $sformatf("%b", seen.split_out));
     if (seen.accept !== expected.accept)
       mismatch("sched_accept", $sformatf("%b", expected.accept), $sformatf("%b", seen.accept));
     if (seen.phy_valid !== expected.phy_valid)
@@ -222,8 +240,11 @@ module tb_gate;
           if (model.resp.credit_out[s][c] && model.resp.other_out[s][c]) both_out_hits++;
           else if (model.resp.credit_out[s][c]) credit_only_hits++;
           else if (model.resp.other_out[s][c]) other_only_hits++;
+          if (model.resp.tenant_out[s][c]) tenant_out_hits++;
+          else if (model.resp.split_out[s][c]) chan_split_hits++;
         end
       end
+      cover_tenants(stim, s);
       // Passes over a closed energy credit, by the reason they were let through
       for (int l = 0; l < NUM_PASS; l++) begin
         issue_t lane;
@@ -233,6 +254,25 @@ module tb_gate;
         if (lane.forced) closed_forced_hits++;
         else if (lane.cls == CLS_ACT && stim.min_share_ok[s][lane.rank]) closed_min_share_hits++;
         else if ((lane.cls == CLS_RD || lane.cls == CLS_WR) && lane.exempt) closed_urgent_hits++;
+      end
+    end
+  endfunction
+
+  // Activates that pass although their tenant permit is short, and second activates of a tenant
+  function automatic void cover_tenants(const ref stim_t stim, input int s);
+    int unsigned passes[NUM_TENANTS];
+    foreach (passes[t]) passes[t] = 0;
+    for (int l = 0; l < NUM_PASS; l++) begin
+      issue_t lane;
+      int     tenant;
+      lane = model.resp.lane[s][l];
+      tenant = int'(lane.tenant);
+      if (!lane.valid || lane.cls != CLS_ACT) continue;
+      passes[tenant]++;
+      if (passes[tenant] == 2) second_tenant_passes++;
+      if (int'(stim.tenant_allow[s][tenant]) < passes[tenant]) begin
+        if (lane.forced) tenant_forced_hits++;
+        else if (stim.min_share_ok[s][lane.rank]) tenant_min_share_hits++;
       end
     end
   endfunction
@@ -423,6 +463,9 @@ module tb_gate;
         cand.slot  = SLOT_W'(slot);
         busy[slot] = 1'b1;
         if (cand.two_cycle) busy[slot+1] = 1'b1;
+        // Few tenants, so two activates of one tenant meet often
+        cand.tenant = ($urandom_range(99) < 70) ? TENANT_W'($urandom_range(1)) :
+            TENANT_W'($urandom_range(NUM_TENANTS - 1));
         stim.cand[s][c] = cand;
         break;
       end
@@ -455,6 +498,10 @@ module tb_gate;
           ALLOW_W'(NUM_PASS);
       stim.emer_wr_allow[s] = ($urandom_range(99) < pct) ? ALLOW_W'($urandom_range(1)) :
           ALLOW_W'(NUM_PASS);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        stim.tenant_allow[s][t] = ($urandom_range(99) < pct) ? ALLOW_W'($urandom_range(1)) :
+            ALLOW_W'(NUM_PASS);
+      end
     end
     stim.credit_ok = $urandom_range(99) >= credit_closed_pct;
   endfunction
@@ -566,6 +613,14 @@ module tb_gate;
           seed, credit_only_hits, other_only_hits, both_out_hits);
       missing++;
     end
+    if (tenant_out_hits == 0 || chan_split_hits == 0 || second_tenant_passes == 0 ||
+        tenant_min_share_hits == 0 || tenant_forced_hits == 0) begin
+      $display(
+          "COVERAGE seed=%0d tenant_out %0d channel split %0d second of a tenant %0d over a tenant permit: min share %0d forced %0d",
+          seed, tenant_out_hits, chan_split_hits, second_tenant_passes, tenant_min_share_hits,
+          tenant_forced_hits);
+      missing++;
+    end
     if (closed_min_share_hits == 0 || closed_urgent_hits == 0 || closed_forced_hits == 0 ||
         closed_pass_hits[CLS_REF_AB] == 0 || closed_pass_hits[CLS_PRE_PB] == 0) begin
       $display(
@@ -607,6 +662,11 @@ module tb_gate;
     closed_min_share_hits = 0;
     closed_urgent_hits = 0;
     closed_forced_hits = 0;
+    tenant_out_hits = 0;
+    chan_split_hits = 0;
+    second_tenant_passes = 0;
+    tenant_min_share_hits = 0;
+    tenant_forced_hits = 0;
     foreach (closed_pass_hits[cls]) closed_pass_hits[cls] = 0;
     foreach (hits_by_class[o, cls]) hits_by_class[o][cls] = 0;
     foreach (hits_by_index[o, c]) hits_by_index[o][c] = 0;
@@ -639,12 +699,16 @@ module tb_gate;
     test_col_exempt();
     test_exempt_classes();
     test_credit_permit();
+    test_tenant_permits();
+    test_tenant_sorting();
+    test_tenant_holds();
     if (illegal_offers) begin
       test_order();
       test_slot7_spill();
     end
     if ($value$plusargs("cases=%s", case_index)) replay_cases(case_index);
     test_starvation();
+    test_tenant_override();
     test_bound_change();
     test_reset();
     test_scheduler();
@@ -683,6 +747,17 @@ module tb_gate;
           closed_min_share_hits,
           closed_urgent_hits,
           closed_forced_hits
+      )
+    };
+    summary = {
+      summary,
+      $sformatf(
+          " tenant_leave_outs=%0d/%0d tenant_passes=%0d/%0d/%0d",
+          tenant_out_hits,
+          chan_split_hits,
+          second_tenant_passes,
+          tenant_min_share_hits,
+          tenant_forced_hits
       )
     };
     summary = {

@@ -813,3 +813,292 @@ task automatic test_credit_permit();
     idle(HOLD_OFFERS);
   end
 endtask
+
+// TENANT PERMITS
+function automatic cand_t tenant_act(int tenant, int rank, int bg, int ba, int slot);
+  cand_t cand;
+  cand = make_cand(CLS_ACT, rank, bg, ba, slot);
+  cand.tenant = TENANT_W'(tenant);
+  return cand;
+endfunction
+
+function automatic outcome_e outcome_of(byte code);
+  case (code)
+    "P": return OUT_PASS;
+    "F": return OUT_PASS_FORCED;
+    "T": return OUT_THROTTLE;
+    "W": return OUT_WIDTH;
+    "R": return OUT_TIMING;
+    "H": return OUT_HELD;
+    default: return OUT_NONE;
+  endcase
+endfunction
+
+// Outcomes of candidates 0 to 3 written as a string, one letter each ("-" no candidate)
+function automatic void expect_codes(string tag, int s, string codes);
+  for (int c = 0; c < NUM_CAND; c++) expect_outcome(tag, s, c, outcome_of(codes[c]));
+endfunction
+
+function automatic void expect_sorted(string tag, int s, logic [NUM_CAND-1:0] tenant_out,
+                                      logic [NUM_CAND-1:0] split_out,
+                                      logic [NUM_CAND-1:0] other_out,
+                                      logic [NUM_CAND-1:0] credit_out);
+  expect_true(tag,
+              seen.tenant_out[s] == tenant_out && seen.split_out[s] == split_out &&
+              seen.other_out[s] == other_out && seen.credit_out[s] == credit_out,
+              $sformatf(
+              "subchannel %0d tenant_out %b split_out %b other_out %b credit_out %b, expected %b %b %b %b",
+              s,
+              seen.tenant_out[s],
+              seen.split_out[s],
+              seen.other_out[s],
+              seen.credit_out[s],
+              tenant_out,
+              split_out,
+              other_out,
+              credit_out
+              ));
+endfunction
+
+// One, two and three activates of a tenant under tenant permits of 0, 1 and 2. Subchannel 1 has
+// the permit 2 - a, so each subchannel reads its own.
+task automatic test_tenant_permits();
+  // [permit][activates - 1]
+  string codes[3][3] = '{
+      '{"T---", "TT--", "TTT-"},
+      '{"P---", "PT--", "PTT-"},
+      '{"P---", "PP--", "PPW-"}
+  };
+  for (int allow = 0; allow <= 2; allow++) begin
+    for (int acts = 1; acts <= 3; acts++) begin
+      stim_t stim;
+      string tag;
+      tag = $sformatf("tenant permit %0d with %0d activates", allow, acts);
+      stim = empty_stim();
+      stim.tenant_allow[0][3] = ALLOW_W'(allow);
+      stim.tenant_allow[1][3] = ALLOW_W'(2 - allow);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int c = 0; c < acts; c++) stim.cand[s][c] = tenant_act(3, c, 2 * c, c, 2 * c);
+      end
+      run_cycle(stim);
+      expect_codes(tag, 0, codes[allow][acts-1]);
+      expect_codes(tag, 1, codes[2-allow][acts-1]);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        logic [NUM_CAND-1:0] refused;
+        for (int c = 0; c < NUM_CAND; c++) refused[c] = seen.outcome[s][c] == OUT_THROTTLE;
+        expect_sorted(tag, s, refused, refused, refused, '0);
+      end
+      idle(HOLD_OFFERS);
+    end
+  end
+
+  // Two tenants in one offer count apart, and a read between them counts for neither
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.tenant_allow[0][1] = 2'd1;
+    stim.tenant_allow[0][2] = 2'd1;
+    stim.cand[0][0] = tenant_act(1, 0, 0, 0, 0);
+    stim.cand[0][1] = tenant_act(1, 1, 1, 0, 2);
+    stim.cand[0][2] = tenant_act(2, 2, 2, 0, 4);
+    stim.tenant_allow[1][1] = 2'd1;
+    stim.cand[1][0] = make_cand(CLS_RD, 3, 3, 0, 0);
+    stim.cand[1][0].tenant = 3'd1;
+    stim.cand[1][1] = tenant_act(1, 0, 0, 0, 2);
+    run_cycle(stim);
+    expect_codes("two tenants", 0, "PTP-");
+    expect_sorted("two tenants", 0, 4'b0010, 4'b0010, 4'b0010, '0);
+    expect_codes("read first", 1, "PP--");
+    expect_lane("two tenants", 0, 0, 0);
+    expect_lane("two tenants", 0, 1, 2);
+    expect_true("lane tenants", seen.lane[0][0].tenant == 3'd1 && seen.lane[0][1].tenant == 3'd2
+                && seen.lane[1][1].tenant == 3'd1, "tenant fields of the lanes");
+    idle(HOLD_OFFERS);
+  end
+
+  // An activate left out by another throttle does not count in m
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.tenant_allow[0][4] = 2'd1;
+    stim.rank_ok[0][0] = 1'b0;
+    stim.cand[0][0] = tenant_act(4, 0, 5, 1, 0);
+    stim.cand[0][1] = tenant_act(4, 1, 5, 1, 2);
+    stim.cand[0][2] = tenant_act(4, 2, 5, 1, 4);
+    run_cycle(stim);
+    expect_codes("m counts passes", 0, "TPT-");
+    expect_sorted("m counts passes", 0, 4'b0100, 4'b0100, 4'b0101, '0);
+    idle(HOLD_OFFERS);
+  end
+
+  // Same rank: the second activate is TIMING after a pass, and judged by its permit after a
+  // tenant leave-out
+  begin
+    stim_t stim;
+    for (int allow = 0; allow <= 1; allow++) begin
+      stim = empty_stim();
+      stim.tenant_allow[1][5] = ALLOW_W'(allow);
+      stim.cand[1][0] = tenant_act(5, 2, 0, 3, 0);
+      stim.cand[1][1] = tenant_act(5, 2, 4, 3, 3);
+      run_cycle(stim);
+      expect_codes($sformatf("same rank permit %0d", allow), 1, allow ? "PR--" : "TT--");
+      expect_sorted($sformatf("same rank permit %0d", allow), 1, allow ? 4'b0000 : 4'b0011,
+                    allow ? 4'b0000 : 4'b0011, allow ? 4'b0000 : 4'b0011, '0);
+      idle(HOLD_OFFERS);
+    end
+  end
+
+  // Width comes before the tenant permit
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.tenant_allow[0] = '0;
+    stim.cand[0][0] = make_cand(CLS_RD, 0, 0, 0, 0);
+    stim.cand[0][1] = make_cand(CLS_PRE_PB, 1, 0, 0, 2);
+    stim.cand[0][2] = tenant_act(6, 2, 1, 1, 4);
+    run_cycle(stim);
+    expect_codes("width before tenant", 0, "PPW-");
+    expect_sorted("width before tenant", 0, '0, '0, '0, '0);
+    idle(HOLD_OFFERS);
+  end
+
+  // The minimum share passes a tenant withhold, and its pass counts in m
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.tenant_allow[0][6] = 2'd1;
+    stim.tenant_allow[1][6] = 2'd0;
+    stim.min_share_ok[0][1] = 1'b1;
+    stim.min_share_ok[1][0] = 1'b1;
+    stim.min_share_ok[1][1] = 1'b1;
+    stim.cand[0][0] = tenant_act(6, 1, 3, 2, 0);
+    stim.cand[0][1] = tenant_act(6, 0, 3, 3, 2);
+    stim.cand[1][0] = tenant_act(6, 0, 6, 2, 0);
+    stim.cand[1][1] = tenant_act(6, 1, 6, 3, 2);
+    run_cycle(stim);
+    expect_codes("minimum share then tenant", 0, "PT--");
+    expect_sorted("minimum share then tenant", 0, 4'b0010, 4'b0010, 4'b0010, '0);
+    expect_codes("minimum share over a zero permit", 1, "PP--");
+    expect_lane("minimum share over a zero permit", 1, 0, 0);
+    expect_lane("minimum share over a zero permit", 1, 1, 1);
+    idle(HOLD_OFFERS);
+  end
+endtask
+
+// Sorting of activate leave-outs: tenant_out, split_out, other_out and credit_out
+typedef struct {
+  string    name;
+  bit       rank_ok;
+  bit       min_share_ok;
+  int       chan_allow;
+  int       tenant_allow;
+  bit       credit_ok;
+  bit       emergency;
+  bit       emer_rank_ok;
+  outcome_e outcome;
+  bit       tenant_out;
+  bit       split_out;
+  bit       other_out;
+  bit       credit_out;
+} sort_row_t;
+
+task automatic test_tenant_sorting();
+  sort_row_t rows[9] = '{
+      '{"tenant alone", 1, 0, 2, 0, 1, 0, 1, OUT_THROTTLE, 1, 1, 1, 0},
+      '{"channel alone", 1, 0, 0, 2, 1, 0, 1, OUT_THROTTLE, 0, 1, 1, 0},
+      '{"rank alone", 0, 0, 2, 2, 1, 0, 1, OUT_THROTTLE, 0, 0, 1, 0},
+      '{"credit alone", 1, 0, 2, 2, 0, 0, 1, OUT_THROTTLE, 0, 0, 0, 1},
+      '{"credit and tenant", 1, 0, 2, 0, 0, 0, 1, OUT_THROTTLE, 1, 1, 1, 1},
+      '{"channel and tenant", 1, 0, 0, 0, 1, 0, 1, OUT_THROTTLE, 1, 1, 1, 0},
+      '{"emergency and tenant", 1, 0, 2, 0, 1, 1, 0, OUT_THROTTLE, 1, 1, 1, 0},
+      '{"minimum share, emergency", 1, 1, 0, 0, 0, 1, 0, OUT_THROTTLE, 0, 0, 1, 0},
+      '{"minimum share", 0, 1, 0, 0, 0, 0, 1, OUT_PASS, 0, 0, 0, 0}
+  };
+  foreach (rows[i]) begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.rank_ok[0][2]      = rows[i].rank_ok;
+    stim.min_share_ok[0][2] = rows[i].min_share_ok;
+    stim.chan_allow[0]      = ALLOW_W'(rows[i].chan_allow);
+    stim.tenant_allow[0][7] = ALLOW_W'(rows[i].tenant_allow);
+    stim.credit_ok          = rows[i].credit_ok;
+    stim.emergency          = rows[i].emergency;
+    stim.emer_rank_ok[0][2] = rows[i].emer_rank_ok;
+    stim.cand[0][1]         = tenant_act(7, 2, 4, 0, 3);
+    run_cycle(stim);
+    expect_outcome(rows[i].name, 0, 1, rows[i].outcome);
+    expect_sorted(rows[i].name, 0, {2'b00, rows[i].tenant_out, 1'b0},
+                  {2'b00, rows[i].split_out, 1'b0}, {2'b00, rows[i].other_out, 1'b0},
+                  {2'b00, rows[i].credit_out, 1'b0});
+    idle(HOLD_OFFERS);
+  end
+
+  // The second activate meets a channel share of one (n = 2) with its tenant permit at 2
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.chan_allow[1] = 2'd1;
+    stim.cand[1][0] = tenant_act(0, 0, 0, 0, 0);
+    stim.cand[1][1] = tenant_act(0, 1, 0, 0, 2);
+    run_cycle(stim);
+    expect_codes("channel share of one", 1, "PT--");
+    expect_sorted("channel share of one", 1, 4'b0000, 4'b0010, 4'b0010, '0);
+    idle(HOLD_OFFERS);
+  end
+endtask
+
+// A tenant withhold holds its scope for three offers and stalls its rank like any throttle
+task automatic test_tenant_holds();
+  stim_t stim;
+  stim_t retry;
+  retry = empty_stim();
+  retry.cand[1][2] = tenant_act(2, 3, 7, 1, 5);
+  stim = retry;
+  stim.tenant_allow[1][2] = '0;
+  stim.cand[1][0] = make_cand(CLS_RD, 3, 6, 1, 0);
+  stim.cand[1][0].tenant = 3'd2;
+  run_cycle(stim);
+  expect_codes("tenant hold arm", 1, "P-T-");
+  expect_true("tenant hold stall", seen.stalled[1] == 4'b1000 && seen.withheld[1][3] == 3'b001 &&
+              seen.charged[1][3] == 3'b010, "stalled, withheld and charged of rank 3");
+  stim = empty_stim();
+  stim.cand[1][0] = make_cand(CLS_PRE_PB, 3, 7, 1, 0);
+  run_cycle(stim);
+  expect_codes("tenant hold", 1, "H---");
+  idle(HOLD_OFFERS - 1);
+  stim = empty_stim();
+  stim.cand[1][0] = make_cand(CLS_RD, 3, 7, 1, 1);
+  run_cycle(stim);
+  expect_codes("tenant hold renewed", 1, "H---");
+  idle(HOLD_OFFERS);
+  run_cycle(retry);
+  expect_codes("tenant hold expired", 1, "--P-");
+  idle(HOLD_OFFERS);
+endtask
+
+// The starvation guard forces an activate that its tenant permit withholds, and the forced pass
+// counts in m for a later activate of the tenant
+task automatic test_tenant_override();
+  stim_t stim;
+  base.starve_bound = 16'd4;
+  reset_block(1);
+  // With E = 1 the age is 4 three cycles after the first withhold
+  stim = empty_stim();
+  stim.tenant_allow[1][7] = '0;
+  stim.cand[1][0] = tenant_act(7, 3, 4, 0, 2);
+  run_cycle(stim);
+  expect_codes("tenant age start", 1, "T---");
+  expect_sorted("tenant age start", 1, 4'b0001, 4'b0001, 4'b0001, '0);
+  idle(HOLD_OFFERS);
+  stim.tenant_allow[1][7] = 2'd1;
+  stim.rank_ok[1][3] = 1'b0;
+  stim.cand[1][1] = tenant_act(7, 2, 5, 0, 4);
+  run_cycle(stim);
+  expect_codes("tenant forced", 1, "FT--");
+  expect_lane("tenant forced", 1, 0, 0, 0, 1);
+  expect_sorted("tenant forced", 1, 4'b0010, 4'b0010, 4'b0010, '0);
+  expect_true("tenant forced lane", seen.lane[1][0].tenant == 3'd7, "tenant of the forced lane");
+  idle(HOLD_OFFERS);
+  base.starve_bound = BOUND_QUIET;
+  reset_block(1);
+endtask

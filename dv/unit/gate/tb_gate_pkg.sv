@@ -24,6 +24,7 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                                 emer_rd_allow;
     logic [NUM_SUBCH-1:0][ALLOW_W-1:0]                                 emer_wr_allow;
     logic                                                              credit_ok;
+    logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]                tenant_allow;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                               col_exempt;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                act_block;
     logic                                                              emergency;
@@ -40,6 +41,8 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_KINDS-1:0] charged;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 credit_out;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 other_out;
+    logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 tenant_out;
+    logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 split_out;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 accept;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0]                 phy_valid;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0]       phy_ca0;
@@ -105,6 +108,9 @@ package tb_gate_pkg;
     stim.min_share_ok = '0;
     stim.emer_rank_ok = '1;
     stim.credit_ok    = 1'b1;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int t = 0; t < NUM_TENANTS; t++) stim.tenant_allow[s][t] = ALLOW_W'(NUM_PASS);
+    end
     stim.col_exempt   = '0;
     stim.act_block    = '0;
     stim.emergency    = 1'b0;
@@ -170,15 +176,15 @@ package tb_gate_pkg;
     endfunction
 
     // The energy credit permit is passed in, so the same rule with the credit open tells whether
-    // another throttle refused the candidate on its own
+    // another throttle refused the candidate on its own. An activate of tenant u is the m-th of u.
     function bit permitted(const ref stim_t in, input int s, input int kind, input int rank,
-                           input int n, input bit credit_ok);
+                           input int n, input int tenant, input int m, input bit credit_ok);
       bit ok;
       case (kind)
         0: begin
           ok = in.min_share_ok[s][rank] ||
                (in.rank_ok[s][rank] && int'(in.subch_allow[s]) >= n &&
-                int'(in.chan_allow[s]) >= n && credit_ok);
+                int'(in.chan_allow[s]) >= n && int'(in.tenant_allow[s][tenant]) >= m && credit_ok);
           if (in.emergency) ok = ok && in.emer_rank_ok[s][rank];
         end
         1: begin
@@ -206,13 +212,17 @@ package tb_gate_pkg;
       resp.charged  = '0;
       resp.credit_out = '0;
       resp.other_out  = '0;
+      resp.tenant_out = '0;
+      resp.split_out  = '0;
 
       for (int s = 0; s < NUM_SUBCH; s++) begin
         int passes;
         int kind_passes[NUM_KINDS];
         bit rank_activated[NUM_RANKS];
+        int tenant_passes[NUM_TENANTS];
         passes = 0;
         foreach (kind_passes[k]) kind_passes[k] = 0;
+        foreach (tenant_passes[t]) tenant_passes[t] = 0;
         foreach (rank_activated[r]) rank_activated[r] = 0;
 
         for (int c = 0; c < NUM_CAND; c++) begin
@@ -224,6 +234,9 @@ package tb_gate_pkg;
           int       bank;
           bit       exempt;
           bit       order_fail;
+          int       tenant;
+          int       n;
+          int       m;
 
           cand = in.cand[s][c];
           rank = int'(cand.rank);
@@ -231,6 +244,9 @@ package tb_gate_pkg;
           bank = int'(cand.bg) * BANKS_PER_BG + int'(cand.ba);
           scope = scope_of(cand.cls, int'(cand.bg), int'(cand.ba));
           exempt = (kind == 3) || (kind != 0 && in.col_exempt[s][rank]);
+          tenant = int'(cand.tenant);
+          n = (kind < 3) ? kind_passes[kind] + 1 : 1;
+          m = tenant_passes[tenant] + 1;
           passed[s][c] = 0;
 
           order_fail = 0;
@@ -251,7 +267,7 @@ package tb_gate_pkg;
                    (int'(cand.slot) < int'(in.first_slot[s][rank][cand.bg]) || rank_activated[rank]))
             outcome = OUT_TIMING;
           else if (kind == 0 && in.act_block[s][rank][bank]) outcome = OUT_RAA;
-          else if (!exempt && !permitted(in, s, kind, rank, kind_passes[kind] + 1, in.credit_ok))
+          else if (!exempt && !permitted(in, s, kind, rank, n, tenant, m, in.credit_ok))
             outcome = (age[s][rank][bank] == AGE_EXPIRED) ? OUT_PASS_FORCED : OUT_THROTTLE;
           else outcome = OUT_PASS;
 
@@ -261,7 +277,12 @@ package tb_gate_pkg;
             resp.stalled[s][rank] = 1'b1;
             resp.withheld[s][rank][kind] = 1'b1;
             resp.credit_out[s][c] = !in.credit_ok && (kind != 0 || !in.min_share_ok[s][rank]);
-            resp.other_out[s][c] = !permitted(in, s, kind, rank, kind_passes[kind] + 1, 1'b1);
+            resp.other_out[s][c] = !permitted(in, s, kind, rank, n, tenant, m, 1'b1);
+            if (kind == 0 && !in.min_share_ok[s][rank]) begin
+              resp.tenant_out[s][c] = int'(in.tenant_allow[s][tenant]) < m;
+              resp.split_out[s][c]  = int'(in.tenant_allow[s][tenant]) < m ||
+                                      int'(in.chan_allow[s]) < n;
+            end
           end
 
           if (outcome == OUT_PASS || outcome == OUT_PASS_FORCED) begin
@@ -276,13 +297,17 @@ package tb_gate_pkg;
             lane.exempt          = exempt;
             lane.forced          = outcome == OUT_PASS_FORCED;
             lane.index           = CAND_W'(c);
+            lane.tenant          = cand.tenant;
             resp.lane[s][passes] = lane;
             passes++;
             if (kind < 3) begin
               kind_passes[kind]++;
               resp.charged[s][rank][kind] = 1'b1;
             end
-            if (kind == 0) rank_activated[rank] = 1;
+            if (kind == 0) begin
+              rank_activated[rank] = 1;
+              tenant_passes[tenant]++;
+            end
           end
         end
       end
@@ -415,6 +440,7 @@ package tb_gate_pkg;
       bank = banks[$urandom_range(3)];
       entry.seq = next_seq++;
       entry.cand = make_cand(cls, $urandom_range(1), bank / BANKS_PER_BG, bank % BANKS_PER_BG, 0);
+      entry.cand.tenant = TENANT_W'($urandom_range(2));
       entry.in_flight = 0;
       entry.returned = 0;
       entry.offer = -1;
