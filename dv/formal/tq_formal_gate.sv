@@ -18,6 +18,7 @@ module tq_formal_gate
     input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0]                two_cycle,
     input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     CA_W-1:0] ca0,
     input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][     CA_W-1:0] ca1,
+    input logic       [NUM_SUBCH-1:0][NUM_CAND-1:0][ TENANT_W-1:0] tenant,  // any map and class
 
     // Permits
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][   NUM_BG-1:0][FIRST_SLOT_W-1:0] first_slot,
@@ -34,6 +35,7 @@ module tq_formal_gate
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                   act_block,
     input logic                                                                 emergency,
     input logic                                                                 credit_permit,
+    input logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]                   tenant_allow,
 
     // Free timebase and commits
     input logic                   bucket_end,
@@ -79,6 +81,7 @@ module tq_formal_gate
   tq_ref_if ref_if ();
   tq_therm_if therm_if ();
   tq_ecredit_if ecredit_if ();
+  tq_tenant_if tenant_if ();
   tq_issue_if issue_if ();
 
   cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0] cand;
@@ -97,6 +100,7 @@ module tq_formal_gate
         cand[s][c].two_cycle = two_cycle[s][c];
         cand[s][c].ca0       = ca0[s][c];
         cand[s][c].ca1       = ca1[s][c];
+        cand[s][c].tenant    = tenant[s][c];
       end
     end
   end
@@ -158,6 +162,11 @@ module tq_formal_gate
     ecredit_if.level        = '0;
     ecredit_if.credit_held  = '0;
     ecredit_if.other_held   = '0;
+
+    tenant_if.allow          = tenant_allow;
+    tenant_if.sum            = '0;
+    tenant_if.reached        = '0;
+    tenant_if.split_priority = 1'b0;
   end
 
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;
@@ -178,6 +187,7 @@ module tq_formal_gate
       .ref_if      (ref_if),
       .therm_if    (therm_if),
       .ecredit_if  (ecredit_if),
+      .tenant_if   (tenant_if),
       .issue_if    (issue_if),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),
@@ -337,6 +347,18 @@ module tq_formal_gate
             if (passed[s][c] && valid[s][e] && rank[s][e] == rank[s][c] &&
                 (scope[s][e] & scope[s][c]) != '0)
               assert (passed[s][e]);
+          end
+
+          // an activate passes as the m-th of its tenant only within the tenant permit, unless
+          // under the minimum share or forced
+          if (issue_if.outcome[s][c] == OUT_PASS && cls[s][c] == CLS_ACT &&
+              !min_share_ok[s][rank[s][c]]) begin
+            int unsigned m;
+            m = 1;
+            for (int e = 0; e < c; e++) begin
+              if (passed[s][e] && cls[s][e] == CLS_ACT && tenant[s][e] == tenant[s][c]) m++;
+            end
+            assert (32'(tenant_allow[s][tenant[s][c]]) >= m);
           end
         end
 

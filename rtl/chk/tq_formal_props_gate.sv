@@ -1,17 +1,19 @@
-// Order, width and refresh passes of the gate, as in the formal proofs.
+// Order, width, tenant permits and refresh passes of the gate, as in the formal proofs.
 module tq_formal_props_gate
   import tq_pkg::*;
 (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input cand_t    [NUM_SUBCH-1:0][ NUM_CAND-1:0]             cand,
-    input outcome_e [NUM_SUBCH-1:0][ NUM_CAND-1:0]             outcome,
-    input logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]             sched_accept,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0]             phy_valid,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][  CA_W-1:0] phy_ca0,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][  CA_W-1:0] phy_ca1,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][RANK_W-1:0] phy_cs,
-    input logic     [NUM_SUBCH-1:0][ NUM_PASS-1:0][SLOT_W-1:0] phy_slot
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input cand_t    [NUM_SUBCH-1:0][   NUM_CAND-1:0]              cand,
+    input outcome_e [NUM_SUBCH-1:0][   NUM_CAND-1:0]              outcome,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              min_share_ok,
+    input logic     [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              sched_accept,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0]              phy_valid,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca0,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca1,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ RANK_W-1:0] phy_cs,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ SLOT_W-1:0] phy_slot
 );
 
   localparam int unsigned HOLD_OFFERS = 3;
@@ -79,18 +81,22 @@ module tq_formal_props_gate
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   earlier_left_out;  // overlapping scope
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][PASS_COUNT_W-1:0] earlier_passes;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   scope_held;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][PASS_COUNT_W-1:0] tenant_rank;  // m of an activate
 
   always_comb begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
         earlier_left_out[s][c] = 1'b0;
         earlier_passes[s][c]   = '0;
+        tenant_rank[s][c]      = PASS_COUNT_W'(1);
         scope_held[s][c]       = |(held[s][cand[s][c].rank] & cand[s][c].scope);
         for (int e = 0; e < c; e++) begin
           if (cand[s][e].valid && !passed[s][e] && cand[s][e].rank == cand[s][c].rank &&
               |(cand[s][e].scope & cand[s][c].scope))
             earlier_left_out[s][c] = 1'b1;
           if (passed[s][e]) earlier_passes[s][c]++;
+          if (passed[s][e] && cand[s][e].cls == CLS_ACT && cand[s][e].tenant == cand[s][c].tenant)
+            tenant_rank[s][c]++;
         end
       end
     end
@@ -196,6 +202,16 @@ module tq_formal_props_gate
       else begin
         failures++;
         $error("subchannel %0d candidate %0d: pass over an earlier leave-out of the offer", s, c);
+      end
+
+      a_tenant_permit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (outcome[s][c] == OUT_PASS && cand[s][c].cls == CLS_ACT &&
+         !min_share_ok[s][cand[s][c].rank]) |->
+          PASS_COUNT_W'(tenant_allow[s][cand[s][c].tenant]) >= tenant_rank[s][c])
+      else begin
+        failures++;
+        $error("subchannel %0d candidate %0d: activate past its tenant permit", s, c);
       end
 
       // Refresh, refresh management and precharge are never throttled

@@ -4,6 +4,8 @@ bind tq_gate tq_formal_props_gate u_formal_props (
     .rst_n       (rst_n),
     .cand        (cand),
     .outcome     (outcome),
+    .min_share_ok(budget_if.min_share_ok),
+    .tenant_allow(tenant_if.allow),
     .sched_accept(sched_accept),
     .phy_valid   (phy_valid),
     .phy_ca0     (phy_ca0),
