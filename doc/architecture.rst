@@ -16,6 +16,13 @@ An offer takes three cycles from the scheduler's ports to the PHY lanes.
   a class and a 32-bit bank scope, and registers them together with the raw words, the rank, the
   slot and the DRAM-clock stamp. The stamp is a 29-bit offer counter next to the 3-bit slot, so no
   adder sits on it.
+- The request class is registered with the offer as well. In C1 it selects the tenant from
+  TENANT_MAP of the active configuration, a 16-way multiplexer of 3-bit fields, and the tenant is
+  registered with the candidate. In the same stage the tap counts the activates of each subchannel,
+  in total and per tenant, and clips each count to two. These demands leave the tap without a
+  register, because tq_act_budget and tq_tenant register their permits from them. Their path is
+  the decode of CA0 and CA1, the map and a four-input count, all from C1 flops and the active
+  registers.
 - tq_gate decides in C2 from the decoded candidates and from permits that every constraint unit
   registered in the previous cycle. Its outputs are registered and reach the ports in C3.
 - The decision also drives the issue bus, which every state unit reads in the same cycle to compute
@@ -27,15 +34,45 @@ Gate
 For each subchannel ``tq_gate_pick`` computes, in parallel for all four candidates, every check that
 does not depend on the other candidates: held scope, activate timing against the tracker's first
 legal slot, the RAA block, the exempt class, the expired starvation age and the throttle permits for
-``n = 1`` and ``n = 2``. The six pairwise relations (scope overlap, same kind, two activates to one
-rank) are formed in parallel too. Only the four pass bits then ripple through the priority chain,
-which picks the first two eligible candidates. Lane 0 carries the first pass in offer order.
+``n = 1`` and ``n = 2``. An activate also gets the tenant permit for ``m = 2`` on top of
+``n = 2``, since an earlier activate of its tenant is also an earlier activate. The relations of
+the six pairs of candidates (scope overlap, same kind, two activates to one rank, two activates of
+one tenant, the last a 3-bit compare) are formed in parallel too. From them each pair of candidates gets the
+permit that the later one needs after a pass of the earlier one. A later candidate with two
+earlier passes fails on width, so one earlier pass is all a permit has to account for. Only the
+four pass bits then ripple through the priority chain, which picks the first two eligible
+candidates and selects each permit with the pass bits before it. Lane 0 carries the first pass in
+offer order.
 
-``tq_gate_hold`` keeps a 2-bit countdown per rank and bank. Every left-out candidate loads 3 into the
-banks of its scope, and a bank is held while its count is not zero. ``tq_gate_starve`` keeps a 3-bit
-age per rank and bank that starts at the first throttle leave-out, counts epochs of STARVE_BOUND / 4
-cycles and expires at 4. A 3-bit counter started at reset marks offers 1 to 3, which are left out
-whole.
+The tenant permit did not lengthen the chain. We compared the pick before and after the change
+with Yosys, each output on its own, mapped to generic two-input gates by ABC, and counted the
+longest path with ``ltp``. ``split_out`` is on the loop too, because it sets the split flags in
+tq_act_budget that give the priority of the next permits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of ``tq_gate_pick``
+     - Gate levels before
+     - Gate levels after
+   * - ``pass``
+     - 32
+     - 26
+   * - ``lane``
+     - 37
+     - 34
+   * - ``outcome``
+     - 37
+     - 37
+   * - ``other_out``
+     - 29
+     - 26
+   * - ``split_out``
+     - none
+     - 28
+
+These counts move by a few levels with the way ABC restructures the logic, so we read them only as
+showing that nothing got deeper. ``make synth`` gives the timed figures.
 
 Activate tracker
 ~~~~~~~~~~~~~~~~
