@@ -3424,7 +3424,9 @@ Clamp flags
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
-counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2.
+counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2. The parts of one
+row's rule count once: a TENANT_ACT_LIMIT cut to ``4C`` and then to CHAN_ACT_LIMIT adds 1, as does
+a RANK_ACT_LIMIT cut to C and then to its subchannel limit.
 
 Interrupts
 ~~~~~~~~~~
