@@ -3501,7 +3501,8 @@ Counters
      - every cycle in which rank ``r`` of subchannel ``s`` had a candidate of kind ``k`` with outcome
        ``THROTTLE``, with ``i = 8k + 4s + r`` (kind 0 activate, 1 read, 2 write)
    * - TENANT_WITHHELD\ *u*
-     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set, so up to four in one cycle
+     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set. Every candidate of both
+       subchannels can be such an activate, one to each rank, so up to eight in one cycle
    * - PT_REJECT\ *j*, TT_REJECT\ *j*
      - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
        time-out, as the telemetry unit reports them
