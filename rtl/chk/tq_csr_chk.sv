@@ -127,6 +127,29 @@ module tq_csr_chk
                    int'(cfg.pool_lease) >= int'(cfg.pool_round))
   else $error("pool fields of the active set break their rules");
 
+  // Every tenant limit within 1 to 4C, and within the channel limit under the static budget
+  function automatic logic tenant_limits_fit(
+      input logic [NUM_MODES-1:0] mode, input logic [BUCKET_LEN_W-1:0] bucket_len,
+      input logic [DIST_W-1:0] tfaw, input logic [ACT_LIMIT_W-1:0] chan,
+      input logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] limit);
+    int window;
+    int ceiling;
+    window  = 16 * int'(bucket_len);
+    ceiling = 4 * ((8 * window + int'(tfaw) - 1) / ((tfaw == '0) ? 1 : int'(tfaw)));
+    if (ceiling > window) ceiling = window;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (limit[t] == '0 || int'(limit[t]) > 4 * ceiling) return 1'b0;
+      if (mode[MODE_BUDGET] && limit[t] > chan) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_tenant_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) tenant_limits_fit(
+      cfg.mode, cfg.bucket_len, cfg.tfaw, cfg.chan_act_limit, cfg.tenant_act_limit
+  ))
+  else $error("a TENANT_ACT_LIMIT of the active set breaks its rule");
+
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pending |-> (pending_age_q < AGE_W'(SANITIZE_MAX + int'(cfg.bucket_len))))

@@ -46,6 +46,12 @@ module tq_csr
   localparam logic [INDEX_W-1:0] I_INT_STATUS = INDEX_W'(REG_INT_STATUS >> 2);
   localparam logic [INDEX_W-1:0] I_INT_ENABLE = INDEX_W'(REG_INT_ENABLE >> 2);
   localparam logic [INDEX_W-1:0] I_EST_RECIP = INDEX_W'(REG_EST_RECIP >> 2);
+  localparam logic [INDEX_W-1:0] I_TENANT_INT_ENABLE = INDEX_W'(REG_TENANT_INT_ENABLE >> 2);
+
+  // A TENANT_MAP field keeps log2 of the tenant count in bits, so the count must be a power of 2
+  if ((NUM_TENANTS & (NUM_TENANTS - 1)) != 0 || NUM_TENANTS > MAX_TENANTS) begin : g_tenants_bad
+    $error("TQ_TENANTS must be a power of 2 no larger than %0d", MAX_TENANTS);
+  end
 
   // REGISTERS
   cfg_t                       shadow_q;
@@ -57,6 +63,7 @@ module tq_csr
   logic [          CNT_W-1:0] clamp_count_q;
   logic [        NUM_INT-1:0] int_status_q;
   logic [        NUM_INT-1:0] int_enable_q;
+  logic [    NUM_TENANTS-1:0] tenant_int_enable_q;
   logic                       irq_q;
 
   // ADDRESS DECODE
@@ -78,7 +85,7 @@ module tq_csr
   assign span = paddr[SPAN_W+1:2] - SET_BASE;
   assign set_index = span[SET_INDEX_W-1:0];
   assign aligned = (paddr[1:0] == 2'b00);
-  assign control_hit = (page == PAGE_CONTROL) && (index <= I_EST_RECIP);
+  assign control_hit = (page == PAGE_CONTROL) && (index <= I_TENANT_INT_ENABLE);
   assign shadow_hit = (paddr >= SHADOW_BASE) && (paddr <= SHADOW_LAST);
   assign active_hit = (paddr >= ACTIVE_BASE) && (paddr <= ACTIVE_LAST);
   assign stats_hit = (paddr >= STATS_BASE) && (paddr <= STATS_LAST);
@@ -115,16 +122,17 @@ module tq_csr
     read_data = '0;
     if (control_hit) begin
       case (index)
-        I_ID:         read_data = ID_VALUE;
-        I_CTRL:       read_data = APB_DATA_W'(pending_q);
-        I_STATUS:     read_data = status_word;
-        I_FLAGS0:     read_data = flags_q[WORD_W-1:0];
-        I_FLAGS1:     read_data = APB_DATA_W'(flags_q[NUM_CLAMP_FLAGS-1:WORD_W]);
-        I_COUNT:      read_data = clamp_count_q;
-        I_INT_STATUS: read_data = APB_DATA_W'(int_status_q);
-        I_INT_ENABLE: read_data = APB_DATA_W'(int_enable_q);
-        I_EST_RECIP:  read_data = active_q.est_recip;
-        default:      read_data = '0;
+        I_ID:                read_data = ID_VALUE;
+        I_CTRL:              read_data = APB_DATA_W'(pending_q);
+        I_STATUS:            read_data = status_word;
+        I_FLAGS0:            read_data = flags_q[WORD_W-1:0];
+        I_FLAGS1:            read_data = APB_DATA_W'(flags_q[NUM_CLAMP_FLAGS-1:WORD_W]);
+        I_COUNT:             read_data = clamp_count_q;
+        I_INT_STATUS:        read_data = APB_DATA_W'(int_status_q);
+        I_INT_ENABLE:        read_data = APB_DATA_W'(int_enable_q);
+        I_EST_RECIP:         read_data = active_q.est_recip;
+        I_TENANT_INT_ENABLE: read_data = APB_DATA_W'(tenant_int_enable_q);
+        default:             read_data = '0;
       endcase
     end else if (shadow_hit) begin
       read_data = shadow_words[set_index];
@@ -219,15 +227,17 @@ module tq_csr
   logic write_count;
   logic write_int_status;
   logic write_int_enable;
+  logic write_tenant_int_enable;
   logic write_shadow;
 
-  assign write_ctrl       = write_fire && control_hit && (index == I_CTRL);
-  assign write_flags0     = write_fire && control_hit && (index == I_FLAGS0);
-  assign write_flags1     = write_fire && control_hit && (index == I_FLAGS1);
-  assign write_count      = write_fire && control_hit && (index == I_COUNT);
-  assign write_int_status = write_fire && control_hit && (index == I_INT_STATUS);
-  assign write_int_enable = write_fire && control_hit && (index == I_INT_ENABLE);
-  assign write_shadow     = write_fire && shadow_hit;
+  assign write_ctrl              = write_fire && control_hit && (index == I_CTRL);
+  assign write_flags0            = write_fire && control_hit && (index == I_FLAGS0);
+  assign write_flags1            = write_fire && control_hit && (index == I_FLAGS1);
+  assign write_count             = write_fire && control_hit && (index == I_COUNT);
+  assign write_int_status        = write_fire && control_hit && (index == I_INT_STATUS);
+  assign write_int_enable        = write_fire && control_hit && (index == I_INT_ENABLE);
+  assign write_tenant_int_enable = write_fire && control_hit && (index == I_TENANT_INT_ENABLE);
+  assign write_shadow            = write_fire && shadow_hit;
 
   // SHADOW SET
   words_t shadow_merged;
@@ -305,7 +315,12 @@ module tq_csr
       .bucket    (cfg_if.bucket)
   );
 
-  assign cfg_if.cfg        = active_q;
+  // TENANT_INT_ENABLE joins the active set at the output, so active_q changes only at a commit
+  always_comb begin
+    cfg_if.cfg                   = active_q;
+    cfg_if.cfg.tenant_int_enable = tenant_int_enable_q;
+  end
+
   assign cfg_if.commit     = commit;
   assign cfg_if.bucket_end = bucket_end;
 
@@ -363,6 +378,17 @@ module tq_csr
       int_status_q <= int_status_d;
       int_enable_q <= int_enable_d;
       irq_q        <= |(int_status_d & int_enable_d);
+    end
+  end
+
+  // TENANT INTERRUPT ENABLES
+  // Bits of absent tenants are not kept, so they read 0 and ignore writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tenant_int_enable_q <= '0;
+    end else if (write_tenant_int_enable) begin
+      tenant_int_enable_q <= NUM_TENANTS'((APB_DATA_W'(tenant_int_enable_q) & ~byte_mask) |
+                                          (pwdata & byte_mask));
     end
   end
 

@@ -3,14 +3,20 @@ package tq_csr_pkg;
   import tq_pkg::*;
 
   localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned NUM_WORDS = 69;  // 0x100 to 0x210
+  localparam int unsigned NUM_WORDS = 79;  // 0x100 to 0x238
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
-  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 82
+  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 90
 
   // Rank r of subchannel s has the index 4s + r in the register map and the event log whatever the
   // build's rank count, so a build with fewer ranks leaves the upper slots empty.
   localparam int unsigned RANK_SLOTS = 4;
+
+  // Tenant u keeps the index u in every build. A TENANT_MAP field is a nibble, of which a build
+  // keeps the low log2(NUM_TENANTS) bits.
+  localparam int unsigned CLASSES_PER_WORD = 8;
+  localparam int unsigned MAP_FIELD_W = 4;
+  localparam int unsigned MAP_BITS = $clog2(NUM_TENANTS);
 
   typedef logic [NUM_WORDS-1:0][WORD_W-1:0] words_t;
 
@@ -65,9 +71,21 @@ package tq_csr_pkg;
   localparam int unsigned W_POOL_BOUNDS = 66;
   localparam int unsigned W_POOL_LEASE = 67;
   localparam int unsigned W_POOL_ROUND = 68;
+  localparam int unsigned W_TENANT_MAP0 = 69;
+  localparam int unsigned W_TENANT_ACT_LIMIT0 = 71;
 
   // RESET VALUES
   localparam words_t RESET_WORDS = {
+    32'h0000_1000,  // TENANT_ACT_LIMIT7
+    32'h0000_1000,  // TENANT_ACT_LIMIT6
+    32'h0000_1000,  // TENANT_ACT_LIMIT5
+    32'h0000_1000,  // TENANT_ACT_LIMIT4
+    32'h0000_1000,  // TENANT_ACT_LIMIT3
+    32'h0000_1000,  // TENANT_ACT_LIMIT2
+    32'h0000_1000,  // TENANT_ACT_LIMIT1
+    32'h0000_1000,  // TENANT_ACT_LIMIT0
+    32'h0000_0000,  // TENANT_MAP1
+    32'h0000_0000,  // TENANT_MAP0
     32'h0000_0080,  // POOL_ROUND
     32'h0000_0400,  // POOL_LEASE
     32'h0FA0_0000,  // POOL_BOUNDS
@@ -145,7 +163,7 @@ package tq_csr_pkg;
   // WORDS TO FIELDS
   function automatic cfg_t words_to_cfg(input words_t w, input logic [RECIP_W-1:0] recip);
     cfg_t c;
-    c.mode       = w[W_MODE][3:0];
+    c.mode       = w[W_MODE][NUM_MODES-1:0];
     c.bucket_len = w[W_WINDOW][8:0];
     c.est_period = w[W_EST_PERIOD][19:0];
     c.est_recip  = recip;
@@ -229,6 +247,17 @@ package tq_csr_pkg;
     c.pool_max_borrow = w[W_POOL_BOUNDS][28:16];
     c.pool_lease      = w[W_POOL_LEASE][19:0];
     c.pool_round      = w[W_POOL_ROUND][15:0];
+    for (int unsigned k = 0; k < NUM_REQ_CLASSES; k++) begin
+      c.tenant_map[k] = '0;
+      if (MAP_BITS > 0) begin
+        c.tenant_map[k] = TENANT_W'(w[W_TENANT_MAP0+k/CLASSES_PER_WORD]
+                                     [(k%CLASSES_PER_WORD)*MAP_FIELD_W+:TENANT_W]);
+      end
+    end
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      c.tenant_act_limit[t] = w[W_TENANT_ACT_LIMIT0+t][15:0];
+    end
+    c.tenant_int_enable = '0;
     return c;
   endfunction
 
@@ -237,13 +266,13 @@ package tq_csr_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic words_t cfg_to_words(input cfg_t c);
     words_t w;
-    w                     = '0;
-    w[W_MODE][3:0]        = c.mode;
-    w[W_WINDOW][8:0]      = c.bucket_len;
-    w[W_EST_PERIOD][19:0] = c.est_period;
-    w[W_TIMING][7:0]      = c.tfaw;
-    w[W_TIMING][15:8]     = c.trrd_s;
-    w[W_TIMING][23:16]    = c.trrd_l;
+    w                        = '0;
+    w[W_MODE][NUM_MODES-1:0] = c.mode;
+    w[W_WINDOW][8:0]         = c.bucket_len;
+    w[W_EST_PERIOD][19:0]    = c.est_period;
+    w[W_TIMING][7:0]         = c.tfaw;
+    w[W_TIMING][15:8]        = c.trrd_s;
+    w[W_TIMING][23:16]       = c.trrd_l;
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
         w[W_RANK_ACT_LIMIT0+s*RANK_SLOTS+r][15:0] = c.rank_act_limit[s][r];
@@ -321,6 +350,15 @@ package tq_csr_pkg;
     w[W_POOL_BOUNDS][28:16]   = c.pool_max_borrow;
     w[W_POOL_LEASE][19:0]     = c.pool_lease;
     w[W_POOL_ROUND][15:0]     = c.pool_round;
+    for (int unsigned k = 0; k < NUM_REQ_CLASSES; k++) begin
+      if (MAP_BITS > 0) begin
+        w[W_TENANT_MAP0+k/CLASSES_PER_WORD][(k%CLASSES_PER_WORD)*MAP_FIELD_W+:TENANT_W] =
+            c.tenant_map[k];
+      end
+    end
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      w[W_TENANT_ACT_LIMIT0+t][15:0] = c.tenant_act_limit[t];
+    end
     return w;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

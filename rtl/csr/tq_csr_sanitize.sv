@@ -72,13 +72,14 @@ module tq_csr_sanitize
   localparam int unsigned F_POOL_MAX_BORROW = 76;
   localparam int unsigned F_POOL_ROUND = 77;
   localparam int unsigned F_POOL_LEASE = 78;
-  localparam int unsigned NUM_FIELDS = 79;
+  localparam int unsigned F_TENANT_LIMIT0 = 79;  // 8 fields, index tenant
+  localparam int unsigned NUM_FIELDS = 87;
 
   // Consistency rules count on their own, apart from the field's own rule
-  localparam int unsigned F_SHARE_SUBCH = 79;
-  localparam int unsigned F_SHARE_CHAN = 80;
-  localparam int unsigned F_STARVE_CAP = 81;
-  localparam int unsigned NUM_CHANGES = 82;
+  localparam int unsigned F_SHARE_SUBCH = 87;
+  localparam int unsigned F_SHARE_CHAN = 88;
+  localparam int unsigned F_STARVE_CAP = 89;
+  localparam int unsigned NUM_CHANGES = 90;
 
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned NUM_GROUPS = (NUM_CHANGES + GROUP_W - 1) / GROUP_W;
@@ -250,6 +251,9 @@ module tq_csr_sanitize
     d[F_POOL_MAX_BORROW] = (a.pool_max_borrow != b.pool_max_borrow);
     d[F_POOL_ROUND]      = (a.pool_round != b.pool_round);
     d[F_POOL_LEASE]      = (a.pool_lease != b.pool_lease);
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      d[F_TENANT_LIMIT0+t] = (a.tenant_act_limit[t] != b.tenant_act_limit[t]);
+    end
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -428,11 +432,9 @@ module tq_csr_sanitize
   end
 
   // The energy credit must hold one cycle of the heaviest throttled passes, four of them
-  logic [WEIGHT_W-1:0] heaviest;
   logic [EDEPTH_W-1:0] credit_floor;
 
-  assign heaviest     = at_least(at_least(work_q.ew_act, work_q.ew_rd), work_q.ew_wr);
-  assign credit_floor = EDEPTH_W'(heaviest) << 2;
+  assign credit_floor = EDEPTH_W'(heaviest_weight(work_q.ew_act, work_q.ew_rd, work_q.ew_wr)) << 2;
 
   always_comb begin
     next = work_q;
@@ -533,6 +535,12 @@ module tq_csr_sanitize
           end
         end
         next.emer_act_limit = at_most(not_zero(work_q.emer_act_limit), ceiling);
+        for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+          next.tenant_act_limit[t] = at_most(not_zero(work_q.tenant_act_limit[t]), ceiling_x4);
+          if (work_q.mode[MODE_BUDGET]) begin
+            next.tenant_act_limit[t] = at_most(next.tenant_act_limit[t], work_q.chan_act_limit);
+          end
+        end
         for (int unsigned k = 0; k < THERM_STEPS; k++) begin
           next.therm_act_limit[k] = at_most(not_zero(work_q.therm_act_limit[k]), ceiling);
         end
@@ -695,7 +703,7 @@ module tq_csr_sanitize
   assign quad_sum_b = (GROUP_SUM_W + 2)'(group_sum_q[4]) + (GROUP_SUM_W + 2)'(group_sum_q[5])
                     + (GROUP_SUM_W + 2)'(group_sum_q[6]) + (GROUP_SUM_W + 2)'(group_sum_q[7]);
   assign tail_sum = (GROUP_SUM_W + 2)'(group_sum_q[8]) + (GROUP_SUM_W + 2)'(group_sum_q[9])
-                  + (GROUP_SUM_W + 2)'(group_sum_q[10]);
+                  + (GROUP_SUM_W + 2)'(group_sum_q[10]) + (GROUP_SUM_W + 2)'(group_sum_q[11]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -757,6 +765,9 @@ module tq_csr_sanitize
     flags[CLF_POOL_MAX_BORROW] = changed_q[F_POOL_MAX_BORROW];
     flags[CLF_POOL_ROUND]     = changed_q[F_POOL_ROUND];
     flags[CLF_POOL_LEASE]     = changed_q[F_POOL_LEASE];
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      flags[CLF_TENANT_LIMIT0+t] = changed_q[F_TENANT_LIMIT0+t];
+    end
   end
 
   assign done    = (state_q == S_READY);

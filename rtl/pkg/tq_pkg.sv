@@ -272,6 +272,8 @@ package tq_pkg;
     logic [ROUND_W-1:0] pool_round;
     logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0] tenant_map;
     logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] tenant_act_limit;
+    // TENANT_INT_ENABLE is not shadowed: it follows every register write and no commit
+    logic [NUM_TENANTS-1:0] tenant_int_enable;
   } cfg_t;
 
   // POOL RING FLIT

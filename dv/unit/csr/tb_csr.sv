@@ -8,6 +8,7 @@ module tb_csr;
   localparam longint unsigned TWO_POW_32 = 64'd1 << 32;
   localparam int SANITIZE_MAX = 64;
   localparam int CYCLE_LIMIT = 3_000_000;
+  localparam int SHADOW_WORDS = (int'(SHADOW_LAST) - int'(SHADOW_BASE)) / 4 + 1;
 
   // CLOCK, RESET AND DUT
   logic        clk = 1'b0;
@@ -140,11 +141,12 @@ module tb_csr;
   int          stub_requests = 0;
   int          cause_rate = 0;  // per thousand cycles
   int          cause_cycle = -1;  // forced cause pulse
-  bit   [11:0] cause_bits;
+  bit   [12:0] cause_bits;
 
   function automatic bit stub_error(logic [11:0] addr, bit write);
-    if (addr inside {[12'h814 : 12'h81C], [12'h900 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
-    if (write && (addr inside {[12'h8C0 : 12'h8DC], 12'hC00, 12'hC08, 12'hC0C})) return 1;
+    if (addr inside {[12'h814 : 12'h81C], [12'h944 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
+    if (write && (addr inside {[12'h8C0 : 12'h8DC], [12'h920 : 12'h93C], 12'hC00, 12'hC08, 12'hC0C}))
+      return 1;
     return 0;
   endfunction
 
@@ -185,7 +187,7 @@ module tb_csr;
       end
     end
     if (cause_rate > 0 && $urandom_range(999, 0) < cause_rate) begin
-      stats_bus.irq_cause = 12'($urandom()) & 12'hFFC;
+      stats_bus.irq_cause = 13'($urandom()) & 13'h1FFC;
     end
     if (cycle == cause_cycle) stats_bus.irq_cause |= cause_bits;
   end
@@ -293,6 +295,14 @@ module tb_csr;
     cmp("pd_idle", c.pd_idle, ref_model.active_field("PD_IDLE", "CYCLES"));
     cmp("credit_depth", c.credit_depth, ref_model.active_field("CREDIT_CFG", "DEPTH"));
     cmp("budget_step", c.budget_step, ref_model.active_field("CREDIT_CFG", "BUDGET_STEP"));
+    for (int k = 0; k < NUM_REQ_CLASSES; k++) begin
+      cmp($sformatf("tenant_map[%0d]", k), c.tenant_map[k], (ref_model.active_field(
+          $sformatf("TENANT_MAP%0d", k / 8), "CLASS") >> (4 * (k % 8))) & 'hF);
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      cmp($sformatf("tenant_act_limit[%0d]", t), c.tenant_act_limit[t], ref_model.active_field(
+          $sformatf("TENANT_ACT_LIMIT%0d", t), "LIMIT"));
+    end
   endfunction
 
   // MONITOR AND SCOREBOARD
@@ -318,6 +328,7 @@ module tb_csr;
   bit          commit_prev = 0;
   bit          reset_prev = 1;
   bit          overdue_reported = 0;
+  bit   [ 7:0] tenant_enable_prev = '0;  // TENANT_INT_ENABLE of the reference a cycle ago
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -336,9 +347,10 @@ module tb_csr;
       reset_prev       = 1;
       overdue_reported = 0;
     end else begin
-      bit exp_bucket_end;
-      bit exp_window_end;
-      bit exp_period_end;
+      cfg_t cfg_held;
+      bit   exp_bucket_end;
+      bit   exp_window_end;
+      bit   exp_period_end;
 
       // Per-cycle invariants
       check(irq == |(ref_model.int_status & ref_model.int_enable), $sformatf(
@@ -351,9 +363,13 @@ module tb_csr;
         check_cfg(cfg_if.cfg);
         cfg_due = 0;
       end
+      // TENANT_INT_ENABLE is not shadowed and follows each write a cycle after it completes
+      cfg_held = cfg_if.cfg;
+      cfg_held.tenant_int_enable = cfg_prev.tenant_int_enable;
       if (!reset_prev && !commit_prev) begin
-        check(cfg_if.cfg == cfg_prev, "active set changed without a commit");
+        check(cfg_held == cfg_prev, "active set changed without a commit");
       end
+      cmp("tenant_int_enable", cfg_if.cfg.tenant_int_enable, tenant_enable_prev & tenant_bits());
       if (cfg_if.cfg.est_period != 0) begin
         check(longint'(cfg_if.cfg.est_recip) == TWO_POW_32 / cfg_if.cfg.est_period, $sformatf(
               "EST_RECIP %0d with EST_PERIOD %0d", cfg_if.cfg.est_recip, cfg_if.cfg.est_period));
@@ -461,7 +477,7 @@ module tb_csr;
         fail("commit overdue");
         overdue_reported = 1;
       end
-      ref_model.int_status |= stats_bus.irq_cause & 12'hFFC;
+      ref_model.int_status |= stats_bus.irq_cause & 13'h1FFC;
 
       // Advance the timebase model; a committed length applies from the next bucket
       if (exp_bucket_end) begin
@@ -482,8 +498,29 @@ module tb_csr;
       end
       reset_prev = 0;
     end
-    cfg_prev    = cfg_if.cfg;
-    commit_prev = cfg_if.commit;
+    cfg_prev           = cfg_if.cfg;
+    commit_prev        = cfg_if.commit;
+    tenant_enable_prev = ref_model.tenant_int_enable;
+  end
+
+  // SANITIZING TIME
+  // From the snapshot cycle to the first cycle with the result ready, against the 64 cycles that
+  // the specification allows
+  int sanitize_begin = -1;
+  int sanitize_max = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sanitize_begin = -1;
+    end else begin
+      if (dut.u_sanitize.start) sanitize_begin = cycle;
+      if (dut.u_sanitize.done && sanitize_begin >= 0) begin
+        if (cycle - sanitize_begin > sanitize_max) sanitize_max = cycle - sanitize_begin;
+        check(cycle - sanitize_begin <= SANITIZE_MAX, $sformatf(
+              "sanitizing took %0d cycles", cycle - sanitize_begin));
+        sanitize_begin = -1;
+      end
+    end
   end
 
   // APB DRIVER
@@ -765,7 +802,7 @@ module tb_csr;
     foreach (word[offset]) begin
       bit [31:0] expected;
       if (offset >= STATS_FIRST) continue;
-      expected = absent_rank_reg(offset) ? 32'h0 : word[offset];
+      expected = absent_reg(offset) ? 32'h0 : word[offset];
       apb_read(12'(offset), data, err);
       check(!err && data == expected, $sformatf(
             "reset of 0x%03h reads 0x%08h err %0b, expected 0x%08h", offset, data, err, expected));
@@ -780,11 +817,17 @@ module tb_csr;
       end
     end
 
-    // Defined bits of the writable registers, from the header masks
+    // Defined bits of the writable registers, from the header masks. A TENANT_MAP field keeps the
+    // bits of the build's tenant count and TENANT_INT_ENABLE a bit per tenant of the build.
     foreach (word[offset]) begin
       bit [31:0] expected;
-      if (!ref_model.is_shadow(offset) && offset != REG_INT_ENABLE) continue;
-      expected = absent_rank_reg(offset) ? 32'h0 : mask[offset];
+      if (!ref_model.is_shadow(
+              offset
+          ) && offset != REG_INT_ENABLE && offset != REG_TENANT_INT_ENABLE)
+        continue;
+      expected = absent_reg(offset) ? 32'h0 : mask[offset];
+      if (is_map_reg(offset)) expected &= map_mask();
+      if (offset == REG_TENANT_INT_ENABLE) expected &= tenant_bits();
       apb_write(12'(offset), 32'hFFFF_FFFF);
       apb_read(12'(offset), data, err);
       check(!err && data == expected, $sformatf(
@@ -792,6 +835,7 @@ module tb_csr;
       apb_write(12'(offset), word[offset]);
     end
     apb_write(REG_INT_ENABLE, 32'h0);
+    apb_write(REG_TENANT_INT_ENABLE, 32'h0);
   endtask
 
   task automatic test_first_access_after_reset();
@@ -823,8 +867,13 @@ module tb_csr;
     test_name = "RW with byte strobes";
     for (int n = 0; n < 400; n++) begin
       int offset;
-      do offset = 'h100 + 4 * $urandom_range(68, 0); while (!ref_model.is_shadow(offset));
+      do
+      offset = 'h100 + 4 * $urandom_range(SHADOW_WORDS - 1, 0);
+      while (!ref_model.is_shadow(
+          offset
+      ));
       if (n % 8 == 0) offset = REG_INT_ENABLE;
+      if (n % 8 == 4) offset = REG_TENANT_INT_ENABLE;
       apb_write(12'(offset), $urandom(), 4'($urandom()));
       apb_read(12'(offset), data, err);
     end
@@ -894,9 +943,14 @@ module tb_csr;
     for (int n = 0; n < 150; n++) begin
       int offset;
       bit [2:0] prot = 3'($urandom()) & 3'b110;
-      do offset = 'h100 + 4 * $urandom_range(68, 0); while (!ref_model.is_shadow(offset));
-      case (n % 5)
+      do
+      offset = 'h100 + 4 * $urandom_range(SHADOW_WORDS - 1, 0);
+      while (!ref_model.is_shadow(
+          offset
+      ));
+      case (n % 6)
         0: offset = REG_INT_ENABLE;
+        3: offset = REG_TENANT_INT_ENABLE;
         1: offset = REG_CTRL;
         2: offset = REG_CLAMP_COUNT;
         default: ;
@@ -911,14 +965,15 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     int unmapped[$] = '{
-        'h024,
         'h028,
+        'h02C,
         'h0FC,
-        'h214,
+        'h23C,
         'h3FC,
         'h400,
+        'h424,
         'h4FC,
-        'h614,
+        'h63C,
         'h7FC,
         'hD00,
         'hFFC
@@ -977,34 +1032,41 @@ module tb_csr;
     d_expect.push_back('{r, f, v});
   endfunction
 
-  // A case that writes or expects the register or flag of a rank slot without a rank is written
-  // for four ranks per subchannel, and a build with fewer leaves it out and says so.
+  // A case that writes or expects the register or flag of a rank slot without a rank, or of a
+  // tenant the build does not have, is written for the full build, and a smaller build leaves it
+  // out and says so.
   int directed_left_out = 0;
 
-  function automatic bit names_absent_rank(string reg_name);
+  function automatic bit names_absent(string reg_name);
     for (int i = 0; i < 2 * RANK_SLOTS; i++) begin
       if (reg_name == $sformatf("RANK_ACT_LIMIT%0d", i)) return !slot_present(i);
+    end
+    for (int t = 0; t < MAX_TENANTS; t++) begin
+      if (reg_name == $sformatf("TENANT_ACT_LIMIT%0d", t)) return t >= TENANTS;
     end
     return 0;
   endfunction
 
   function automatic bit case_fits_build(int flag);
     int slot = flag - CLF_RANK_LIMIT0;
+    int tenant = flag - CLF_TENANT_LIMIT0;
     if (slot >= 0 && slot < 2 * RANK_SLOTS && !slot_present(slot)) return 0;
-    foreach (d_sets[i]) if (names_absent_rank(d_sets[i].reg_name)) return 0;
-    foreach (d_expect[i]) if (names_absent_rank(d_expect[i].reg_name)) return 0;
+    if (tenant >= 0 && tenant >= TENANTS) return 0;
+    foreach (d_sets[i]) if (names_absent(d_sets[i].reg_name)) return 0;
+    foreach (d_expect[i]) if (names_absent(d_expect[i].reg_name)) return 0;
     return 1;
   endfunction
 
   // Starts from the reset values, writes the listed fields, commits and checks the listed results,
-  // which are worked out by hand from the rules, and that flag bit flag was set.
-  task automatic directed(string label, int flag);
+  // which are worked out by hand from the rules, and that flag bit flag was set. A count of 0 or
+  // more is the worked CLAMP_COUNT of the commit, and a clear flag of 0 or more must stay clear.
+  task automatic directed(string label, int flag, int count = -1, int clear_flag = -1);
     logic [31:0] data0, data1;
     logic [NUM_FLAGS-1:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
     if (!case_fits_build(flag)) begin
-      $display("tb_csr: directed case '%s' left out, it needs four ranks per subchannel", label);
+      $display("tb_csr: directed case '%s' left out, it needs the full build", label);
       directed_left_out++;
       d_sets.delete();
       d_expect.delete();
@@ -1014,6 +1076,7 @@ module tb_csr;
     foreach (d_sets[i]) write_field(d_sets[i].reg_name, d_sets[i].field_name, d_sets[i].value);
     apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+    apb_write(REG_CLAMP_COUNT, 32'h0);
     commit_now();
     foreach (d_expect[i]) begin
       longint unsigned seen = ref_model.active_field(d_expect[i].reg_name, d_expect[i].field_name);
@@ -1033,6 +1096,13 @@ module tb_csr;
             ));
     end else begin
       check(flags_read == 0 && ref_model.new_count == 0, "unexpected clamp");
+    end
+    if (clear_flag >= 0) begin
+      check(!flags_read[clear_flag], $sformatf("clamp flag %0d set", clear_flag));
+    end
+    if (count >= 0) begin
+      apb_read(REG_CLAMP_COUNT, data0, err);
+      check(data0 == 32'(count), $sformatf("CLAMP_COUNT %0d, worked count %0d", data0, count));
     end
     read_back_all();
     d_sets.delete();
@@ -1455,6 +1525,66 @@ module tb_csr;
     dset("PD_IDLE", "CYCLES", 0);
     dexp("PD_IDLE", "CYCLES", 1);
     directed("PD_IDLE", 44);
+
+    // Tenant limits, worked from the reset values (C = 1024, CHAN_ACT_LIMIT 4096)
+    dset("TENANT_ACT_LIMIT3", "LIMIT", 0);
+    dexp("TENANT_ACT_LIMIT3", "LIMIT", 1);
+    directed("TENANT_ACT_LIMIT zero", 58, 1);
+    dset("TENANT_ACT_LIMIT0", "LIMIT", 5000);
+    dexp("TENANT_ACT_LIMIT0", "LIMIT", 4096);
+    directed("TENANT_ACT_LIMIT above 4C", 55, 1);
+    dset("TENANT_ACT_LIMIT6", "LIMIT", 4096);
+    dset("TENANT_ACT_LIMIT7", "LIMIT", 1);
+    dexp("TENANT_ACT_LIMIT6", "LIMIT", 4096);
+    dexp("TENANT_ACT_LIMIT7", "LIMIT", 1);
+    directed("TENANT_ACT_LIMIT at 4C and at 1", -1);
+    dset("TIMING", "TFAW", 255);
+    dset("TENANT_ACT_LIMIT1", "LIMIT", 600);
+    dset("TENANT_ACT_LIMIT2", "LIMIT", 528);
+    dexp("TENANT_ACT_LIMIT1", "LIMIT", 528);
+    dexp("TENANT_ACT_LIMIT2", "LIMIT", 528);
+    directed("TENANT_ACT_LIMIT above 4C from tFAW", 56, -1, 57);
+    dset("MODE", "MODE", 1);
+    dset("CHAN_ACT_LIMIT", "LIMIT", 2000);
+    dset("SUBCH_ACT_LIMIT0", "LIMIT", 2000);
+    dset("SUBCH_ACT_LIMIT1", "LIMIT", 2000);
+    dset("TENANT_ACT_LIMIT0", "LIMIT", 'hFFFF);
+    dset("TENANT_ACT_LIMIT1", "LIMIT", 0);
+    dset("TENANT_ACT_LIMIT2", "LIMIT", 3000);
+    dset("TENANT_ACT_LIMIT3", "LIMIT", 2000);
+    dexp("TENANT_ACT_LIMIT0", "LIMIT", 2000);
+    dexp("TENANT_ACT_LIMIT1", "LIMIT", 1);
+    dexp("TENANT_ACT_LIMIT2", "LIMIT", 2000);
+    dexp("TENANT_ACT_LIMIT3", "LIMIT", 2000);
+    // Tenants 4 and up keep their reset limit of 4096, which is above the channel limit too
+    directed("TENANT_ACT_LIMIT above the channel under the static budget", 57, 3 + TENANTS - 4, 58);
+    dset("MODE", "MODE", 'h1E);
+    dset("CHAN_ACT_LIMIT", "LIMIT", 2000);
+    dset("SUBCH_ACT_LIMIT0", "LIMIT", 2000);
+    dset("SUBCH_ACT_LIMIT1", "LIMIT", 2000);
+    dset("TENANT_ACT_LIMIT0", "LIMIT", 'hFFFF);
+    dset("TENANT_ACT_LIMIT1", "LIMIT", 0);
+    dset("TENANT_ACT_LIMIT2", "LIMIT", 3000);
+    dexp("TENANT_ACT_LIMIT0", "LIMIT", 4096);
+    dexp("TENANT_ACT_LIMIT1", "LIMIT", 1);
+    dexp("TENANT_ACT_LIMIT2", "LIMIT", 3000);
+    directed("TENANT_ACT_LIMIT above the channel without the static budget", 55, 2, 57);
+    dset("MODE", "MODE", 'h11);
+    dset("CHAN_ACT_LIMIT", "LIMIT", 0);
+    dset("TENANT_ACT_LIMIT3", "LIMIT", 2);
+    dexp("CHAN_ACT_LIMIT", "LIMIT", 1);
+    dexp("TENANT_ACT_LIMIT3", "LIMIT", 1);
+    dexp("TENANT_ACT_LIMIT0", "LIMIT", 1);
+    directed("TENANT_ACT_LIMIT against a channel limit raised from zero", 58);
+    dset("MODE", "MODE", 1);
+    dset("TENANT_ACT_LIMIT5", "LIMIT", 4097);
+    dexp("TENANT_ACT_LIMIT5", "LIMIT", 4096);
+    directed("TENANT_ACT_LIMIT above 4C and the channel under the static budget", 60, 1);
+    dset("TENANT_MAP0", "CLASS", 'h7654_3210);
+    dset("TENANT_MAP1", "CLASS", 'hFFFF_FFFF);
+    dexp("TENANT_MAP0", "CLASS", 'h7654_3210 & map_mask());
+    dexp("TENANT_MAP1", "CLASS", map_mask());
+    directed("TENANT_MAP has no rule", -1);
   endtask
 
   // Rank slots without a rank: writes are taken without PSLVERR and change nothing, and a commit
@@ -1485,6 +1615,96 @@ module tb_csr;
       apb_read(REG_RANK_ACT_LIMIT0 + 12'(4 * i) + 12'h400, data, err);
       check(!err && data == 0, $sformatf("active copy of absent slot %0d reads 0x%08h", i, data));
     end
+  endtask
+
+  // Tenants the build does not have: limits and enables read 0 and ignore writes, map fields keep
+  // the low bits, and a commit that clamps every present tenant sets no flag of an absent one.
+  task automatic test_absent_tenants();
+    logic [31:0] data;
+    bit err;
+    test_name = "absent tenants";
+    write_shadow_resets();
+    apb_write(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+    for (int t = TENANTS; t < MAX_TENANTS; t++) begin
+      logic [11:0] offset = REG_TENANT_ACT_LIMIT0 + 12'(4 * t);
+      apb_write(offset, (t % 2 == 0) ? 32'h0 : 32'hFFFF);
+      apb_read(offset, data, err);
+      check(!err && data == 0, $sformatf(
+            "absent tenant %0d limit reads 0x%08h err %0b", t, data, err));
+    end
+    apb_write(REG_TENANT_INT_ENABLE, 32'hFFFF_FFFF);
+    apb_read(REG_TENANT_INT_ENABLE, data, err);
+    check(data == tenant_bits(), $sformatf("TENANT_INT_ENABLE reads 0x%08h after all ones", data));
+    apb_write(REG_TENANT_INT_ENABLE, 32'h0);
+    apb_write(REG_TENANT_MAP0 + 12'h4, 32'hFFFF_FFFF);
+    apb_read(REG_TENANT_MAP0 + 12'h4, data, err);
+    check(data == map_mask(), $sformatf("TENANT_MAP1 reads 0x%08h after all ones", data));
+    write_field("MODE", "MODE", 1);
+    write_field("CHAN_ACT_LIMIT", "LIMIT", 0);
+    commit_now();
+    apb_read(REG_CLAMP_FLAGS1, data, err);
+    for (int t = 0; t < MAX_TENANTS; t++) begin
+      check(data[CLF_TENANT_LIMIT0-32+t] == (t < TENANTS), $sformatf(
+            "clamp flag of tenant %0d is %0b with %0d tenants",
+            t,
+            data[CLF_TENANT_LIMIT0-32+t],
+            TENANTS
+            ));
+    end
+    for (int t = TENANTS; t < MAX_TENANTS; t++) begin
+      apb_read(REG_TENANT_ACT_LIMIT0 + 12'(4 * t) + 12'h400, data, err);
+      check(!err && data == 0, $sformatf("active limit of absent tenant %0d reads 0x%08h", t, data
+            ));
+    end
+    write_shadow_resets();
+    commit_now();
+  endtask
+
+  // A new map and new limits reach cfg_if.cfg in the commit cycle together with the other fields,
+  // and not a cycle before
+  task automatic test_tenant_commit();
+    cfg_t old_cfg;
+    bit [31:0] map_words[2] = '{32'h1234_5670, 32'h0765_4321};
+    bit seen = 0;
+    test_name = "tenant map and limits commit with the rest";
+    write_shadow_resets();
+    commit_now();
+    old_cfg = cfg_if.cfg;
+    apb_write(REG_TENANT_MAP0, map_words[0]);
+    apb_write(REG_TENANT_MAP0 + 12'h4, map_words[1]);
+    for (int t = 0; t < TENANTS; t++) apb_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * t), 32'(100 + t));
+    write_field("MODE", "MODE", 'h10);
+    write_field("PD_IDLE", "CYCLES", 'h321);
+    request_commit();
+    for (int n = 0; n < 2000 && !seen; n++) begin
+      @(negedge clk);
+      seen = cfg_if.commit;
+      check(
+          cfg_if.cfg.tenant_map == old_cfg.tenant_map &&
+              cfg_if.cfg.tenant_act_limit == old_cfg.tenant_act_limit &&
+              cfg_if.cfg.mode == old_cfg.mode && cfg_if.cfg.pd_idle == old_cfg.pd_idle,
+          "active set changed before the commit cycle");
+    end
+    check(seen, "no commit");
+    @(negedge clk);
+    for (int k = 0; k < NUM_REQ_CLASSES; k++) begin
+      int expected = int'((map_words[k/8] >> (4 * (k % 8))) & ((32'd1 << map_bits()) - 1));
+      check(int'(cfg_if.cfg.tenant_map[k]) == expected, $sformatf(
+            "class %0d maps to tenant %0d after the commit, expected %0d",
+            k,
+            cfg_if.cfg.tenant_map[k],
+            expected
+            ));
+    end
+    for (int t = 0; t < TENANTS; t++) begin
+      check(int'(cfg_if.cfg.tenant_act_limit[t]) == 100 + t, $sformatf(
+            "tenant %0d limit %0d after the commit", t, cfg_if.cfg.tenant_act_limit[t]));
+    end
+    check(cfg_if.cfg.mode == 5'h10 && cfg_if.cfg.pd_idle == 16'h321,
+          "MODE or PD_IDLE not committed with the tenant fields");
+    next_cycle();
+    write_shadow_resets();
+    commit_now();
   endtask
 
   task automatic test_random_commits(int count);
@@ -1535,7 +1755,7 @@ module tb_csr;
 
   // Puts a write on every bucket end after a commit request until one lands in the commit cycle
   task automatic race_commit(string label, logic [11:0] addr, int length, bit force_cause = 0,
-                             logic [11:0] cause = '0);
+                             logic [12:0] cause = '0);
     logic [31:0] rdata;
     bit err;
     int done_cycle;
@@ -1585,7 +1805,7 @@ module tb_csr;
     if (addr == REG_INT_STATUS) begin
       apb_read(REG_INT_STATUS, rdata, err);
       check(rdata[1:0] == 2'b11, "INT_STATUS lost a cause of the commit cycle");
-      if (force_cause) check((rdata[11:0] & cause) == cause, "INT_STATUS lost a statistics cause");
+      if (force_cause) check((rdata[12:0] & cause) == cause, "INT_STATUS lost a statistics cause");
     end
     if (addr == REG_CLAMP_FLAGS0) begin
       apb_read(REG_CLAMP_FLAGS0, rdata, err);
@@ -1600,7 +1820,7 @@ module tb_csr;
     race_commit("CLAMP_COUNT clear", REG_CLAMP_COUNT, 8);
     race_commit("INT_STATUS clear", REG_INT_STATUS, 5);
     race_commit("CLAMP_FLAGS0 clear", REG_CLAMP_FLAGS0, 6);
-    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 12'hFFC);
+    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 13'h1FFC);
     begin
       int commits_before = commits;
       race_commit("CTRL request", REG_CTRL, 4);
@@ -1616,14 +1836,14 @@ module tb_csr;
     int done_cycle;
     test_name = "INT_STATUS clear with a cause";
     for (int n = 0; n < 20; n++) begin
-      logic [11:0] bits = 12'($urandom()) & 12'hFFC;
+      logic [12:0] bits = 13'($urandom()) & 13'h1FFC;
       next_cycle();
       cause_cycle = cycle + 1;
       cause_bits  = bits;
-      apb_now(1'b1, REG_INT_STATUS, 32'hFFF, 4'hF, 3'b001, rdata, err, done_cycle);
+      apb_now(1'b1, REG_INT_STATUS, 32'h1FFF, 4'hF, 3'b001, rdata, err, done_cycle);
       check(done_cycle == cause_cycle, "clear and cause not in one cycle");
       apb_read(REG_INT_STATUS, rdata, err);
-      check(rdata[11:0] == bits, $sformatf(
+      check(rdata[12:0] == bits, $sformatf(
             "INT_STATUS 0x%03h after clear and cause 0x%03h", rdata, bits));
     end
     cause_cycle = -1;
@@ -1692,7 +1912,7 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     test_name = "interrupts";
-    apb_write(REG_INT_STATUS, 32'hFFF);
+    apb_write(REG_INT_STATUS, 32'h1FFF);
     apb_write(REG_INT_ENABLE, 32'h2);
     write_field("PD_IDLE", "CYCLES", 77);
     commit_now();
@@ -1714,7 +1934,7 @@ module tb_csr;
     end
     cause_rate = 0;
     apb_write(REG_INT_ENABLE, 32'h0);
-    apb_write(REG_INT_STATUS, 32'hFFF);
+    apb_write(REG_INT_STATUS, 32'h1FFF);
   endtask
 
   task automatic test_reset_mid_transfer();
@@ -1849,6 +2069,8 @@ module tb_csr;
     test_stats_bus();
     test_directed_rules();
     test_absent_slots();
+    test_absent_tenants();
+    test_tenant_commit();
     test_random_commits(random_commits);
     test_commit_while_pending();
     test_races();
@@ -1864,8 +2086,9 @@ module tb_csr;
         "tb_csr seed %0d: %0d checks, %0d commits (latency %0d to %0d cycles), %0d bucket ends, %0d window ends, %0d period ends, %0d errors",
         seed, checks, commits, commit_latency_min, commit_latency_max, bucket_ends, window_ends,
         period_ends, errors);
-    $display("tb_csr seed %0d: %0d ranks per subchannel, %0d directed cases left out", seed, RANKS,
-             directed_left_out);
+    $display("tb_csr seed %0d: %0d ranks per subchannel, %0d tenants, %0d directed cases left out",
+             seed, RANKS, TENANTS, directed_left_out);
+    $display("tb_csr seed %0d: sanitizing took at most %0d cycles", seed, sanitize_max);
     if (errors == 0 && checks > 0) begin
       $display("tb_csr seed %0d: PASS", seed);
       $finish;

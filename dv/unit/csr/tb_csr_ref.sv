@@ -13,8 +13,9 @@ package tb_csr_ref_pkg;
   localparam int RECIP_OFFSET = 'h020;
   localparam int STATS_FIRST = 'h800;
   localparam int STATS_LAST = 'hCFC;
-  localparam int NUM_FLAGS = 55;
-  localparam int NUM_CAUSES = 12;
+  localparam int NUM_FLAGS = 63;
+  localparam int NUM_CAUSES = 13;
+  localparam int TENANT_INT_ENABLE_OFFSET = 'h024;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
   // Ranks per subchannel of the build. The map has four slots per subchannel whatever the build,
@@ -28,11 +29,55 @@ package tb_csr_ref_pkg;
     return slot % RANK_SLOTS < RANKS;
   endfunction
 
+  // Tenants of the build. The map keeps eight tenants whatever the build; the registers of an
+  // absent tenant read 0 and ignore writes, and a TENANT_MAP field keeps log2(TENANTS) bits.
+  localparam int TENANTS = tq_pkg::NUM_TENANTS;
+  localparam int MAX_TENANTS = 8;
+  localparam int TENANT_MAP_FIRST = 'h214;
+  localparam int TENANT_MAP_LAST = 'h218;
+  localparam int TENANT_LIMIT_FIRST = 'h21C;
+  localparam int TENANT_LIMIT_LAST = 'h238;
+
+  function automatic int map_bits();
+    return $clog2(TENANTS);
+  endfunction
+
+  // Bits of a TENANT_MAP word that hold a tenant in this build
+  function automatic bit [31:0] map_mask();
+    bit [31:0] m = '0;
+    for (int k = 0; k < 8; k++) m |= ((32'd1 << map_bits()) - 32'd1) << (4 * k);
+    return m;
+  endfunction
+
+  function automatic bit [31:0] tenant_bits();
+    return (32'd1 << TENANTS) - 32'd1;
+  endfunction
+
+  function automatic int shadow_of(int addr);
+    return (addr >= 'h500) ? addr - ACTIVE_OFFSET : addr;
+  endfunction
+
   // Shadow or active RANK_ACT_LIMIT of a slot without a rank
   function automatic bit absent_rank_reg(int addr);
-    int shadow_addr = (addr >= 'h500) ? addr - ACTIVE_OFFSET : addr;
+    int shadow_addr = shadow_of(addr);
     if (shadow_addr < RANK_LIMIT_FIRST || shadow_addr > RANK_LIMIT_LAST) return 0;
     return !slot_present((shadow_addr - RANK_LIMIT_FIRST) / 4);
+  endfunction
+
+  // Shadow or active TENANT_ACT_LIMIT of a tenant the build does not have
+  function automatic bit absent_tenant_reg(int addr);
+    int shadow_addr = shadow_of(addr);
+    if (shadow_addr < TENANT_LIMIT_FIRST || shadow_addr > TENANT_LIMIT_LAST) return 0;
+    return (shadow_addr - TENANT_LIMIT_FIRST) / 4 >= TENANTS;
+  endfunction
+
+  function automatic bit absent_reg(int addr);
+    return absent_rank_reg(addr) || absent_tenant_reg(addr);
+  endfunction
+
+  function automatic bit is_map_reg(int addr);
+    int shadow_addr = shadow_of(addr);
+    return shadow_addr >= TENANT_MAP_FIRST && shadow_addr <= TENANT_MAP_LAST;
   endfunction
 
   class field_def;
@@ -103,6 +148,7 @@ package tb_csr_ref_pkg;
     bit [31:0] clamp_count;
     bit [NUM_CAUSES-1:0] int_status;
     bit [NUM_CAUSES-1:0] int_enable;
+    bit [MAX_TENANTS-1:0] tenant_int_enable;
 
     // RESULT OF THE LAST SANITIZE
     bit [NUM_FLAGS-1:0] new_flags;
@@ -149,12 +195,13 @@ package tb_csr_ref_pkg;
       row('h008, "STATUS", 1, "LOOP_SAFE", 15, 15, ACC_RO, '{0});
       row('h008, "STATUS", 1, "CREDIT_IN_FORCE", 16, 16, ACC_RO, '{0});
       row('h00C, "CLAMP_FLAGS0", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
-      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 22, 0, ACC_W1C, '{0});
+      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 30, 0, ACC_W1C, '{0});
       row('h014, "CLAMP_COUNT", 1, "COUNT", 31, 0, ACC_WC, '{0});
-      row('h018, "INT_STATUS", 1, "CAUSE", 11, 0, ACC_W1C, '{0});
-      row('h01C, "INT_ENABLE", 1, "ENABLE", 11, 0, ACC_RW, '{0});
+      row('h018, "INT_STATUS", 1, "CAUSE", 12, 0, ACC_W1C, '{0});
+      row('h01C, "INT_ENABLE", 1, "ENABLE", 12, 0, ACC_RW, '{0});
       row('h020, "EST_RECIP", 1, "RECIP", 31, 0, ACC_RO, '{262144});
-      row('h100, "MODE", 1, "MODE", 3, 0, ACC_RW, '{0});
+      row('h024, "TENANT_INT_ENABLE", 1, "ENABLE", 7, 0, ACC_RW, '{0});
+      row('h100, "MODE", 1, "MODE", 4, 0, ACC_RW, '{0});
       row('h104, "WINDOW", 1, "BUCKET_LEN", 8, 0, ACC_RW, '{64});
       row('h108, "EST_PERIOD", 1, "PERIOD", 19, 0, ACC_RW, '{16384});
       row('h10C, "TIMING", 1, "TFAW", 7, 0, ACC_RW, '{32});
@@ -231,6 +278,8 @@ package tb_csr_ref_pkg;
       row('h208, "POOL_BOUNDS", 1, "MAX_BORROW", 28, 16, ACC_RW, '{4000});
       row('h20C, "POOL_LEASE", 1, "LEASE", 19, 0, ACC_RW, '{1024});
       row('h210, "POOL_ROUND", 1, "ROUND", 15, 0, ACC_RW, '{128});
+      row('h214, "TENANT_MAP", 2, "CLASS", 31, 0, ACC_RW, '{0});
+      row('h21C, "TENANT_ACT_LIMIT", 8, "LIMIT", 15, 0, ACC_RW, '{4096});
       row('h800, "THROTTLED_CYCLES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h804, "FORCED_PASSES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h808, "UNRECOGNIZED", 1, "COUNT", 31, 0, ACC_WC, '{0});
@@ -260,6 +309,9 @@ package tb_csr_ref_pkg;
       row('h8F4, "POOL_REGENS", 1, "COUNT", 31, 0, ACC_RW, '{0});
       row('h8F8, "POOL_DROPPED", 1, "COUNT", 31, 0, ACC_RW, '{0});
       row('h8FC, "POOL_UNKNOWN", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h900, "TENANT_WITHHELD", 8, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h920, "TENANT_SUM", 8, "SUM", 14, 0, ACC_RO, '{0});
+      row('h940, "TENANT_AT_LIMIT", 1, "FLAGS", 7, 0, ACC_W1C, '{0});
       row('hC00, "LOG_STATUS", 1, "COUNT", 6, 0, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "OVERFLOW", 8, 8, ACC_RO, '{0});
       row('hC04, "LOG_INDEX", 1, "INDEX", 5, 0, ACC_RW, '{0});
@@ -280,6 +332,13 @@ package tb_csr_ref_pkg;
       if (is_stats(addr)) return 1;
       if (by_offset.exists(addr)) return 1;
       return (addr >= 'h100 + ACTIVE_OFFSET) && is_shadow(addr - ACTIVE_OFFSET);
+    endfunction
+
+    // Bits that keep a write, by shadow offset
+    function bit [31:0] writable(int addr);
+      if (absent_reg(addr)) return '0;
+      if (is_map_reg(addr)) return map_mask();
+      return by_offset[addr].mask();
     endfunction
 
     function bit is_read_only(int addr);
@@ -305,17 +364,18 @@ package tb_csr_ref_pkg;
     function void reset();
       foreach (regs[i]) begin
         if (is_shadow(regs[i].offset)) begin
-          shadow[regs[i].offset] = absent_rank_reg(regs[i].offset) ? '0 : regs[i].reset_word();
+          shadow[regs[i].offset] = absent_reg(regs[i].offset) ? '0 : regs[i].reset_word();
           active[regs[i].offset] = shadow[regs[i].offset];
         end
       end
-      recip       = by_name["EST_RECIP"].reset_word();
-      windows     = 16;
-      pending     = 0;
-      flags       = '0;
-      clamp_count = '0;
-      int_status  = '0;
-      int_enable  = '0;
+      recip             = by_name["EST_RECIP"].reset_word();
+      windows           = 16;
+      pending           = 0;
+      flags             = '0;
+      clamp_count       = '0;
+      int_status        = '0;
+      int_enable        = '0;
+      tenant_int_enable = '0;
     endfunction
 
     function bit [31:0] read(int addr, bit [31:0] status_inputs);
@@ -330,6 +390,7 @@ package tb_csr_ref_pkg;
         'h018: return 32'(int_status);
         'h01C: return 32'(int_enable);
         RECIP_OFFSET: return recip;
+        TENANT_INT_ENABLE_OFFSET: return 32'(tenant_int_enable);
         default: ;
       endcase
       if (is_shadow(addr)) return shadow[addr];
@@ -360,9 +421,13 @@ package tb_csr_ref_pkg;
         'h018: int_status &= ~(data[NUM_CAUSES-1:0] & bm[NUM_CAUSES-1:0]);
         'h01C:
         int_enable = (int_enable & ~bm[NUM_CAUSES-1:0]) | (data[NUM_CAUSES-1:0] & bm[NUM_CAUSES-1:0]);
+        TENANT_INT_ENABLE_OFFSET: begin
+          tenant_int_enable = ((tenant_int_enable & ~bm[7:0]) | (data[7:0] & bm[7:0])) &
+              tenant_bits()[7:0];
+        end
         default: begin
-          if (is_shadow(addr) && !absent_rank_reg(addr)) begin
-            shadow[addr] = ((shadow[addr] & ~bm) | (data & bm)) & by_offset[addr].mask();
+          if (is_shadow(addr)) begin
+            shadow[addr] = ((shadow[addr] & ~bm) | (data & bm)) & writable(addr);
           end
         end
       endcase
@@ -433,6 +498,8 @@ package tb_csr_ref_pkg;
     // Bit of the clamp flag registers for a field, -1 for a field without a rule
     function int flag_of(string reg_name, string field_name);
       for (int i = 0; i < 8; i++) if (reg_name == $sformatf("RANK_ACT_LIMIT%0d", i)) return 5 + i;
+      for (int i = 0; i < 8; i++)
+      if (reg_name == $sformatf("TENANT_ACT_LIMIT%0d", i)) return 55 + i;
       for (int i = 0; i < 2; i++) begin
         if (reg_name == $sformatf("SUBCH_ACT_LIMIT%0d", i)) return 13 + i;
         if (reg_name == $sformatf("RD_CAP%0d", i)) return (field_name == "RATE") ? 17 + i : 21;
@@ -602,6 +669,14 @@ package tb_csr_ref_pkg;
       rule_nonzero("POOL_BOUNDS", "MAX_BORROW");
       put("POOL_ROUND", "ROUND", lmax(get("POOL_ROUND", "ROUND"), 8));
       put("POOL_LEASE", "LEASE", lmax(get("POOL_LEASE", "LEASE"), get("POOL_ROUND", "ROUND")));
+      // Tenant limits: zero becomes 1, above 4C becomes 4C, and under the static budget (MODE bit
+      // 0) above the sanitized channel limit becomes that limit
+      for (int t = 0; t < TENANTS; t++) begin
+        string name = $sformatf("TENANT_ACT_LIMIT%0d", t);
+        longint unsigned limit = lmin(lmax(get(name, "LIMIT"), 1), 4 * ceiling);
+        if (get("MODE", "MODE") & 1) limit = lmin(limit, chan);
+        put(name, "LIMIT", limit);
+      end
 
       // A field is clamped when its committed value differs from the snapshot. MIN_SHARE and
       // STARVE_BOUND count each rule that changed them, with its own flag.
