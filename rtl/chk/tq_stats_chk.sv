@@ -2,17 +2,20 @@
 module tq_stats_chk
   import tq_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               req,
-    input logic               ack,
-    input logic               busy,
-    input logic [NUM_INT-1:0] irq_cause,
-    input logic [        6:0] log_count,
-    input logic               log_overflow,
-    input logic               log_drop,
-    input logic               pool_expiry,
-    input logic               pool_issue
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   req,
+    input logic                   ack,
+    input logic                   busy,
+    input logic [    NUM_INT-1:0] irq_cause,
+    input logic [            6:0] log_count,
+    input logic                   log_overflow,
+    input logic                   log_drop,
+    input logic                   pool_expiry,
+    input logic                   pool_issue,
+    input logic [NUM_TENANTS-1:0] reached,
+    input logic [NUM_TENANTS-1:0] tenant_int_enable,
+    input logic [NUM_TENANTS-1:0] at_limit
 );
 
   localparam int unsigned LOG_DEPTH = 64;
@@ -50,6 +53,24 @@ module tq_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    irq_cause[INT_POOL_REGEN] == $past(pool_issue && rst_n))
   else $error("POOL_REGEN cause does not follow the pool's token issue");
+
+  // TENANT FLAGS AND CAUSE
+  // The cause follows an enabled pulse by one cycle here, two at INT_STATUS, where the flag is set
+  a_tenant_limit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_cause[INT_TENANT_LIMIT] == $past(|(reached & tenant_int_enable) && rst_n))
+  else $error("TENANT_LIMIT cause does not follow an enabled tenant's limit pulse");
+
+  for (genvar u = 0; u < NUM_TENANTS; u++) begin : g_tenant
+    a_at_limit_set :
+    assert property (@(posedge clk) disable iff (!rst_n) reached[u] |-> ##2 at_limit[u])
+    else $error("tenant %0d limit pulse did not set its TENANT_AT_LIMIT flag", u);
+
+    a_at_limit_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $rose(at_limit[u]) |-> $past(reached[u], 2))
+    else $error("tenant %0d flag set without a limit pulse two cycles before", u);
+  end
 
   // EVENT LOG
   a_log_count :

@@ -15,6 +15,7 @@ module tq_stats
           tq_loop_if.unit     loop_if,
           tq_ecredit_if.unit  ecredit_if,
           tq_pool_if.stats    pool_if,
+          tq_tenant_if.stats  tenant_if,
           tq_regbus_if.target stats_bus
 );
 
@@ -31,11 +32,13 @@ module tq_stats
   localparam int unsigned C_TT_REJECT0 = C_PT_REJECT0 + NUM_REJECT;
   localparam int unsigned C_POOL0 = C_TT_REJECT0 + NUM_REJECT;
   localparam int unsigned NUM_POOL_COUNTERS = 8;
-  localparam int unsigned NUM_COUNTERS = C_POOL0 + NUM_POOL_COUNTERS;
-  localparam int unsigned INC_W = 3;  // up to four lanes in one cycle
+  localparam int unsigned C_TENANT0 = C_POOL0 + NUM_POOL_COUNTERS;
+  localparam int unsigned NUM_COUNTERS = C_TENANT0 + NUM_TENANTS;
+  localparam int unsigned INC_W = 4;  // up to eight candidates in one cycle
 
-  // Word offsets inside the statistics block, from REG_THROTTLED_CYCLES
-  localparam int unsigned WORD_W = 8;
+  // Word offsets inside the statistics block, from REG_THROTTLED_CYCLES. The counters and readouts
+  // decode in 0x800 to 0xBFC.
+  localparam int unsigned WORD_W = 9;
   localparam logic [WORD_W-1:0] W_WITHHELD0 = WORD_W'((REG_WITHHELD0 - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_PT_REJECT0 = WORD_W'((REG_PT_REJECT0 - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TT_REJECT0 = WORD_W'((REG_TT_REJECT0 - STATS_BASE) >> 2);
@@ -48,11 +51,17 @@ module tq_stats
   localparam logic [WORD_W-1:0] W_POOL_LIMIT = WORD_W'((REG_POOL_LIMIT - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_POOL_STATUS = WORD_W'((REG_POOL_STATUS - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_POOL0 = WORD_W'((REG_POOL_TOKENS - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TENANT_WITHHELD0 =
+      WORD_W'((REG_TENANT_WITHHELD0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TENANT_SUM0 = WORD_W'((REG_TENANT_SUM0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_TENANT_AT_LIMIT =
+      WORD_W'((REG_TENANT_AT_LIMIT - STATS_BASE) >> 2);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
   logic [       INC_W-1:0]            forced_lanes;
   logic [       INC_W-1:0]            unknown_lanes;
+  logic [ NUM_TENANTS-1:0][INC_W-1:0] tenant_withholds;
 
   always_comb begin
     forced_lanes  = '0;
@@ -92,6 +101,18 @@ module tq_stats
     increment[C_POOL0+5] = INC_W'(pool_if.events.issue);
     increment[C_POOL0+6] = INC_W'(pool_if.events.dropped);
     increment[C_POOL0+7] = INC_W'(pool_if.events.unknown);
+
+    // Tenant withholds, one for each candidate whatever its rank
+    tenant_withholds = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        for (int u = 0; u < NUM_TENANTS; u++) begin
+          tenant_withholds[u] += INC_W'(issue_if.tenant_out[s][c] &&
+                                        cand_if.cand[s][c].tenant == TENANT_W'(u));
+        end
+      end
+    end
+    for (int u = 0; u < NUM_TENANTS; u++) increment[C_TENANT0+u] = tenant_withholds[u];
   end
 
   // REQUEST STAGE
@@ -133,6 +154,9 @@ module tq_stats
   logic                    counter_hit;
   logic [NUM_COUNTERS-1:0] counter_select;
   logic                    withheld_hit;
+  logic                    tenant_withheld_hit;
+  logic                    tenant_sum_hit;
+  logic                    at_limit_hit;
   logic                    readout_hit;
   logic                    log_status_hit;
   logic                    log_index_hit;
@@ -141,14 +165,16 @@ module tq_stats
   logic                    writable;
   logic [  APB_DATA_W-1:0] byte_mask;
 
-  assign in_counters = addr_q[APB_ADDR_W-1:8] == STATS_BASE[APB_ADDR_W-1:8];
+  assign in_counters = addr_q[APB_ADDR_W-1:WORD_W+1] == STATS_BASE[APB_ADDR_W-1:WORD_W+1];
   assign in_log = addr_q[APB_ADDR_W-1:4] == REG_LOG_STATUS[APB_ADDR_W-1:4];
   assign word = addr_q[WORD_W+1:2];
 
-  // WITHHELD has a register for every rank slot, and those of absent ranks read 0
+  // WITHHELD has a register for every rank slot and TENANT_WITHHELD one for every tenant of the
+  // map, and those of absent ranks and tenants read 0
   always_comb begin
-    counter_select = '0;
-    withheld_hit   = 1'b0;
+    counter_select      = '0;
+    withheld_hit        = 1'b0;
+    tenant_withheld_hit = 1'b0;
     if (in_counters && addr_q[1:0] == 2'b00) begin
       for (int j = 0; j < C_WITHHELD0; j++) counter_select[j] = word == WORD_W'(j);
       for (int k = 0; k < NUM_KINDS; k++) begin
@@ -167,18 +193,27 @@ module tq_stats
       for (int j = 0; j < NUM_POOL_COUNTERS; j++) begin
         counter_select[C_POOL0+j] = word == W_POOL0 + WORD_W'(j);
       end
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        counter_select[C_TENANT0+u] = word == W_TENANT_WITHHELD0 + WORD_W'(u);
+      end
+      tenant_withheld_hit = word >= W_TENANT_WITHHELD0 &&
+                            word < W_TENANT_WITHHELD0 + WORD_W'(MAX_TENANTS);
     end
   end
 
-  assign counter_hit = |counter_select || withheld_hit;
+  assign counter_hit = |counter_select || withheld_hit || tenant_withheld_hit;
+  assign tenant_sum_hit = in_counters && addr_q[1:0] == 2'b00 &&
+                          (word >= W_TENANT_SUM0 && word < W_TENANT_SUM0 + WORD_W'(MAX_TENANTS));
+  assign at_limit_hit = in_counters && addr_q[1:0] == 2'b00 && word == W_TENANT_AT_LIMIT;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
                        (word >= W_EST_POWER && word <= W_POOL_STATUS);
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
   assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
   assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
                                    addr_q[3:0] == REG_LOG_DATA_HI[3:0]);
-  assign mapped = counter_hit || readout_hit || log_status_hit || log_index_hit || log_data_hit;
-  assign writable = counter_hit || log_status_hit || log_index_hit;
+  assign mapped = counter_hit || readout_hit || tenant_sum_hit || at_limit_hit || log_status_hit ||
+                  log_index_hit || log_data_hit;
+  assign writable = counter_hit || at_limit_hit || log_status_hit || log_index_hit;
 
   always_comb begin
     for (int b = 0; b < APB_STRB_W; b++) byte_mask[b*8+:8] = {8{strb_q[b]}};
@@ -210,6 +245,28 @@ module tq_stats
     end else begin
       count_q   <= count_d;
       wrapped_q <= wrap_d;
+    end
+  end
+
+  // TENANT FLAGS AND SUMS
+  // A pulse of reached sets its flag two cycles later, in the cycle its cause reaches INT_STATUS.
+  // A write of 1 clears at the end of the serve cycle, and a flag set in that cycle stays set.
+  logic [NUM_TENANTS-1:0] reached_q;
+  logic [NUM_TENANTS-1:0] at_limit_q;
+  logic [NUM_TENANTS-1:0] at_limit_clear;
+  logic [NUM_TENANTS-1:0][TENANT_SUM_W-1:0] tenant_sum;
+
+  assign tenant_sum = tenant_if.sum;
+
+  assign at_limit_clear = (load && at_limit_hit) ? NUM_TENANTS'(wdata_q & byte_mask) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reached_q  <= '0;
+      at_limit_q <= '0;
+    end else begin
+      reached_q  <= tenant_if.reached;
+      at_limit_q <= (at_limit_q & ~at_limit_clear) | reached_q;
     end
   end
 
@@ -253,6 +310,8 @@ module tq_stats
       .expiry_mw  (pool_if.events.expiry_borrowed),
       .pool_issue (pool_if.events.issue),
       .issue_epoch(pool_if.events.issue_epoch),
+      .reached    (tenant_if.reached),
+      .tenant_sum (tenant_sum),
       .clear      (load && log_status_hit && strb_q != '0),
       .read       (stats_bus.req),
       .index      (log_index_q),
@@ -307,6 +366,12 @@ module tq_stats
         default:        read_word = '0;
       endcase
     end
+    if (tenant_sum_hit) begin
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        if (word == W_TENANT_SUM0 + WORD_W'(u)) read_word = APB_DATA_W'(tenant_sum[u]);
+      end
+    end
+    if (at_limit_hit) read_word = APB_DATA_W'(at_limit_q);
     if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
     if (log_index_hit) read_word = APB_DATA_W'(log_index_q);
     if (log_data_hit) begin
@@ -346,6 +411,7 @@ module tq_stats
       cause_q[INT_LOG_OVERFLOW] <= log_drop;
       cause_q[INT_POOL_LEASE]   <= pool_if.events.expiry;
       cause_q[INT_POOL_REGEN]   <= pool_if.events.issue;
+      cause_q[INT_TENANT_LIMIT] <= |(tenant_if.reached & cfg_if.cfg.tenant_int_enable);
     end
   end
 
@@ -361,7 +427,6 @@ module tq_stats
                            loop_if.in_force, ecredit_if.in_force, ecredit_if.refill,
                            ecredit_if.level[EFRAC_W-1:0], issue_if.outcome, issue_if.stalled,
                            issue_if.offered, issue_if.charged, issue_if.credit_out,
-                           issue_if.other_out,
-                           addr_q[APB_ADDR_W-1:WORD_W+2]};
+                           issue_if.other_out, issue_if.split_out};
 
 endmodule

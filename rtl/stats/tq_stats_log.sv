@@ -18,6 +18,8 @@ module tq_stats_log
     input logic [POOL_W-1:0] expiry_mw,  // borrowed budget dropped by the expiry
     input logic pool_issue,
     input logic [EPOCH_W-1:0] issue_epoch,
+    input logic [NUM_TENANTS-1:0] reached,  // a tenant reached its limit
+    input logic [NUM_TENANTS-1:0][TENANT_SUM_W-1:0] tenant_sum,
     input logic clear,  // empty the log, clear overflow
     input logic read,  // read entry index this cycle
     input logic [5:0] index,  // entry to read, 0 is the oldest
@@ -44,7 +46,8 @@ module tq_stats_log
   localparam int unsigned E_FORCED0 = E_URGENT0 + NUM_RANKS_TOTAL;
   localparam int unsigned E_EXPIRY = E_FORCED0 + NUM_SUBCH * NUM_PASS;
   localparam int unsigned E_ISSUE = E_EXPIRY + 1;
-  localparam int unsigned NUM_SOURCES = E_ISSUE + 1;
+  localparam int unsigned E_TENANT0 = E_ISSUE + 1;
+  localparam int unsigned NUM_SOURCES = E_TENANT0 + NUM_TENANTS;
   localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
 
   typedef enum logic [CODE_W-1:0] {
@@ -55,19 +58,21 @@ module tq_stats_log
     CODE_URGENT    = 8'd5,
     CODE_FORCED    = 8'd6,
     CODE_EXPIRY    = 8'd7,
-    CODE_ISSUE     = 8'd8
+    CODE_ISSUE     = 8'd8,
+    CODE_TENANT    = 8'd9
   } code_e;
 
   // CAPTURE
   // Events are registered once, so the source and step values after a change are taken in the
   // cycle after its strobe, when they have settled.
-  logic [       NUM_SOURCES-1:0]              seen_q;
-  logic [           STAMP_W-1:0]              now_q;
-  logic                                       emergency_q;
-  logic [NUM_SUBCH*NUM_PASS-1:0][  ARG_W-1:0] forced_arg_q;
-  logic [NUM_SUBCH*NUM_PASS-1:0][VALUE_W-1:0] forced_value_q;
-  logic [              POOL_W-1:0]              expiry_mw_q;
-  logic [             EPOCH_W-1:0]              issue_epoch_q;
+  logic [       NUM_SOURCES-1:0]                   seen_q;
+  logic [           STAMP_W-1:0]                   now_q;
+  logic                                            emergency_q;
+  logic [NUM_SUBCH*NUM_PASS-1:0][       ARG_W-1:0] forced_arg_q;
+  logic [NUM_SUBCH*NUM_PASS-1:0][     VALUE_W-1:0] forced_value_q;
+  logic [            POOL_W-1:0]                   expiry_mw_q;
+  logic [           EPOCH_W-1:0]                   issue_epoch_q;
+  logic [       NUM_TENANTS-1:0][TENANT_SUM_W-1:0] tenant_sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,6 +92,8 @@ module tq_stats_log
       end
       seen_q[E_EXPIRY] <= pool_expiry;
       seen_q[E_ISSUE]  <= pool_issue;
+
+      seen_q[E_TENANT0+:NUM_TENANTS] <= reached;
     end
   end
 
@@ -94,6 +101,7 @@ module tq_stats_log
     now_q         <= now;
     expiry_mw_q   <= expiry_mw;
     issue_epoch_q <= issue_epoch;
+    tenant_sum_q  <= tenant_sum;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * RANK_SLOTS) + ARG_W'(lane[s][l].rank);
@@ -129,6 +137,10 @@ module tq_stats_log
     code[E_EXPIRY] = CODE_EXPIRY;
     info[E_ISSUE]  = {VALUE_W'(issue_epoch_q), ARG_W'(0)};
     code[E_ISSUE]  = CODE_ISSUE;
+    for (int u = 0; u < NUM_TENANTS; u++) begin
+      info[E_TENANT0+u] = {VALUE_W'(tenant_sum_q[u]), ARG_W'(u)};
+      code[E_TENANT0+u] = CODE_TENANT;
+    end
   end
 
   // PENDING EVENTS
