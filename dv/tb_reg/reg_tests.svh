@@ -11,6 +11,11 @@ function int random_rank_slot();
   return slot;
 endfunction
 
+// A TENANT_ACT_LIMIT of a tenant this build has
+function bit [11:0] random_tenant_limit();
+  return REG_TENANT_ACT_LIMIT0 + 12'(4 * $urandom_range(0, NUM_TENANTS - 1));
+endfunction
+
 function bit [11:0] random_register();
   bit [11:0] a;
   do a = model.order[$urandom_range(0, model.order.size() - 1)]; while (model.is_stats(a));
@@ -27,7 +32,7 @@ endtask
 
 // Leaves INT_ENABLE at the given value with every INT_STATUS cause cleared
 task arm_irq(bit [31:0] enable);
-  wr(REG_INT_STATUS, 32'hFFF);
+  wr(REG_INT_STATUS, 32'h1FFF);
   wr(REG_INT_ENABLE, enable);
 endtask
 
@@ -237,6 +242,11 @@ task random_stim();
   if ($urandom_range(0, 2) == 0) set_field(12'h1D4, 0, 16, near(get_field(12'h1D4, 16, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h208, 0, 16, near(get_field(12'h1AC, 0, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h20C, 0, 20, near(get_field(12'h210, 0, 16), 20));
+  if ($urandom_range(0, 2) == 0) begin
+    set_field(REG_MODE, MODE_BUDGET, 1, 1);
+    for (int u = 0; u < NUM_TENANTS; u++)
+      set_field(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 0, 16, near(get_field(12'h138, 0, 16), 16));
+  end
 
   // The previous-plus-one rule of THERM_UP is left unexercised at the signed maximum
   for (int i = 0; i < 4; i++)
@@ -360,6 +370,14 @@ task directed_stim(rule_e rule);
       set_field(12'h130 + 4 * $urandom_range(0, 1), 0, 16, $urandom_range(8, 8 * NUM_RANKS - 1));
     // such a channel limit fits the subchannel shares but not those of every rank of the channel
     RULE_SHARE_CHAN: set_field(12'h138, 0, 16, $urandom_range(8 * NUM_RANKS, 8 * NUM_RANKS_TOTAL - 1));
+    RULE_TENANT_ZERO: set_field(random_tenant_limit(), 0, 16, 0);
+    RULE_TENANT_CEIL: set_field(random_tenant_limit(), 0, 16, $urandom_range(4 * c + 1, 16'hFFFF));
+    // under the static budget, a tenant limit above a channel limit that its own rules keep
+    RULE_TENANT_CHAN: begin
+      set_field(REG_MODE, MODE_BUDGET, 1, 1);
+      set_field(12'h138, 0, 16, $urandom_range(8 * NUM_RANKS_TOTAL, 4 * c - 1));
+      set_field(random_tenant_limit(), 0, 16, $urandom_range(get_field(12'h138, 0, 16) + 1, 4 * c));
+    end
     RULE_STARVE_CAP: begin
       int rate = $urandom_range(1, 8 * NUM_RANKS);
       int floor = (256 * NUM_RANKS + rate - 1) / rate;
@@ -422,6 +440,7 @@ task test_reg_access();
   model.forget_dynamic();
   foreach (model.shadow_addrs[i]) rw_regs.push_back(model.shadow_addrs[i]);
   rw_regs.push_back(REG_INT_ENABLE);
+  rw_regs.push_back(REG_TENANT_INT_ENABLE);
 
   // Read sweep outside the statistics block
   for (int a = 0; a < 4096; a += 4)
@@ -582,6 +601,50 @@ task check_absent();
         $sformatf("%0d registers of absent ranks in the map, expected %0d", seen,
                   5 * tq_reg_model::num_absent()));
   $display("INFO %s seed=%0d: %0d registers of absent ranks checked", test, seed, seen);
+
+  check_absent_tenants();
+endtask
+
+// The same for tenants the build does not have: their limits, active limits, TENANT_WITHHELD and
+// TENANT_SUM read zero after writes, and a commit of zero limits flags only present tenants
+task check_absent_tenants();
+  int seen = 0;
+  bit [31:0] data;
+  bit err;
+
+  foreach (model.order[i]) begin
+    bit [11:0] a = model.order[i];
+    if (!tq_reg_model::absent_tenant(a)) continue;
+    seen++;
+    for (int k = 0; k < 3; k++) begin
+      wr(a, k == 0 ? 32'hFFFF_FFFF : $urandom() | 32'h1, k == 2 ? 4'($urandom_range(1, 15)) : 4'hF);
+      rd(a, data);
+      check(data == 0, $sformatf("%s of an absent tenant reads 0x%08h after a write", reg_name(a),
+                                 data));
+    end
+  end
+
+  wr(REG_TENANT_INT_ENABLE, 32'hFFFF_FFFF);
+  rd(REG_TENANT_INT_ENABLE, data);
+  check(data == (32'h1 << NUM_TENANTS) - 1,
+        $sformatf("TENANT_INT_ENABLE reads 0x%08h after all ones with %0d tenants", data,
+                  NUM_TENANTS));
+  wr(REG_TENANT_INT_ENABLE, 32'h0);
+
+  for (int u = 0; u < 8; u++) wr(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 32'h0);
+  wr(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+  do_commit();
+  check_active();
+  agent.read(REG_CLAMP_FLAGS1, data, err);
+  for (int u = 0; u < 8; u++)
+    check(data[CLF_TENANT_LIMIT0 - 32 + u] == tq_reg_model::slot_has_tenant(u),
+          $sformatf("CLAMP_FLAGS1 reads 0x%08h after zero tenant limits with %0d tenants", data,
+                    NUM_TENANTS));
+
+  check(seen == 4 * tq_reg_model::num_absent_tenants(),
+        $sformatf("%0d registers of absent tenants in the map, expected %0d", seen,
+                  4 * tq_reg_model::num_absent_tenants()));
+  $display("INFO %s seed=%0d: %0d registers of absent tenants checked", test, seed, seen);
 endtask
 
 // REG_CREDIT
@@ -1101,6 +1164,17 @@ task test_reg_stats();
   foreach (model.order[i]) begin
     bit [11:0] a = model.order[i];
     if (model.is_stats(a) && model.desc[a].acc == ACC_RO) wr(a, $urandom());
+  end
+  // No activate is offered and MODE.TENANT is clear, so the window sums and the at-limit flags stay
+  // at zero, and a write of ones to the flags is taken
+  for (int u = 0; u < 8; u++) begin
+    model.set_stat(REG_TENANT_SUM0 + 12'(4 * u), 0);
+    rd_check(REG_TENANT_SUM0 + 12'(4 * u));
+  end
+  model.set_stat(REG_TENANT_AT_LIMIT, 0);
+  for (int strb = 0; strb < 16; strb += 5) begin
+    wr(REG_TENANT_AT_LIMIT, 32'hFFFF_FFFF, strb[3:0]);
+    rd_check(REG_TENANT_AT_LIMIT);
   end
   for (int strb = 0; strb < 16; strb++) begin
     wr(REG_LOG_INDEX, $urandom(), strb[3:0]);

@@ -27,6 +27,7 @@ module tb_reg_top;
     .sched_ca1_i     (tb.sched_ca1),
     .sched_cs_i      (tb.sched_cs),
     .sched_slot_i    (tb.sched_slot),
+    .sched_class_i   (tb.sched_class),
     .sched_accept_o  (sched_accept),
     .hint_pullin_o   (hint_pullin),
     .hint_urgent_o   (hint_urgent),

@@ -14,6 +14,7 @@ interface tq_reg_tb_if
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]   sched_ca1 = '0;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs = '0;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot = '0;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class = '0;
 
   // PHY LANES
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0]           phy_valid;
