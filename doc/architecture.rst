@@ -55,7 +55,10 @@ Register block
 ``tq_csr`` decodes APB in the setup phase and answers in the first access cycle, so local accesses
 have no wait state. Shadow and active registers are held as ``cfg_t`` records, and reads and writes
 go through one pair of pack and unpack functions. Statistics accesses are forwarded on the register
-bus and complete one cycle after its acknowledge.
+bus and complete one cycle after its acknowledge. TENANT_INT_ENABLE is the one enable that a unit
+reads and that is not shadowed. It is kept apart from the active set and joins ``cfg_if.cfg`` as the
+field ``tenant_int_enable`` at the output, so it follows every write while the active set changes
+only at a commit.
 
 ``tq_csr_sanitize`` takes a snapshot of the shadow set one cycle after a commit request. Three chains
 run side by side, each stage holding at most one add:
@@ -63,7 +66,7 @@ run side by side, each stage holding at most one add:
 - the estimation period is divided by the window (14 steps) and rounded, then 2^32 is divided by the
   sanitized period for EST_RECIP (27 steps);
 - the activate ceiling C comes from ``8 * W / TFAW`` (13 steps) and bounds the channel, subchannel and
-  rank limits in that order, then MIN_SHARE;
+  rank limits in that order, with the tenant limits in the rank step, then MIN_SHARE;
 - the remaining rules run in the order of their dependencies.
 
 The result is ready 52 cycles after the request. It is copied to the active set at the first bucket
