@@ -3426,7 +3426,9 @@ Clamp flags
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
-counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2.
+counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2. The parts of one
+row's rule count once: a TENANT_ACT_LIMIT cut to ``4C`` and then to CHAN_ACT_LIMIT adds 1, as does
+a RANK_ACT_LIMIT cut to C and then to its subchannel limit.
 
 Interrupts
 ~~~~~~~~~~
@@ -3501,7 +3503,8 @@ Counters
      - every cycle in which rank ``r`` of subchannel ``s`` had a candidate of kind ``k`` with outcome
        ``THROTTLE``, with ``i = 8k + 4s + r`` (kind 0 activate, 1 read, 2 write)
    * - TENANT_WITHHELD\ *u*
-     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set, so up to four in one cycle
+     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set. Every candidate of both
+       subchannels can be such an activate, one to each rank, so up to eight in one cycle
    * - PT_REJECT\ *j*, TT_REJECT\ *j*
      - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
        time-out, as the telemetry unit reports them
