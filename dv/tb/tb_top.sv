@@ -34,6 +34,7 @@ module tb_top;
     .sched_ca1_i      (cif.sched_ca1),
     .sched_cs_i       (cif.sched_cs),
     .sched_slot_i     (cif.sched_slot),
+    .sched_class_i    (cif.sched_class),
     .sched_accept_o   (cif.sched_accept),
     .hint_pullin_o    (cif.hint_pullin),
     .hint_urgent_o    (cif.hint_urgent),

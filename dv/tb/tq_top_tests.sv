@@ -126,7 +126,7 @@ package tq_top_test_pkg;
     // Active set of a commit, from the sanitized shadow words
     function tq_active_cfg active_from(sanitized_t set);
       tq_active_cfg c = new();
-      c.mode = field(set, REG_MODE, 0, 4);
+      c.mode = field(set, REG_MODE, 0, NUM_MODES);
       c.bucket_len = field(set, REG_WINDOW, 0, 9);
       c.est_period = field(set, REG_EST_PERIOD, 0, 20);
       c.tfaw = field(set, REG_TIMING, 0, 8);
@@ -169,6 +169,9 @@ package tq_top_test_pkg;
       c.budget_max = field(set, REG_PI_LIMITS, 16, 16);
       c.credit_depth = field(set, REG_CREDIT_CFG, 0, 20);
       c.budget_step = field(set, REG_CREDIT_CFG, 20, 12);
+      for (int k = 0; k < NUM_REQ_CLASSES; k++)
+        c.tenant_map[k] = field(set, REG_TENANT_MAP0 + 12'(4 * (k / 8)), 4 * (k % 8), 3);
+      for (int u = 0; u < NUM_TENANTS; u++) c.tenant_limit[u] = field(set, REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 0, 16);
       return c;
     endfunction
 
@@ -190,14 +193,32 @@ package tq_top_test_pkg;
       env.wait_cycles(2);
     endtask
 
-    task program_mode(bit [3:0] mode);
+    task program_mode(bit [NUM_MODES-1:0] mode);
       bit [31:0] data;
       foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
       env.wait_cycles(LATENCY + 1);
-      reg_write(REG_MODE, {28'h0, mode});
+      reg_write(REG_MODE, 32'(mode));
       reg_commit();
       reg_read(REG_MODE + ACTIVE_OFFSET, data);
-      if (data !== {28'h0, mode}) fail($sformatf("active MODE reads %h, expected %h", data, mode));
+      if (data !== 32'(mode)) fail($sformatf("active MODE reads %h, expected %h", data, mode));
+    endtask
+
+    // Tenant map and limits into the shadows; map[k] is the tenant of class k. The next commit
+    // makes them active, and the model takes them from the sanitized set.
+    task write_tenants(int map[NUM_REQ_CLASSES], int limit[MAX_TENANTS]);
+      for (int i = 0; i < 2; i++) begin
+        bit [31:0] word = '0;
+        for (int k = 0; k < 8; k++) word[4*k+:3] = 3'(map[8*i+k]);
+        reg_write(REG_TENANT_MAP0 + 12'(4 * i), word);
+      end
+      for (int u = 0; u < MAX_TENANTS; u++) reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), limit[u]);
+    endtask
+
+    // Map, limits and MODE in one commit, under traffic or not
+    task program_tenants(int map[NUM_REQ_CLASSES], int limit[MAX_TENANTS], bit [NUM_MODES-1:0] mode);
+      write_tenants(map, limit);
+      reg_write(REG_MODE, 32'(mode));
+      reg_commit();
     endtask
 
     // The power cap's budget pinned at mw, the safe level included, so the loop cannot move it
@@ -1315,7 +1336,8 @@ package tq_top_test_pkg;
     outcome_e fixed[NUM_SUBCH][NUM_CAND];
     bit free_of_throttle[NUM_SUBCH][NUM_CAND];
     bit may_force[NUM_SUBCH][NUM_CAND];
-    bit permit[NUM_SUBCH][NUM_CAND][NUM_PASS+1];
+    int tenant[NUM_SUBCH][NUM_CAND];
+    bit permit[NUM_SUBCH][NUM_CAND][NUM_PASS+1][NUM_PASS+1];  // by n and m
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -1463,7 +1485,9 @@ package tq_top_test_pkg;
           else if (cls == CLS_ACT && m.perm[s].raa_block[rank][bank]) fixed[s][j] = OUT_RAA;
           free_of_throttle[s][j] = tq_exempt_class(cls) || (cls inside {CLS_RD, CLS_WR} && m.perm[s].urgent[rank]);
           may_force[s][j] = m.age[s][rank][bank] >= 4;
-          for (int k = 1; k <= NUM_PASS; k++) permit[s][j][k] = m.perm[s].permits(cls, rank, k);
+          tenant[s][j] = m.candidate_tenant(next, s, j);
+          for (int k = 1; k <= NUM_PASS; k++)
+            for (int q = 1; q <= NUM_PASS; q++) permit[s][j][k][q] = m.perm[s].permits(cls, rank, k, tenant[s][j], q);
         end
       end
     endfunction
@@ -1472,9 +1496,11 @@ package tq_top_test_pkg;
       for (int s = 0; s < NUM_SUBCH; s++) begin
         int passed = 0;
         int n_kind[3];
+        int n_tenant[NUM_TENANTS];
         bit act_rank[NUM_RANKS];
         logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
         n_kind = '{0, 0, 0};
+        foreach (n_tenant[u]) n_tenant[u] = 0;
         foreach (act_rank[r]) begin
           act_rank[r] = 1'b0;
           left_scope[r] = '0;
@@ -1494,7 +1520,8 @@ package tq_top_test_pkg;
           else if ((left_scope[rank] & scope) != '0) out = OUT_ORDER;
           else if (passed >= NUM_PASS) out = OUT_WIDTH;
           else if (cls == CLS_ACT && act_rank[rank]) out = OUT_TIMING;
-          else if (!free_of_throttle[s][j] && !permit[s][j][n_kind[kind] + 1])
+          else if (!free_of_throttle[s][j] &&
+                   !permit[s][j][n_kind[kind] + 1][n_tenant[tenant[s][j]] < NUM_PASS ? n_tenant[tenant[s][j]] + 1 : NUM_PASS])
             out = may_force[s][j] ? OUT_PASS_FORCED : OUT_THROTTLE;
           else out = OUT_PASS;
           judged++;
@@ -1503,7 +1530,10 @@ package tq_top_test_pkg;
           if (!acc && out == OUT_PASS_FORCED) forced_left++;
           if (acc) begin
             passed++;
-            if (cls == CLS_ACT) act_rank[rank] = 1'b1;
+            if (cls == CLS_ACT) begin
+              act_rank[rank] = 1'b1;
+              n_tenant[tenant[s][j]]++;
+            end
             if (!tq_exempt_class(cls)) n_kind[kind]++;
           end else begin
             left_scope[rank] |= scope;

@@ -12,8 +12,8 @@ typedef enum int {
 
 typedef enum int {ERR_NONE, ERR_UNMAPPED, ERR_MISALIGNED, ERR_READ_ONLY, ERR_UNPRIV} err_e;
 
-localparam int NUM_REGS = 206;  // mapped registers, active copies and statistics included
-localparam int NUM_SHADOW = 69;  // shadow words from 0x100 to 0x210
+localparam int NUM_REGS = 244;  // mapped registers, active copies and statistics included
+localparam int NUM_SHADOW = 79;  // shadow words from 0x100 to 0x238
 
 typedef enum int {
   RULE_BUCKET_LOW, RULE_BUCKET_HIGH,
@@ -40,6 +40,7 @@ typedef enum int {
   RULE_CREDIT_DEPTH_LOW, RULE_BUDGET_STEP_ZERO,
   RULE_POOL_STEP_ZERO, RULE_POOL_FLOOR_HIGH, RULE_POOL_BORROW_ZERO, RULE_POOL_ROUND_LOW,
   RULE_POOL_LEASE_LOW,
+  RULE_TENANT_ZERO, RULE_TENANT_CEIL, RULE_TENANT_CHAN,
   RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP,
   NUM_RULES
 } rule_e;
@@ -85,6 +86,17 @@ class tq_reg_model;
 
   static function bit slot_has_rank(int slot);
     return slot % RANK_SLOTS < tq_pkg::NUM_RANKS;
+  endfunction
+
+  // TENANT SLOTS
+  // Tenant u has the index u at every size. A build with fewer tenants keeps the map registers, but
+  // the registers and bits of an absent tenant read zero and ignore writes, and a map field keeps
+  // only the low log2(NUM_TENANTS) bits.
+  localparam int TENANT_SLOTS = tq_pkg::MAX_TENANTS;
+  localparam int TENANT_BITS = $clog2(tq_pkg::NUM_TENANTS);
+
+  static function bit slot_has_tenant(int u);
+    return u < tq_pkg::NUM_TENANTS;
   endfunction
 
   // REGISTER TABLE
@@ -192,12 +204,13 @@ class tq_reg_model;
     field(12'h010, "CLAMP_FLAGS1", "FLAGS", tq_pkg::NUM_CLAMP_FLAGS - 33, 0, ACC_W1C, 0);
     field(12'h014, "CLAMP_COUNT", "COUNT", 31, 0, ACC_WC, 0);
     // Causes other than CLAMP and COMMIT_DONE come from units these tests keep idle
-    field(12'h018, "INT_STATUS", "CAUSE", tq_pkg::NUM_INT - 1, 0, ACC_W1C, 0, 32'hFFC);
+    field(12'h018, "INT_STATUS", "CAUSE", tq_pkg::NUM_INT - 1, 0, ACC_W1C, 0, 32'h1FFC);
     field(12'h01C, "INT_ENABLE", "ENABLE", tq_pkg::NUM_INT - 1, 0, ACC_RW, 0);
     field(12'h020, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
+    field(12'h024, "TENANT_INT_ENABLE", "ENABLE", tq_pkg::NUM_TENANTS - 1, 0, ACC_RW, 0);
 
     // Shadow set
-    shadow(12'h100, "MODE", "MODE", 3, 0, 0);
+    shadow(12'h100, "MODE", "MODE", tq_pkg::NUM_MODES - 1, 0, 0);
     shadow(12'h104, "WINDOW", "BUCKET_LEN", 8, 0, 64);
     shadow(12'h108, "EST_PERIOD", "PERIOD", 19, 0, 16384);
     shadow(12'h10C, "TIMING", "TFAW", 7, 0, 32);
@@ -289,6 +302,13 @@ class tq_reg_model;
     shadow(12'h208, "POOL_BOUNDS", "MAX_BORROW", 28, 16, 4000);
     shadow(12'h20C, "POOL_LEASE", "LEASE", 19, 0, 1024);
     shadow(12'h210, "POOL_ROUND", "ROUND", 15, 0, 128);
+    for (int i = 0; i < 2; i++)
+      for (int k = 0; k < 8; k++)
+        if (TENANT_BITS > 0)
+          shadow(12'h214 + 4 * i, $sformatf("TENANT_MAP%0d", i), $sformatf("CLASS%0d", 8 * i + k),
+                 4 * k + TENANT_BITS - 1, 4 * k, 0);
+    for (int u = 0; u < TENANT_SLOTS; u++)
+      shadow(12'h21C + 4 * u, $sformatf("TENANT_ACT_LIMIT%0d", u), "LIMIT", 15, 0, 4096);
 
     // Active copies, read-only
     foreach (order[i]) begin
@@ -336,6 +356,11 @@ class tq_reg_model;
       foreach (pool_counters[i])
         field(12'h8E0 + 4 * i, pool_counters[i], "COUNT", 31, 0, ACC_RW, 0, all);
     end
+    for (int u = 0; u < TENANT_SLOTS; u++)
+      field(12'h900 + 4 * u, $sformatf("TENANT_WITHHELD%0d", u), "COUNT", 31, 0, ACC_RW, 0, all);
+    for (int u = 0; u < TENANT_SLOTS; u++)
+      field(12'h920 + 4 * u, $sformatf("TENANT_SUM%0d", u), "SUM", 14, 0, ACC_RO, 0, all);
+    field(12'h940, "TENANT_AT_LIMIT", "FLAGS", tq_pkg::NUM_TENANTS - 1, 0, ACC_W1C, 0, all);
     field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_WC, 0, all);
     field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_WC, 0, all);
     field(12'hC04, "LOG_INDEX", "INDEX", 5, 0, ACC_RW, 0);
@@ -358,7 +383,7 @@ class tq_reg_model;
   endfunction
 
   function bit [31:0] reset_value(bit [11:0] addr);
-    return mapped(addr) && !absent(addr) ? desc[addr].reset : 0;
+    return mapped(addr) && !absent(addr) && !absent_tenant(addr) ? desc[addr].reset : 0;
   endfunction
 
   function string name(bit [11:0] addr);
@@ -448,7 +473,7 @@ class tq_reg_model;
       cg_slverr.sample(cause, 1);
       return 1;
     end
-    if (absent(addr)) return 0;
+    if (absent(addr) || absent_tenant(addr)) return 0;
 
     case (desc[addr].acc)
       ACC_RW: value[addr] = ((value[addr] & ~bytes) | (data & bytes)) & desc[addr].mask;
@@ -489,8 +514,21 @@ class tq_reg_model;
     end else if (!dynamic_known) begin
       check = ~desc[addr].dynamic;
     end
-    if (absent(addr)) check = '1;
+    if (absent(addr) || absent_tenant(addr)) check = '1;
     return 0;
+  endfunction
+
+  // A TENANT_ACT_LIMIT (shadow or active), TENANT_WITHHELD or TENANT_SUM register of a tenant
+  // this build does not have
+  static function bit absent_tenant(bit [11:0] addr);
+    bit [11:0] shadow_addr = addr >= 12'h600 && addr < 12'h640 ? addr - 12'h400 : addr;
+    if (shadow_addr >= 12'h21C && shadow_addr < 12'h23C) return !slot_has_tenant((shadow_addr - 12'h21C) >> 2);
+    if (addr >= 12'h900 && addr < 12'h940) return !slot_has_tenant(((addr - 12'h900) >> 2) % 8);
+    return 0;
+  endfunction
+
+  static function int num_absent_tenants();
+    return TENANT_SLOTS - tq_pkg::NUM_TENANTS;
   endfunction
 
   // A RANK_ACT_LIMIT (shadow or active) or WITHHELD register of a slot with no rank in this build
@@ -507,6 +545,8 @@ class tq_reg_model;
     bit [63:0] m = 0;
     for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
       if (!slot_has_rank(i)) m[tq_pkg::CLF_RANK_LIMIT0 + i] = 1'b1;
+    for (int u = 0; u < TENANT_SLOTS; u++)
+      if (!slot_has_tenant(u)) m[tq_pkg::CLF_TENANT_LIMIT0 + u] = 1'b1;
     return m;
   endfunction
 
@@ -695,6 +735,15 @@ class tq_reg_model;
       store(12'h110 + 4 * i, 0, 16, tq_pkg::CLF_RANK_LIMIT0 + i, raw, rank);
       smallest = min2(smallest, rank);
     end
+    // Tenant limits, against the sanitized channel limit while the static budget is on
+    for (int u = 0; u < TENANT_SLOTS; u++) begin
+      if (!slot_has_tenant(u)) continue;
+      raw = get(12'h21C + 4 * u, 0, 16);
+      r = cap(floor_one(raw, RULE_TENANT_ZERO), 4 * c, RULE_TENANT_CEIL);
+      if (get(12'h100, tq_pkg::MODE_BUDGET, 1)) r = cap(r, chan, RULE_TENANT_CHAN);
+      store(12'h21C + 4 * u, 0, 16, tq_pkg::CLF_TENANT_LIMIT0 + u, raw, r);
+    end
+
     raw = get(12'h13C, 0, 16);
     r = cap(floor_one(raw, RULE_SHARE_ZERO), smallest, RULE_SHARE_RANK);
     store(12'h13C, 0, 16, 16, raw, r);

@@ -17,11 +17,16 @@ class tq_budget_model;
   int chan_allow[NUM_SUBCH];
   int first_sub;
 
-  // issue bus of the cycle
+  // issue bus of the cycle; withheld is a withhold on a channel-wide headroom (split_out)
   int acts[NUM_SUBCH][NUM_RANKS];
   bit withheld[NUM_SUBCH];
 
-  // uneven splits decided by a withheld flag, and by the older of two flags
+  // demand and channel headroom behind the permits in force
+  int demand[NUM_SUBCH];
+  int head;
+
+  // splits where the demand exceeded the headroom, decided by a withheld flag, and by the older
+  // of two flags
   longint flag_splits[NUM_SUBCH];
   longint older_splits;
 
@@ -45,8 +50,10 @@ class tq_budget_model;
       chan_allow[s] = 0;
       sum_subch[s] = 0;
       withheld[s] = 1'b0;
+      demand[s] = 0;
     end
     sum_chan = 0;
+    head = 0;
     first_sub = 0;
   endfunction
 
@@ -59,6 +66,7 @@ class tq_budget_model;
     acts[s][rank]++;
   endfunction
 
+  // An activate of s withheld on the channel or its tenant's headroom
   function void held_back(int s);
     withheld[s] = 1'b1;
   endfunction
@@ -67,27 +75,20 @@ class tq_budget_model;
     return a < b ? a : b;
   endfunction
 
-  // Split of the channel headroom h, first_sub subchannel first
-  static function void split(int h, output int first, output int second);
-    if (h >= 4) begin first = 2; second = 2; end
-    else if (h == 3) begin first = 2; second = 1; end
-    else if (h == 2) begin first = 1; second = 1; end
-    else if (h == 1) begin first = 1; second = 0; end
-    else begin first = 0; second = 0; end
-  endfunction
-
   // End of cycle t (numbered from 1 after reset), with the bucket of cycle t, whether it ends
-  // there, and the limits in force in cycle t
+  // there, the limits in force in cycle t and the tap's activate demand of cycle t
   function void end_cycle(longint t, int bucket, bit bucket_end, int rank_limit[NUM_SUBCH][NUM_RANKS],
-                          int subch_limit[NUM_SUBCH], int chan_limit, int min_share, int emer_limit);
-    int h, first, second;
+                          int subch_limit[NUM_SUBCH], int chan_limit, int min_share, int emer_limit,
+                          int demand_now[NUM_SUBCH]);
+    int h;
+    int share[NUM_SUBCH];
 
     // withheld flags, a pass wins over a withhold
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
       for (int r = 0; r < NUM_RANKS; r++) passes += acts[s][r];
       if (passes > 0) flag[s] = 1'b0;
-      else if (withheld[s] && chan_allow[s] < 2 && !flag[s]) begin
+      else if (withheld[s] && !flag[s]) begin
         flag[s] = 1'b1;
         flag_cycle[s] = t;
       end
@@ -129,12 +130,14 @@ class tq_budget_model;
     else first_sub = int'((t + 1) % 2);
     h = chan_limit - sum_chan;
     if (h < 0) h = 0;
-    split(h, first, second);
-    if (h % 2 == 1 && h < 4 && flag[first_sub]) begin
+    if (h > 2 * NUM_PASS) h = 2 * NUM_PASS;
+    head = h;
+    demand = demand_now;
+    tq_split(h, demand, first_sub, share);
+    if (demand[0] + demand[1] > h && demand[0] > 0 && demand[1] > 0 && flag[first_sub]) begin
       flag_splits[first_sub]++;
       if (flag[1-first_sub]) older_splits++;
     end
-    chan_allow[first_sub] = first;
-    chan_allow[1-first_sub] = second;
+    chan_allow = share;
   endfunction
 endclass

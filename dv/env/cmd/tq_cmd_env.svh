@@ -136,6 +136,7 @@ class tq_cmd_env;
     vif.sched_ca1 = o.ca1;
     vif.sched_cs = o.cs;
     vif.sched_slot = o.slot;
+    vif.sched_class = o.req_class;
   endfunction
 
   function int in_flight();

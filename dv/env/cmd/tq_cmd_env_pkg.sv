@@ -4,6 +4,7 @@ package tq_cmd_env_pkg;
   `include "tq_cmd_types.svh"
   `include "tq_timebase_model.svh"
   `include "tq_limit_model.svh"
+  `include "tq_tenant_model.svh"
   `include "tq_budget_model.svh"
   `include "tq_cas_model.svh"
   typedef class tq_permits;

@@ -11,6 +11,7 @@ interface tq_cmd_if
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]   sched_ca1;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class;
 
   // RESPONSE AND HINTS
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]  sched_accept;

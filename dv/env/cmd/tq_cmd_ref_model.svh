@@ -4,6 +4,7 @@ class tq_permits;
   bit min_share_ok[NUM_RANKS];
   bit rank_ok[NUM_RANKS];
   int subch_allow, chan_allow;
+  int tenant_allow[NUM_TENANTS];
   int rd_allow, wr_allow;
   bit emergency;
   bit emer_rank_ok[NUM_RANKS];
@@ -23,6 +24,7 @@ class tq_permits;
       urgent[r] = 1'b0;
     end
     foreach (raa_block[r, b]) raa_block[r][b] = 1'b0;
+    foreach (tenant_allow[u]) tenant_allow[u] = NUM_PASS;
     subch_allow = NUM_PASS;
     chan_allow = NUM_PASS;
     rd_allow = NUM_PASS;
@@ -32,24 +34,35 @@ class tq_permits;
     emergency = 1'b0;
   endfunction
 
-  function bit permits(cmd_class_e cls, int rank, int n);
-    bit ok;
+  // CAUSE_* bits of the throttles that refuse the n-th activate, read or write of the offer, the
+  // m-th activate of its tenant; none under the minimum share but emergency
+  function int refusals(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1);
+    int cause = 0;
     case (cls)
       CLS_ACT: begin
-        ok = min_share_ok[rank] || (rank_ok[rank] && subch_allow >= n && chan_allow >= n);
-        if (emergency) ok &= emer_rank_ok[rank];
+        if (!min_share_ok[rank]) begin
+          if (!rank_ok[rank]) cause |= CAUSE_RANK;
+          if (subch_allow < n) cause |= CAUSE_SUBCH;
+          if (chan_allow < n) cause |= CAUSE_CHAN;
+          if (tenant_allow[tenant] < m) cause |= CAUSE_TENANT;
+        end
+        if (emergency && !emer_rank_ok[rank]) cause |= CAUSE_EMER;
       end
       CLS_RD: begin
-        ok = rd_allow >= n;
-        if (emergency) ok &= emer_rd_allow >= n;
+        if (rd_allow < n) cause |= CAUSE_BW;
+        if (emergency && emer_rd_allow < n) cause |= CAUSE_EMER;
       end
       CLS_WR: begin
-        ok = wr_allow >= n;
-        if (emergency) ok &= emer_wr_allow >= n;
+        if (wr_allow < n) cause |= CAUSE_BW;
+        if (emergency && emer_wr_allow < n) cause |= CAUSE_EMER;
       end
-      default: ok = 1'b1;
+      default: ;
     endcase
-    return ok;
+    return cause;
+  endfunction
+
+  function bit permits(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1);
+    return refusals(cls, rank, n, tenant, m) == 0;
   endfunction
 endclass
 
@@ -63,6 +76,9 @@ class tq_pred;
   bit free_pass[NUM_SUBCH][NUM_CAND];  // passed with every throttle removed
   bit hold_renewed[NUM_SUBCH][NUM_CAND];
   bit binding[NUM_SUBCH];              // a throttle withheld or the guard forced a candidate
+  int tenant[NUM_SUBCH][NUM_CAND];
+  int cause[NUM_SUBCH][NUM_CAND];      // CAUSE_* bits, for THROTTLE and PASS_FORCED
+  bit share[NUM_SUBCH][NUM_CAND];      // an activate whose rank was under its minimum share
 
   function new();
     out.clear();
@@ -70,6 +86,9 @@ class tq_pred;
       outcome[s][j] = OUT_NONE;
       free_pass[s][j] = 1'b0;
       hold_renewed[s][j] = 1'b0;
+      tenant[s][j] = 0;
+      cause[s][j] = 0;
+      share[s][j] = 1'b0;
     end
     foreach (binding[s]) binding[s] = 1'b0;
   endfunction
@@ -91,6 +110,7 @@ class tq_cmd_ref_model;
   tq_cas_model cas = new();
   tq_limit_model limit = new();
   tq_ref_guard_model refg = new();
+  tq_tenant_model tenant = new();
 
   // units the top still holds at their idle values
   bit budget_idle, cas_idle, ref_idle;
@@ -111,6 +131,17 @@ class tq_cmd_ref_model;
 
   tq_permits perm[NUM_SUBCH];
   tq_offer offers[longint];
+
+  // TAP AND GATE FACTS OF THE TENANT BUDGETS
+  // Tenant of every candidate of an offer, from the map in force when it was in C1, and the causes
+  // found by the last decide() with the throttles on
+  int offer_tenant[longint][NUM_SUBCH][NUM_CAND];
+  int cause_of[NUM_CAND];
+  bit share_of[NUM_CAND];
+  int tenant_of[NUM_CAND];
+  longint n_tenant_withheld[NUM_TENANTS], n_tenant_forced[NUM_TENANTS];
+  longint cause_count[7];
+  longint split_errors;  // tenant withholds with the tenant's demand within its headroom
 
   // hints as seen in each cycle
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] seen_urgent[longint], seen_pullin[longint], seen_rfm[longint];
@@ -152,6 +183,9 @@ class tq_cmd_ref_model;
   // cycle) and forced by the starvation guard
   int bucket_acts[NUM_SUBCH][NUM_RANKS][longint];
   int bucket_forced[NUM_SUBCH][NUM_RANKS][longint];
+  int phy_tenant_acts[NUM_TENANTS][longint];
+  int phy_tenant_share[NUM_TENANTS][longint];
+  int phy_tenant_forced[NUM_TENANTS][longint];
   int col_pass[NUM_SUBCH][2][longint];
   int col_urgent[NUM_SUBCH][2][longint];
   int col_forced[NUM_SUBCH][2][longint];
@@ -201,9 +235,15 @@ class tq_cmd_ref_model;
         bucket_acts[s][r].delete();
         bucket_forced[s][r].delete();
       end
+    foreach (phy_tenant_acts[u]) begin
+      phy_tenant_acts[u].delete();
+      phy_tenant_share[u].delete();
+      phy_tenant_forced[u].delete();
+    end
     foreach (forced_at[s, r, b]) forced_at[s][r][b] = -1;
     bucket_start.delete();
     budget.reset();
+    tenant.reset();
     cas.reset();
     limit.reset(cfg);
     refg.reset();
@@ -256,11 +296,13 @@ class tq_cmd_ref_model;
     bit act_rank[NUM_RANKS];
     logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
     int n_kind[3];
+    int n_tenant[NUM_TENANTS];
     foreach (act_rank[r]) begin
       act_rank[r] = 1'b0;
       left_scope[r] = '0;
     end
     foreach (n_kind[k]) n_kind[k] = 0;
+    foreach (n_tenant[u]) n_tenant[u] = 0;
 
     for (int j = 0; j < NUM_CAND; j++) begin
       cmd_class_e cls;
@@ -269,11 +311,18 @@ class tq_cmd_ref_model;
       longint t;
       bit ren;
       outcome_e out;
+      int u, cause = 0;
       renewed[j] = 1'b0;
+      if (use_throttle) begin
+        cause_of[j] = 0;
+        share_of[j] = 1'b0;
+        tenant_of[j] = 0;
+      end
       if (!o.valid[s][j]) begin
         res[j] = OUT_NONE;
         continue;
       end
+      u = candidate_tenant(o, s, j);
       cls = tq_decode(o.ca0[s][j]);
       rank = int'(o.cs[s][j]);
       scope = tq_scope(cls, o.ca0[s][j]);
@@ -291,16 +340,25 @@ class tq_cmd_ref_model;
       else if (passed >= NUM_PASS) out = OUT_WIDTH;
       else if (cls == CLS_ACT && (act_rank[rank] || t < first_legal(s, rank, bg))) out = OUT_TIMING;
       else if (cls == CLS_ACT && perm[s].raa_block[rank][bank]) out = OUT_RAA;
-      else if (use_throttle && !tq_exempt_class(cls) &&
-               !(cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]) &&
-               !perm[s].permits(cls, rank, n_kind[kind] + 1))
-        out = age[s][rank][bank] >= 4 ? OUT_PASS_FORCED : OUT_THROTTLE;
-      else out = OUT_PASS;
+      else begin
+        if (use_throttle && !tq_exempt_class(cls) && !(cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]))
+          cause = perm[s].refusals(cls, rank, n_kind[kind] + 1, u, n_tenant[u] + 1);
+        if (cause != 0) out = age[s][rank][bank] >= 4 ? OUT_PASS_FORCED : OUT_THROTTLE;
+        else out = OUT_PASS;
+      end
 
       res[j] = out;
+      if (use_throttle) begin
+        cause_of[j] = cause;
+        share_of[j] = cls == CLS_ACT && perm[s].min_share_ok[rank];
+        tenant_of[j] = u;
+      end
       if (steer ? accept[j] === 1'b1 : out inside {OUT_PASS, OUT_PASS_FORCED}) begin
         passed++;
-        if (cls == CLS_ACT) act_rank[rank] = 1'b1;
+        if (cls == CLS_ACT) begin
+          act_rank[rank] = 1'b1;
+          n_tenant[u]++;
+        end
         if (!tq_exempt_class(cls)) n_kind[kind]++;
       end else begin
         left_scope[rank] |= scope;
@@ -373,6 +431,7 @@ class tq_cmd_ref_model;
         end
         perm[s].subch_allow = budget.subch_allow[s];
         perm[s].chan_allow = budget.chan_allow[s];
+        foreach (perm[s].tenant_allow[u]) perm[s].tenant_allow[u] = tenant.allow[s][u];
       end
       if (!cas_idle) begin
         perm[s].rd_allow = cas.allow[s][0][0];
@@ -408,11 +467,21 @@ class tq_cmd_ref_model;
       outcome_e res[NUM_CAND], free[NUM_CAND];
       bit ren[NUM_CAND], ren_free[NUM_CAND];
       int lane = 0;
+      int cause[NUM_CAND], tenants[NUM_CAND];
+      bit share[NUM_CAND];
       decide(s, o, 1'b1, res, ren, !exact && got != null, got != null ? got.accept[s] : '0);
+      cause = cause_of;
+      share = share_of;
+      tenants = tenant_of;
       decide(s, o, 1'b0, free, ren_free);
+      cause_of = cause;
       if (!exact && got != null) steer(s, o, got.accept[s], res);
       for (int j = 0; j < NUM_CAND; j++) begin
         p.outcome[s][j] = res[j];
+        p.tenant[s][j] = tenants[j];
+        p.share[s][j] = share[j];
+        p.cause[s][j] = res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED} ? cause_of[j] : 0;
+        if (res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED}) count_cause(s, j, res[j], cause_of[j], tenants[j]);
         p.hold_renewed[s][j] = ren[j];
         p.free_pass[s][j] = free[j] inside {OUT_PASS, OUT_PASS_FORCED};
         if (res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED}) begin
@@ -443,7 +512,55 @@ class tq_cmd_ref_model;
           lane++;
         end
       end
-      update(s, o, res);
+      update(s, o, res, cause_of, share, tenants);
+    end
+  endfunction
+
+  // Throttle causes of a withhold or forced pass. A tenant withhold needs the tenant's demand
+  // above its headroom, since the split covers every demand within the headroom.
+  function void count_cause(int s, int j, outcome_e res, int cause, int u);
+    for (int i = 0; i < 7; i++) cause_count[i] += cause[i];
+    if (!cause[3]) return;
+    if (res == OUT_THROTTLE) n_tenant_withheld[u]++;
+    else n_tenant_forced[u]++;
+    if (tenant.demand[0][u] + tenant.demand[1][u] <= tenant.head[u] && !tenant.unbound[u]) begin
+      split_errors++;
+      if (split_errors <= max_report)
+        $display("TENANT SPLIT ERROR cycle=%0d sub=%0d cand=%0d tenant=%0d: withheld with demand %0d+%0d within headroom %0d",
+                 cur_cycle, s, j, u, tenant.demand[0][u], tenant.demand[1][u], tenant.head[u]);
+    end
+  endfunction
+
+  // TAP: tenant of a candidate and the demand of the offer in C1
+  function int candidate_tenant(tq_offer o, int s, int j);
+    if (offer_tenant.exists(o.cycle)) return offer_tenant[o.cycle][s][j];
+    return map_class(cfg, int'(o.req_class[s][j]));
+  endfunction
+
+  static function int map_class(tq_active_cfg c, int k);
+    return c.tenant_map[k] % NUM_TENANTS;
+  endfunction
+
+  // The offer of cycle d - 1 is in C1 during cycle d
+  function void tap(longint d, output int act[NUM_SUBCH], output int per_tenant[NUM_SUBCH][NUM_TENANTS]);
+    tq_offer o = offers.exists(d - 1) ? offers[d - 1] : null;
+    foreach (act[s]) begin
+      act[s] = 0;
+      foreach (per_tenant[s][u]) per_tenant[s][u] = 0;
+    end
+    if (o == null) return;
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int j = 0; j < NUM_CAND; j++)
+        offer_tenant[o.cycle][s][j] = map_class(cfg, int'(o.req_class[s][j]));
+    offer_tenant.delete(o.cycle - 16);
+    if (!o.rst_n) return;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int j = 0; j < NUM_CAND; j++) begin
+        int u = offer_tenant[o.cycle][s][j];
+        if (!o.valid[s][j] || tq_decode(o.ca0[s][j]) != CLS_ACT) continue;
+        if (act[s] < NUM_PASS) act[s]++;
+        if (per_tenant[s][u] < NUM_PASS) per_tenant[s][u]++;
+      end
     end
   endfunction
 
@@ -483,6 +600,7 @@ class tq_cmd_ref_model;
       if (why != "") model_error(credit_errors, "CREDIT ERROR", s, o, j, {"left out, but it is ", why});
       else if (credit_only) credit_left[s][kind]++;
       res[j] = OUT_THROTTLE;
+      cause_of[j] = CAUSE_CREDIT;
     end
   endfunction
 
@@ -502,7 +620,8 @@ class tq_cmd_ref_model;
   endfunction
 
   // Holds, tracker, starvation ages and the issue bus as the state units see it
-  function void update(int s, tq_offer o, outcome_e res[NUM_CAND]);
+  function void update(int s, tq_offer o, outcome_e res[NUM_CAND], int cause[NUM_CAND], bit share[NUM_CAND],
+                       int tenants[NUM_CAND]);
     int next_age[NUM_RANKS][NUM_BANKS];
     foreach (next_age[r, b]) next_age[r][b] = age[s][r][b];
     for (int j = 0; j < NUM_CAND; j++) begin
@@ -521,6 +640,7 @@ class tq_cmd_ref_model;
         if (cls == CLS_ACT) begin
           longint t = 8 * longint'(offer_n - 1) + longint'(o.slot[s][j]);
           budget.passed(s, rank);
+          tenant.passed(tenants[j]);
           for (int k = 0; k < 3; k++) begin
             faw_t[s][rank][k] = faw_t[s][rank][k+1];
             faw_v[s][rank][k] = faw_v[s][rank][k+1];
@@ -546,7 +666,7 @@ class tq_cmd_ref_model;
         if (res[j] == OUT_THROTTLE) begin
           if (age[s][rank][bank] == 0) next_age[rank][bank] = 1;
           if (!ref_idle) refg.stalled(s, rank);
-          if (cls == CLS_ACT) budget.held_back(s);
+          if (cls == CLS_ACT && !share[j] && (cause[j] & (CAUSE_CHAN | CAUSE_TENANT)) != 0) budget.held_back(s);
         end
       end
     end
@@ -564,6 +684,8 @@ class tq_cmd_ref_model;
 
   // END OF CYCLE d
   function void end_cycle(longint d);
+    int demand_act[NUM_SUBCH];
+    int demand_tenant[NUM_SUBCH][NUM_TENANTS];
     int e = cfg.starve_bound >> 2;
     bit tick;
     bit bucket_end = tb.bucket_end();
@@ -581,9 +703,12 @@ class tq_cmd_ref_model;
       aged[s] = 1'b0;
     end
 
-    // budgets and credits from the limits of this cycle
+    // budgets and credits from the limits of this cycle, tenant budgets with the same priority
+    tap(d, demand_act, demand_tenant);
     budget.end_cycle(n_cycle, tb.index(), bucket_end, limit.rank_limit, limit.subch_limit,
-                     limit.chan_limit, cfg.min_share, cfg.emer_act);
+                     limit.chan_limit, cfg.min_share, cfg.emer_act, demand_act);
+    tenant.end_cycle(d, cfg, tb.index(), bucket_end, demand_tenant, budget.first_sub,
+                     commits.exists(d) ? commits[d] : null);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int rate[2], emer[2], depth[2];
       rate = '{limit.rd_rate[s], limit.wr_rate[s]};
@@ -680,6 +805,26 @@ class tq_cmd_ref_model;
     return n;
   endfunction
 
+  // Passes of tenant u on the PHY in the window that ends with bucket k
+  function int window_tenant(int u, longint k, int what = TW_ALL);
+    int n = 0;
+    for (longint b = k - NUM_BUCKETS + 1; b <= k; b++)
+      n += what == TW_SHARE ? at(phy_tenant_share[u], b) : what == TW_FORCED ? at(phy_tenant_forced[u], b) :
+           at(phy_tenant_acts[u], b);
+    return n;
+  endfunction
+
+  // Tenant of the command on a lane, from the class it was offered with
+  function int lane_tenant(int s, tq_outputs got, int i);
+    tq_offer o = offers.exists(cur_cycle - 2) ? offers[cur_cycle - 2] : null;
+    if (o == null) return 0;
+    for (int j = 0; j < NUM_CAND; j++)
+      if (o.valid[s][j] && o.ca0[s][j] === got.ca0[s][i] && o.cs[s][j] === got.cs[s][i] &&
+          o.slot[s][j] === got.slot[s][i])
+        return candidate_tenant(o, s, j);
+    return 0;
+  endfunction
+
   // PASSES SEEN ON THE PHY, DECIDED IN THE CYCLE BEING CLOSED
   // A lane counts as forced when it carries a command that the model passed with PASS_FORCED. A
   // pass the model did not predict therefore falls in no class beyond the cap.
@@ -702,6 +847,11 @@ class tq_cmd_ref_model;
           if (forced_lane[s][q] === {got.ca0[s][i], got.cs[s][i], got.slot[s][i]}) forced = 1'b1;
         if (forced) phy_forced++;
         if (cls == CLS_ACT) begin
+          int u = lane_tenant(s, got, i);
+          bit share = window_acts(s, r, tb.bucket) < share_before;
+          phy_tenant_acts[u][tb.bucket] = at(phy_tenant_acts[u], tb.bucket) + 1;
+          if (share) phy_tenant_share[u][tb.bucket] = at(phy_tenant_share[u], tb.bucket) + 1;
+          else if (forced) phy_tenant_forced[u][tb.bucket] = at(phy_tenant_forced[u], tb.bucket) + 1;
           bucket_acts[s][r][tb.bucket] = acts_in(s, r, tb.bucket) + 1;
           if (forced) bucket_forced[s][r][tb.bucket] = forced_in(s, r, tb.bucket) + 1;
         end else begin

@@ -100,6 +100,7 @@ endfunction
 class tq_req;
   int row;
   bit write;
+  int req_class;
 endclass
 
 class tq_cmd;
@@ -118,6 +119,7 @@ class tq_cmd;
   logic [NUM_BANKS-1:0] scope;
   bit ap;
   int row;
+  int req_class;  // request class on sched_class_i, read by the block for activates only
 
   // scheduler bookkeeping
   tq_cmd_state_e state = ST_NEW;
@@ -321,6 +323,12 @@ class tq_cmd_cfg;
   bit no_overlap = 0;    // never offer a command beside an overlapping one in flight
   bit act_quiet = 0;     // no activate in the first 255 DRAM clocks after reset
 
+  // request classes: weight of each class in the mix, drawn from a generator of their own so the
+  // rest of the traffic is the same whatever the mix
+  int class_weight[NUM_REQ_CLASSES];
+  int unsigned class_state;
+  bit class_seeded;
+
   // refresh bookkeeping
   int trefi_cycles = 1248;
   int sched_postpone = 4;
@@ -334,6 +342,32 @@ class tq_cmd_cfg;
 
   function new();
     foreach (ref_offset[s, r]) ref_offset[s][r] = $urandom_range(trefi_cycles - 1, 50);
+    foreach (class_weight[k]) class_weight[k] = 1;
+  endfunction
+
+  function void set_class_mix(int weight[NUM_REQ_CLASSES]);
+    class_weight = weight;
+  endfunction
+
+  // Class of a new request or command, weighted by the mix (xorshift32)
+  function int draw_class();
+    int total = 0, pick;
+    foreach (class_weight[k]) total += class_weight[k];
+    if (!class_seeded) begin
+      class_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
+      if (class_state == 0) class_state = 1;
+      class_seeded = 1'b1;
+    end
+    class_state ^= class_state << 13;
+    class_state ^= class_state >> 17;
+    class_state ^= class_state << 5;
+    if (total <= 0) return 0;
+    pick = int'(class_state % total);
+    foreach (class_weight[k]) begin
+      if (pick < class_weight[k]) return k;
+      pick -= class_weight[k];
+    end
+    return 0;
   endfunction
 
   // Scheduler activate timing looser than the block's, the DRAM has the block's values
@@ -356,6 +390,7 @@ class tq_offer;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0]   ca1;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] cs;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] slot;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] req_class;
   tq_cmd cmd[NUM_SUBCH][NUM_CAND];
 
   function new(longint cycle);
@@ -367,6 +402,7 @@ class tq_offer;
         ca1[s][j] = CA_W'($urandom);
         cs[s][j] = RANK_W'($urandom);
         slot[s][j] = SLOT_W'($urandom);
+        req_class[s][j] = REQ_CLASS_W'($urandom);
       end
     end
   endfunction
@@ -378,6 +414,7 @@ class tq_offer;
     ca1[s][j] = c.ca1;
     cs[s][j] = RANK_W'(c.rank);
     slot[s][j] = SLOT_W'(c.slot);
+    req_class[s][j] = REQ_CLASS_W'(c.req_class);
   endfunction
 
   function int count(int s);

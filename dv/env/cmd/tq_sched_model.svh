@@ -363,6 +363,7 @@ class tq_sched;
       if ($urandom_range(99) >= cfg.p_row_hit) last_row[r][b] = $urandom_range(16'hFFFF);
       q.row = last_row[r][b];
       q.write = $urandom_range(99) < cfg.p_write;
+      q.req_class = cfg.draw_class();
       rq[r][b].push_back(q);
     end
   endfunction
@@ -380,6 +381,7 @@ class tq_sched;
   // PLANNING
   function tq_cmd add(tq_op_e op, int r, int bg = 0, int ba = 0, int row = 0, bit ap = 0);
     tq_cmd c = tq_encode(op, sub, r, bg, ba, row, ap);
+    c.req_class = cfg.draw_class();
     if (tq_decode(c.ca0) != c.cls || tq_scope(c.cls, c.ca0) != c.scope || tq_two_cycle(c.ca0) != c.two_cycle)
       err($sformatf("encoder and decoder disagree on %s", c.image()));
     c.seq = tq_cmd::seq_count++;
@@ -578,10 +580,12 @@ class tq_sched;
         tq_op_e op = !q.write ? OP_RD : $urandom_range(99) < cfg.p_wrp ? OP_WRP : OP_WR;
         c = add(op, r, b / 4, b % 4, q.row, ap);
         c.req = rq[r][b].pop_front();
+        c.req_class = q.req_class;
       end else if (plan_st.open[r][b]) begin
         void'(add(OP_PREPB, r, b / 4, b % 4));
       end else begin
-        void'(add(OP_ACT, r, b / 4, b % 4, q.row));
+        tq_cmd c = add(OP_ACT, r, b / 4, b % 4, q.row);
+        c.req_class = q.req_class;
         acts_since_rfm[r]++;
       end
       if (plan.size() >= cfg.max_plan) return;

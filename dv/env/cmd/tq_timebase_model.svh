@@ -23,6 +23,8 @@ class tq_active_cfg;
   int therm_rd[THERM_STEPS], therm_wr[THERM_STEPS];
   int safe_budget = 4096, budget_min = 256, budget_max = 'hFFFF;  // mW
   int credit_depth = 16384, budget_step = 16;  // pJ, mW per bucket
+  int tenant_map[NUM_REQ_CLASSES];      // tenant of each request class
+  int tenant_limit[NUM_TENANTS];
 
   function new();
     foreach (rank_limit[s, r]) rank_limit[s][r] = 1024;
@@ -36,6 +38,8 @@ class tq_active_cfg;
     therm_act = '{512, 256, 128, 64};
     therm_rd = '{384, 256, 128, 64};
     therm_wr = '{384, 256, 128, 64};
+    foreach (tenant_map[k]) tenant_map[k] = 0;
+    foreach (tenant_limit[u]) tenant_limit[u] = 4096;
   endfunction
 
   function tq_active_cfg copy();
@@ -78,6 +82,8 @@ class tq_active_cfg;
     c.budget_max = budget_max;
     c.credit_depth = credit_depth;
     c.budget_step = budget_step;
+    c.tenant_map = tenant_map;
+    c.tenant_limit = tenant_limit;
     return c;
   endfunction
 endclass
