@@ -50,6 +50,7 @@ all: lint elab test
 -include dv/tb/therm.mk
 -include dv/tb/credit.mk
 -include dv/tb/pool.mk
+-include dv/tb/tenant.mk
 -include dv/tb/reduced.mk
 -include dv/ring/ring.mk
 -include syn/flow.mk

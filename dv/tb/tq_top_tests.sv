@@ -385,7 +385,7 @@ package tq_top_test_pkg;
 
   // PATH_RANDOM: the whole path, every cycle, with mixes chosen by the seed
   class test_path_random extends tq_top_test;
-    bit [3:0] mode;
+    bit [NUM_MODES-1:0] mode;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -445,7 +445,7 @@ package tq_top_test_pkg;
           cfg.p_pd = $urandom_range(10);
         end
       endcase
-      mode = seed % 3 == 0 ? 4'($urandom_range(15, 1)) : 4'h0;
+      mode = seed % 3 == 0 ? NUM_MODES'($urandom_range(15, 1)) : '0;
       $display("INFO %s density=%0d p_full=%0d p_idle=%0d req_rate=%0d p_write=%0d p_row_hit=%0d ref_lazy=%0d",
                name, cfg.density, cfg.p_full, cfg.p_idle, cfg.req_rate, cfg.p_write, cfg.p_row_hit, cfg.ref_lazy);
     endfunction

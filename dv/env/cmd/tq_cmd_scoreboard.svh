@@ -4,6 +4,7 @@ class tq_cmd_scoreboard;
   longint delayed;          // commands a gate with no throttles would have passed, no limit binding
   longint throttled;        // the same where the model has a limit binding in that offer
   longint ca1_changed;      // one-cycle commands whose second word was not carried through
+  longint tenant_late[NUM_TENANTS];  // commands a gate with no throttles would have passed, by tenant
   int max_report = 20;
 
   function string lanes(tq_outputs o, int s);
@@ -48,6 +49,7 @@ class tq_cmd_scoreboard;
         if (p.free_pass[s][j] && got.accept[s][j] !== 1'b1) begin
           if (p.binding[s]) throttled++;
           else delayed++;
+          tenant_late[p.tenant[s][j]]++;
         end
       for (int i = 0; i < NUM_PASS; i++)
         if (p.out.valid[s][i] && got.valid[s][i] && !tq_two_cycle(p.out.ca0[s][i]) &&
