@@ -37,8 +37,12 @@ package tq_tenant_test_pkg;
       cfg.set_class_mix(weight);
     endfunction
 
+    // The map goes in with the tenant mode clear, so no tenant gains a class under the mode and
+    // restarts its limit at its window sum; the mode follows in a second commit
     task commit_tenants(bit [NUM_MODES-1:0] mode);
-      program_tenants(map, limit, mode);
+      program_tenants(map, limit, mode & ~(NUM_MODES'(1) << MODE_TENANT));
+      reg_write(REG_MODE, 32'(mode));
+      reg_commit();
       foreach (active_limit[u]) active_limit[u] = active(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 0, 16);
       $display("INFO %s seed=%0d MODE=%h map=%p limits=%p weights=%p", name, seed, mode, map, active_limit, weight);
     endtask
@@ -113,8 +117,8 @@ package tq_tenant_test_pkg;
       int tw[NUM_TENANTS];
       super.configure();
       deal_classes();
-      foreach (tw[u]) tw[u] = 2;
-      tw[0] = 20 * NUM_TENANTS;
+      foreach (tw[u]) tw[u] = 1;
+      tw[0] = 6;
       mix(tw);
       held[0] = 1'b1;
     endfunction
@@ -168,7 +172,7 @@ package tq_tenant_test_pkg;
       deal_classes();
       foreach (tw[u]) begin
         held[u] = u % 2 == seed % 2;
-        tw[u] = held[u] ? 12 : 1;
+        tw[u] = held[u] ? 3 : 1;
       end
       mix(tw);
     endfunction
@@ -194,7 +198,7 @@ package tq_tenant_test_pkg;
       window_check("isolation", first, last, most, margin);
       tenant_summary();
       for (int u = 0; u < NUM_TENANTS; u++) begin
-        $display("MEASURED %s seed=%0d tenant=%0d held=%0d least_headroom=%0d delayed_behind_others=%0d",
+        $display("MEASURED %s seed=%0d tenant=%0d held=%0d least_headroom=%0d late=%0d",
                  name, seed, u, held[u], min_head[u], env.sb.tenant_late[u]);
         if (held[u] && env.model.n_tenant_withheld[u] == 0)
           fail($sformatf("held tenant %0d was never withheld by its budget", u));
@@ -242,9 +246,15 @@ package tq_tenant_test_pkg;
       program_mode(mode);
       env.run_traffic(cfg.traffic_cycles);
       thr = env.model.cause_count[3];
-      $display("MEASURED %s seed=%0d mode=%h delayed=%0d tenant_withholds=%0d throttled_by_model=%0d passes=%0d sums=%p limits=%p",
-               name, seed, mode, env.sb.delayed, thr, env.sb.throttled, env.e2e.accepted, env.model.tenant.sum,
-               env.model.tenant.limit);
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        int most = 0;
+        for (longint k = NUM_BUCKETS; k < env.model.tb.bucket; k++)
+          if (env.model.window_tenant(u, k) > most) most = env.model.window_tenant(u, k);
+        $display("MEASURED %s seed=%0d tenant=%0d limit=%0d most_per_window=%0d", name, seed, u,
+                 regs.value[REG_TENANT_ACT_LIMIT0 + ACTIVE_OFFSET + 12'(4 * u)], most);
+      end
+      $display("MEASURED %s seed=%0d mode=%h delayed=%0d tenant_withholds=%0d throttled_by_model=%0d passes=%0d",
+               name, seed, mode, env.sb.delayed, thr, env.sb.throttled, env.e2e.accepted);
       if (env.sb.delayed != 0) fail($sformatf("%0d commands delayed with the tenant limits above demand", env.sb.delayed));
       if (thr != 0) fail($sformatf("the model withheld %0d activates on a tenant budget above demand", thr));
       if (env.model.split_errors != 0) fail("tenant withholds with the demand within the headroom");
