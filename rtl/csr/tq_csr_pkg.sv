@@ -250,8 +250,8 @@ package tq_csr_pkg;
     for (int unsigned k = 0; k < NUM_REQ_CLASSES; k++) begin
       c.tenant_map[k] = '0;
       if (MAP_BITS > 0) begin
-        c.tenant_map[k] = TENANT_W'(w[W_TENANT_MAP0+k/CLASSES_PER_WORD]
-                                     [(k%CLASSES_PER_WORD)*MAP_FIELD_W+:TENANT_W]);
+        c.tenant_map[k] = w[W_TENANT_MAP0+k/CLASSES_PER_WORD]
+                           [(k%CLASSES_PER_WORD)*MAP_FIELD_W+:TENANT_W];
       end
     end
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
