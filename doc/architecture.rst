@@ -125,7 +125,12 @@ count and a 10-way select per tenant and subchannel, and the shared priority fro
 it arrives with the lanes.
 
 The reached pulse comes from a flop, and so does the sum readout, which is the window's own
-sum flop. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
+sum flop.
+
+A flat synthesis of ``tq_tenant`` alone with the steps of ``syn/synth.tcl`` (eight tenants, ports
+made flat by a wrapper) gives 17,938 cells, 1,881 of them flops. The eight windows hold 1,528 of
+the flops, so the shift-register form of ``tq_act_window`` noted under `Area`_ would cut this
+unit as well. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
 because excusing minimum-share passes needs ``budget_if.min_share_ok``. The unit bench
 instantiates it directly.
 
