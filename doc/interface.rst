@@ -1052,7 +1052,8 @@ Channel split
 
 The channel headroom is ``h = min(4, max(0, chan_act_limit - S_chan(t)))``, and the demand ``d[s]`` is
 ``cand_if.demand_act[s]`` of cycle ``t``, the activates of the offer that the gate decides in cycle
-``t + 1``. One subchannel ``p`` has priority and the other is ``o``. The share of ``o`` is:
+``t + 1``, raised to 1 while subchannel ``s`` holds a reservation (below). One subchannel ``p`` has
+priority and the other is ``o``. The share of ``o`` is:
 
 - ``d[o]`` when ``d[0] + d[1] <= h``;
 - 0 when ``d[p] >= h``;
@@ -1064,6 +1065,16 @@ allows. Only when the demand exceeds the headroom does the priority decide. The 
 up to more than ``h``, so the activates that the budget permits never take the channel over its
 limit. The tenant permits use the same rule on each tenant's headroom and demand, with the same
 priority.
+
+A subchannel that was withheld on a channel-wide headroom has an activate waiting for its replay,
+which the offer in C1 may not hold yet. So the flag below doubles as a reservation. Subchannel ``s``
+holds a reservation in cycle ``t`` when its flag was set at the end of cycle ``t - 1``. The
+reservation raises ``d[s]`` of the channel split to at least 1, and the demand of subchannel ``s``
+for one tenant, the reserved tenant, to at least 1. The reserved tenant is the tenant of the first
+candidate in offer order with ``split_out`` set in the cycle the flag was set, and it is kept while
+the flag stays set. Without the reservation the other subchannel would take a freed unit in every
+cycle in which the flagged one has nothing in C1, and a replay every four cycles could lose it for
+good.
 
 Priority follows one withheld flag per subchannel, shared by the channel split and every tenant
 split, so a subchannel which replays on a fixed period cannot keep losing the last unit of a
@@ -1088,7 +1099,9 @@ the update of cycle ``t``:
    this priority to subchannel ``c mod 2``, so the first permits after reset (cycle 2) favour
    subchannel 0.
 
-tq_act_budget keeps the flags and gives the priority to tq_tenant as ``tenant_if.split_priority``.
+tq_act_budget keeps the flags and gives the priority to tq_tenant as ``tenant_if.split_priority``,
+and the reservations as ``tenant_if.reserve[s]`` (the flag at the end of the previous cycle) and
+``tenant_if.reserve_tenant[s]``.
 
 Rule 2 is needed because the other subchannel sets its own flag as soon as it is held back for the
 flagged one. With plain alternation under both flags, a subchannel that replays every 4 cycles then
@@ -3663,7 +3676,10 @@ Changes from the plan
 ---------------------
 
 - The channel headroom split and every tenant split follow the demand of the next offer, so a
-  subchannel whose demand the headroom covers is never held back by the split. The flag that gives
+  subchannel whose demand the headroom covers is never held back by the split. A subchannel that
+  holds its flag counts one activate of demand on the channel and on the reserved tenant, because
+  the demand rule alone let the other subchannel take each freed unit while a replay was on its way
+  (3 of 58 replays passed in the unit bench). The flag that gives
   priority is shared by all the splits and is set only by a withhold on a channel-wide headroom, so
   the last units of the channel and of a tenant go to the same subchannel (design-review cases T1
   and T4).
