@@ -42,6 +42,7 @@ module tq_act_budget
   logic [NUM_SUBCH-1:0][SUBCH_ADD_W-1:0] subch_add;
   logic [CHAN_ADD_W-1:0] chan_add;
   logic [NUM_SUBCH-1:0] split_withheld;
+  logic [NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant;
   logic [NUM_SUBCH-1:0] act_passed;
 
   always_comb begin
@@ -57,6 +58,16 @@ module tq_act_budget
       end
       act_passed[s]     = |lane_act[s];
       split_withheld[s] = |issue_if.split_out[s];
+    end
+  end
+
+  // Tenant of the first split withhold in offer order, kept with a rising flag
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      split_tenant[s] = '0;
+      for (int c = NUM_CAND - 1; c >= 0; c--) begin
+        if (issue_if.split_out[s][c]) split_tenant[s] = cand_if.cand[s][c].tenant;
+      end
     end
   end
 
@@ -157,30 +168,33 @@ module tq_act_budget
   // CHANNEL SPLIT
   logic [NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow;
   logic split_priority;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] split_flag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_SUBCH-1:0][TENANT_W-1:0] split_flag_tenant;
 
   tq_act_split #(
       .MAX_ADD(CHAN_MAX_ADD),
       .ADD_W  (CHAN_ADD_W),
       .SUM_W  (CHAN_SUM_W)
   ) u_split (
-      .clk         (clk),
-      .rst_n       (rst_n),
+      .clk           (clk),
+      .rst_n         (rst_n),
       .chan_limit    (limit_if.chan_act_limit),
       .sum_next      (chan_next),
       .add           (chan_add),
       .demand        (cand_if.demand_act),
       .split_withheld(split_withheld),
+      .split_tenant  (split_tenant),
       .act_passed    (act_passed),
       .chan_allow    (chan_allow),
       .priority_subch(split_priority),
-      .flag          (split_flag)
+      .flag          (split_flag),
+      .flag_tenant   (split_flag_tenant)
   );
 
-  // Every tenant split of this cycle takes the same priority
+  // Every tenant split of this cycle takes the same priority and the same reservations
   assign tenant_if.split_priority = split_priority;
+  assign tenant_if.reserve        = split_flag;
+  assign tenant_if.reserve_tenant = split_flag_tenant;
 
   // PERMIT FLOPS
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_ok_q;

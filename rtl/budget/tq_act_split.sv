@@ -6,17 +6,19 @@ module tq_act_split
     parameter int unsigned ADD_W   = 3,
     parameter int unsigned SUM_W   = 15
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic [ACT_LIMIT_W-1:0]              chan_limit,
-    input  logic [      MAX_ADD:0][  SUM_W-1:0] sum_next,
-    input  logic [      ADD_W-1:0]              add,
-    input  logic [  NUM_SUBCH-1:0][ALLOW_W-1:0] demand,          // activates of the next offer
-    input  logic [  NUM_SUBCH-1:0]              split_withheld,  // withheld on a channel-wide headroom
-    input  logic [  NUM_SUBCH-1:0]              act_passed,
-    output logic [  NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow,
-    output logic                                priority_subch,  // for the permits registered now
-    output logic [  NUM_SUBCH-1:0]              flag
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic [ACT_LIMIT_W-1:0]               chan_limit,
+    input  logic [      MAX_ADD:0][   SUM_W-1:0] sum_next,
+    input  logic [      ADD_W-1:0]               add,
+    input  logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] demand,          // activates of the next offer
+    input  logic [  NUM_SUBCH-1:0]               split_withheld,  // on a channel-wide headroom
+    input  logic [  NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant,    // of the first such withhold
+    input  logic [  NUM_SUBCH-1:0]               act_passed,
+    output logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow,
+    output logic                                 priority_subch,  // for the permits registered now
+    output logic [  NUM_SUBCH-1:0]               flag,
+    output logic [  NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant
 );
 
   localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
@@ -31,6 +33,18 @@ module tq_act_split
     return diff[HEAD_W-1:0];
   endfunction
 
+  // RESERVED DEMAND
+  // A flag registered in the last cycle stands for a replay that C1 may not show yet, so it
+  // counts as one activate of demand.
+  logic [NUM_SUBCH-1:0]              flag_q;
+  logic [NUM_SUBCH-1:0][ALLOW_W-1:0] demand_held;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      demand_held[s] = (flag_q[s] && demand[s] == '0) ? ALLOW_W'(1) : demand[s];
+    end
+  end
+
   // SHARES PER OUTCOME
   // Index [add][priority subchannel]
   logic [MAX_ADD:0][NUM_SUBCH-1:0][NUM_SUBCH-1:0][ALLOW_W-1:0] share;
@@ -40,7 +54,7 @@ module tq_act_split
       logic [HEAD_W-1:0] head;
       head = headroom(chan_limit, sum_next[k]);
       for (int unsigned p = 0; p < NUM_SUBCH; p++) begin
-        share[k][p] = split_allow(head, demand, p[0]);
+        share[k][p] = split_allow(head, demand_held, p[0]);
       end
     end
   end
@@ -48,12 +62,12 @@ module tq_act_split
   // WITHHELD FLAGS
   // A pass clears the flag even when another activate of the subchannel is withheld in the same
   // cycle, to avoid one subchannel keeping the last unit while it has two activates queued.
-  logic [NUM_SUBCH-1:0]              flag_q;
-  logic [NUM_SUBCH-1:0]              older_q;
-  logic [NUM_SUBCH-1:0]              flag_next;
-  logic [NUM_SUBCH-1:0]              older_next;
-  logic                              turn_q;  // tie priority, toggles every cycle
-  logic [NUM_SUBCH-1:0][ALLOW_W-1:0] chan_allow_q;
+  logic [NUM_SUBCH-1:0]               older_q;
+  logic [NUM_SUBCH-1:0]               flag_next;
+  logic [NUM_SUBCH-1:0]               older_next;
+  logic                               turn_q;  // tie priority, toggles every cycle
+  logic [NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant_q;
+  logic [NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow_q;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
@@ -76,19 +90,24 @@ module tq_act_split
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flag_q       <= '0;
-      older_q      <= '0;
-      turn_q       <= 1'b0;
-      chan_allow_q <= '0;
+      flag_q        <= '0;
+      older_q       <= '0;
+      turn_q        <= 1'b0;
+      flag_tenant_q <= '0;
+      chan_allow_q  <= '0;
     end else begin
       flag_q       <= flag_next;
       older_q      <= older_next;
       turn_q       <= !turn_q;
       chan_allow_q <= share[add][priority_subch];
+      for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+        if (flag_next[s] && !flag_q[s]) flag_tenant_q[s] <= split_tenant[s];
+      end
     end
   end
 
-  assign chan_allow = chan_allow_q;
-  assign flag       = flag_q;
+  assign chan_allow  = chan_allow_q;
+  assign flag        = flag_q;
+  assign flag_tenant = flag_tenant_q;
 
 endmodule

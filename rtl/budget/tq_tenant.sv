@@ -142,7 +142,8 @@ module tq_tenant
 
   // PERMITS PER OUTCOME
   // Index [tenant][passes this cycle][priority subchannel]. The headroom and the at-limit
-  // compare come from registered state, and only the split takes the demand of the tap's C1.
+  // compare come from registered state, and only the split takes the demand of the tap's C1,
+  // raised to 1 for the tenant that a flagged subchannel holds in reserve.
   logic [NUM_TENANTS-1:0][MAX_ADD:0][NUM_SUBCH-1:0][NUM_SUBCH-1:0][ALLOW_W-1:0] share;
   logic [NUM_TENANTS-1:0][MAX_ADD:0] at_limit;
   logic [NUM_TENANTS-1:0] unbound;
@@ -155,7 +156,11 @@ module tq_tenant
       room = near(limit[u], sum_next[u][0]);
       short = near(cfg_if.cfg.tenant_act_limit[u], sum_next[u][0]);
       unbound[u] = !mode_on && limit[u] >= ceiling;
-      for (int unsigned s = 0; s < NUM_SUBCH; s++) demand[s] = cand_if.demand_tenant[s][u];
+      for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+        demand[s] = cand_if.demand_tenant[s][u];
+        if (tenant_if.reserve[s] && tenant_if.reserve_tenant[s] == TENANT_W'(u) && demand[s] == '0)
+          demand[s] = ALLOW_W'(1);
+      end
       for (int unsigned k = 0; k <= MAX_ADD; k++) begin
         logic [HEAD_W-1:0] head;
         if (room <= NEAR_W'(k)) head = '0;

@@ -18,9 +18,11 @@ module tq_act_budget_chk
     input logic   [  NUM_SUBCH-1:0][SUBCH_SUM_W-1:0]                  subch_sum,
     input logic   [ CHAN_SUM_W-1:0]                                   chan_sum,
     input logic   [  NUM_SUBCH-1:0][    ALLOW_W-1:0]                  demand,
+    input cand_t  [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  cand,
     input logic   [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  split_out,
     input logic                                                       split_priority,
     input logic   [  NUM_SUBCH-1:0]                                   flag,
+    input logic   [  NUM_SUBCH-1:0][   TENANT_W-1:0]                  flag_tenant,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  rank_ok,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  min_share_ok,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  emer_rank_ok,
@@ -35,8 +37,10 @@ module tq_act_budget_chk
   // The permits in force were computed from these.
   logic live_q;
   logic [NUM_SUBCH-1:0][ALLOW_W-1:0] demand_q;
+  logic [NUM_SUBCH-1:0] reserve_q;
   logic priority_q;
   logic [NUM_SUBCH-1:0] flag_expect;
+  logic [NUM_SUBCH-1:0][TENANT_W-1:0] tenant_expect;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_limit_q;
   logic [NUM_SUBCH-1:0][ACT_LIMIT_W-1:0] subch_limit_q;
   logic [ACT_LIMIT_W-1:0] chan_limit_q;
@@ -52,7 +56,18 @@ module tq_act_budget_chk
     min_share_q   <= min_share;
     emer_limit_q  <= emer_limit;
     demand_q      <= demand;
+    reserve_q     <= flag;
     priority_q    <= split_priority;
+  end
+
+  // The split counts a flag held at the start of the last cycle as one activate of demand
+  int demand_held[NUM_SUBCH];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      demand_held[s] = int'(demand_q[s]);
+      if (reserve_q[s] && demand_held[s] == 0) demand_held[s] = 1;
+    end
   end
 
   // A pass clears the flag, and a withhold on a channel-wide headroom sets it
@@ -76,6 +91,16 @@ module tq_act_budget_chk
     end
   end
 
+  // A rising flag takes the tenant of the first withhold in offer order, and a held flag keeps it
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      tenant_expect[s] <= flag_tenant[s];
+      for (int c = NUM_CAND - 1; c >= 0; c--) begin
+        if (!flag[s] && split_out[s][c]) tenant_expect[s] <= cand[s][c].tenant;
+      end
+    end
+  end
+
   // VIOLATIONS
   logic [NUM_SUBCH-1:0]                allow_range;
   logic [NUM_SUBCH-1:0]                subch_over;
@@ -84,6 +109,7 @@ module tq_act_budget_chk
   logic                                split_contest;
   logic                                split_order;
   logic                                flag_update;
+  logic [NUM_SUBCH-1:0]                tenant_update;
   logic [NUM_SUBCH-1:0]                subch_mismatch;
   logic                                chan_mismatch;
   logic                                sum_range;
@@ -106,10 +132,12 @@ module tq_act_budget_chk
     split_short = 1'b0;
     split_contest = 1'b0;
     lead = 0;
-    if (int'(demand_q[0]) + int'(demand_q[1]) <= chan_head) begin
-      for (int s = 0; s < NUM_SUBCH; s++) split_short |= live_q && chan_allow[s] < demand_q[s];
+    if (demand_held[0] + demand_held[1] <= chan_head) begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        split_short |= live_q && int'(chan_allow[s]) < demand_held[s];
+      end
     end else begin
-      lead = (int'(demand_q[priority_q]) < chan_head) ? int'(demand_q[priority_q]) : chan_head;
+      lead = (demand_held[priority_q] < chan_head) ? demand_held[priority_q] : chan_head;
       split_contest = live_q && (int'(chan_allow[priority_q]) != lead ||
                                  int'(chan_allow[!priority_q]) != chan_head - lead);
     end
@@ -117,7 +145,10 @@ module tq_act_budget_chk
     // The flags after the last update chose the priority of the permits in force
     split_order = live_q && (flag[0] != flag[1]) && (priority_q != flag[1]);
     flag_update = live_q && (flag != flag_expect);
-    sum_range   = 1'b0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      tenant_update[s] = live_q && flag[s] && flag_tenant[s] != tenant_expect[s];
+    end
+    sum_range = 1'b0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int ranks_total;
       int subch_head;
@@ -183,8 +214,8 @@ module tq_act_budget_chk
         "chan_allow %0d %0d below a demand of %0d %0d that the headroom covers",
         chan_allow[0],
         chan_allow[1],
-        demand_q[0],
-        demand_q[1]
+        demand_held[0],
+        demand_held[1]
     );
 
   a_split_contest :
@@ -194,8 +225,8 @@ module tq_act_budget_chk
         "chan_allow %0d %0d for demand %0d %0d and priority %0d",
         chan_allow[0],
         chan_allow[1],
-        demand_q[0],
-        demand_q[1],
+        demand_held[0],
+        demand_held[1],
         priority_q
     );
 
@@ -208,6 +239,10 @@ module tq_act_budget_chk
   else $error("split flags %b, expected %b", flag, flag_expect);
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
+    a_reserve_tenant :
+    assert property (@(posedge clk) disable iff (!rst_n) !tenant_update[s])
+    else $error("subchannel %0d reserves tenant %0d, not %0d", s, flag_tenant[s], tenant_expect[s]);
+
     a_allow_range :
     assert property (@(posedge clk) disable iff (!rst_n) !allow_range[s])
     else $error("subchannel %0d allow above %0d", s, ALLOW_MAX);

@@ -14,6 +14,8 @@ bind tq_decide tq_tenant_chk u_tenant_chk (
     .tenant_limit  (cfg_if.cfg.tenant_act_limit),
     .demand        (cand_if.demand_tenant),
     .split_priority(tenant_if.split_priority),
+    .reserve       (tenant_if.reserve),
+    .reserve_tenant(tenant_if.reserve_tenant),
     .limit         (u_tenant.limit),
     .allow         (tenant_if.allow),
     .sum           (tenant_if.sum),

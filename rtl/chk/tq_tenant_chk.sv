@@ -16,6 +16,8 @@ module tq_tenant_chk
     input logic   [    NUM_TENANTS-1:0][ACT_LIMIT_W-1:0]                          tenant_limit,
     input logic   [      NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]             demand,
     input logic                                                                   split_priority,
+    input logic   [      NUM_SUBCH-1:0]                                           reserve,
+    input logic   [      NUM_SUBCH-1:0][   TENANT_W-1:0]                          reserve_tenant,
     input logic   [    NUM_TENANTS-1:0][ACT_LIMIT_W-1:0]                          limit,
     input logic   [      NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]             allow,
     input logic   [    NUM_TENANTS-1:0][TENANT_SUM_W-1:0]                         sum,
@@ -82,6 +84,8 @@ module tq_tenant_chk
   logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] target_qq;
   logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] limit_q;
   logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] demand_q;
+  logic [NUM_SUBCH-1:0] reserve_q;
+  logic [NUM_SUBCH-1:0][TENANT_W-1:0] held_tenant_q;
   logic [NUM_TENANTS-1:0] at_limit;  // at its limit in the last cycle, by the sum it left
   logic [NUM_TENANTS-1:0] at_limit_q;
 
@@ -107,6 +111,8 @@ module tq_tenant_chk
     tenant_limit_q <= tenant_limit;
     limit_q        <= limit;
     demand_q       <= demand;
+    reserve_q      <= reserve;
+    held_tenant_q  <= reserve_tenant;
     target_qq      <= target_q;
     for (int u = 0; u < NUM_TENANTS; u++) begin
       target_q[u] <= mode_on ? tenant_limit[u] : ACT_LIMIT_W'(bucket_len) << CEILING_SHIFT;
@@ -130,6 +136,7 @@ module tq_tenant_chk
     for (int u = 0; u < NUM_TENANTS; u++) begin
       int head;
       int lead;
+      int demand_held[NUM_SUBCH];
       bit unbound;
       at_limit[u] = live_q && mode_q && ACT_LIMIT_W'(sum[u]) >= tenant_limit_q[u];
       gained[u] = 1'b0;
@@ -139,7 +146,8 @@ module tq_tenant_chk
       gained[u] &= commit_q && mode_on;
       sum_mismatch[u] = int'(sum[u]) != shadow_sum[u];
 
-      // Split of the headroom that the last cycle left
+      // Split of the headroom that the last cycle left, with one activate of demand for the
+      // tenant that a flagged subchannel reserves
       head = int'(limit_q[u]) - int'(sum[u]);
       head = (head < 0) ? 0 : (head > HEAD_MAX) ? HEAD_MAX : head;
       unbound = !mode_q && limit_q[u] >= ceiling_q;
@@ -149,12 +157,18 @@ module tq_tenant_chk
       split_short[u] = 1'b0;
       split_contest[u] = 1'b0;
       lead = 0;
-      if (int'(demand_q[0][u]) + int'(demand_q[1][u]) <= head) begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        demand_held[s] = int'(demand_q[s][u]);
+        if (reserve_q[s] && int'(held_tenant_q[s]) == u && demand_held[s] == 0) begin
+          demand_held[s] = 1;
+        end
+      end
+      if (demand_held[0] + demand_held[1] <= head) begin
         for (int s = 0; s < NUM_SUBCH; s++) begin
-          split_short[u] |= live_q && !unbound && allow[s][u] < demand_q[s][u];
+          split_short[u] |= live_q && !unbound && int'(allow[s][u]) < demand_held[s];
         end
       end else begin
-        lead = (int'(demand_q[priority_q][u]) < head) ? int'(demand_q[priority_q][u]) : head;
+        lead = (demand_held[priority_q] < head) ? demand_held[priority_q] : head;
         split_contest[u] = live_q && !unbound && (int'(allow[priority_q][u]) != lead ||
                                                  int'(allow[!priority_q][u]) != head - lead);
       end
