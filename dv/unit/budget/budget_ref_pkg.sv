@@ -13,6 +13,7 @@ package budget_ref_pkg;
     int writes[NUM_SUBCH];
     bit act_withheld[NUM_SUBCH];
     bit split_withheld[NUM_SUBCH];  // an activate withheld with chan_allow below its n
+    int split_tenant[NUM_SUBCH];  // tenant of the first such activate in offer order
     int demand[NUM_SUBCH];  // activates of the next offer, at most 2
   } bus_t;
 
@@ -37,6 +38,7 @@ package budget_ref_pkg;
     counts_t buckets                                        [        $];
     bit      flag                                           [NUM_SUBCH];
     longint  flag_since                                     [NUM_SUBCH];
+    int      flag_tenant                                    [NUM_SUBCH];
     longint  cycle;  // 1 in the first cycle with rst_n high
 
     // Permits in force in the next cycle
@@ -47,8 +49,10 @@ package budget_ref_pkg;
     int      chan_allow                                     [NUM_SUBCH];
     int      priority_subch;
     int      headroom;
+    int      reserve_raises;  // splits of a headroom in which a reservation raised a demand
 
     function new();
+      reserve_raises = 0;
       reset();
     endfunction
 
@@ -61,6 +65,7 @@ package budget_ref_pkg;
       foreach (flag[s]) begin
         flag[s] = 0;
         flag_since[s] = 0;
+        flag_tenant[s] = 0;
         subch_allow[s] = 0;
         chan_allow[s] = 0;
         foreach (rank_ok[s][r]) begin
@@ -92,8 +97,11 @@ package budget_ref_pkg;
     function void step(bus_t bus, bit bucket_end, int rank_limit[NUM_SUBCH][NUM_RANKS],
                        int subch_limit[NUM_SUBCH], int chan_limit, int min_share, int emer_limit);
       bit passed[NUM_SUBCH];
+      bit reserved[NUM_SUBCH];
+      int demand[NUM_SUBCH];
       int chan_sum;
       cycle++;
+      reserved = flag;
 
       // Count this cycle's activates
       for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -113,6 +121,7 @@ package budget_ref_pkg;
         end else if (bus.split_withheld[s] && !flag[s]) begin
           flag[s] = 1;
           flag_since[s] = cycle;
+          flag_tenant[s] = bus.split_tenant[s];
         end
       end
 
@@ -143,7 +152,15 @@ package budget_ref_pkg;
         priority_subch = (flag_since[0] < flag_since[1]) ? 0 : 1;
       else priority_subch = int'((cycle + 1) % 2);
 
-      split_headroom((headroom > 4) ? 4 : headroom, bus.demand, priority_subch, chan_allow);
+      // A flag held since the last cycle reserves one activate for the replay
+      demand = bus.demand;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        if (reserved[s] && demand[s] == 0) begin
+          demand[s] = 1;
+          if (headroom > 0) reserve_raises++;
+        end
+      end
+      split_headroom((headroom > 4) ? 4 : headroom, demand, priority_subch, chan_allow);
     endfunction
   endclass
 

@@ -47,8 +47,7 @@ module tb_budget;
   assign therm_if.step_change    = '0;
   assign therm_if.pd_req         = '0;
 
-  // Only the demand of the offer is read
-  assign cand_if.cand            = '0;
+  // The demand of the next offer and the tenants of this one are read
   assign cand_if.now             = '0;
   assign cand_if.demand_tenant   = '0;
 
@@ -62,6 +61,7 @@ module tb_budget;
     int         rank;
     bit         exempt;   // read or write under a refresh exemption
     bit         expired;  // the starvation guard would force it
+    int         tenant;
   } cand_s;
 
   act_budget_ref act_model;
@@ -115,6 +115,7 @@ module tb_budget;
     flags += $countones(u_budget.u_act_budget_chk.split_short);
     flags += $countones(u_budget.u_act_budget_chk.split_contest);
     flags += $countones(u_budget.u_act_budget_chk.flag_update);
+    flags += $countones(u_budget.u_act_budget_chk.tenant_update);
     flags += $countones(u_budget.u_act_budget_chk.subch_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.chan_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.sum_range);
@@ -178,19 +179,20 @@ module tb_budget;
   task automatic clear_cands();
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
-        cand[s][c]  = lookahead ? ahead[s][c] : '{0, CLS_NONE, 0, 0, 0};
-        ahead[s][c] = '{0, CLS_NONE, 0, 0, 0};
+        cand[s][c]  = lookahead ? ahead[s][c] : '{0, CLS_NONE, 0, 0, 0, 0};
+        ahead[s][c] = '{0, CLS_NONE, 0, 0, 0, 0};
       end
     end
   endtask
 
-  task automatic put_cand(int s, int c, cmd_class_e cls, int rank, bit exempt = 0, bit expired = 0);
-    cand[s][c] = '{1, cls, rank, exempt, expired};
+  task automatic put_cand(int s, int c, cmd_class_e cls, int rank, bit exempt = 0, bit expired = 0,
+                          int tenant = 0);
+    cand[s][c] = '{1, cls, rank, exempt, expired, tenant};
   endtask
 
   task automatic put_ahead(int s, int c, cmd_class_e cls, int rank, bit exempt = 0,
-                           bit expired = 0);
-    ahead[s][c] = '{1, cls, rank, exempt, expired};
+                           bit expired = 0, int tenant = 0);
+    ahead[s][c] = '{1, cls, rank, exempt, expired, tenant};
   endtask
 
   // Activates of the next offer, clipped to 2, as the tap counts them in C1
@@ -219,6 +221,7 @@ module tb_budget;
     issue_if.other_out = '0;
     issue_if.tenant_out = '0;
     issue_if.split_out = '0;
+    cand_if.cand = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
       int acts = 0;
@@ -229,6 +232,13 @@ module tb_budget;
       bus.writes[s] = 0;
       bus.act_withheld[s] = 0;
       bus.split_withheld[s] = 0;
+      bus.split_tenant[s] = 0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        cand_if.cand[s][c].valid = cand[s][c].valid;
+        cand_if.cand[s][c].cls = cand[s][c].cls;
+        cand_if.cand[s][c].rank = RANK_W'(cand[s][c].rank);
+        cand_if.cand[s][c].tenant = TENANT_W'(cand[s][c].tenant);
+      end
       for (int l = 0; l < NUM_PASS; l++) begin
         bus.act[s][l]  = 0;
         bus.rank[s][l] = 0;
@@ -322,6 +332,7 @@ module tb_budget;
             // A withhold on the channel headroom, the only channel-wide one in this bench
             if (!budget_if.min_share_ok[s][r] && int'(budget_if.chan_allow[s]) < n) begin
               issue_if.split_out[s][c] = 1'b1;
+              if (!bus.split_withheld[s]) bus.split_tenant[s] = cand[s][c].tenant;
               bus.split_withheld[s] = 1;
             end
           end else begin
@@ -356,6 +367,12 @@ module tb_budget;
           mismatch($sformatf("emer_rank_ok[%0d][%0d]", s, r), act_model.emer_rank_ok[s][r],
                    budget_if.emer_rank_ok[s][r]);
       end
+      checks += 2;
+      if (tenant_if.reserve[s] !== act_model.flag[s])
+        mismatch($sformatf("reserve[%0d]", s), act_model.flag[s], tenant_if.reserve[s]);
+      if (act_model.flag[s] && int'(tenant_if.reserve_tenant[s]) != act_model.flag_tenant[s])
+        mismatch($sformatf("reserve_tenant[%0d]", s), act_model.flag_tenant[s],
+                 tenant_if.reserve_tenant[s]);
       checks += 6;
       if (int'(budget_if.subch_allow[s]) != act_model.subch_allow[s])
         mismatch($sformatf("subch_allow[%0d]", s), act_model.subch_allow[s],
@@ -527,12 +544,13 @@ module tb_budget;
   endtask
 
   // DIRECTED: LAST UNIT OF CHANNEL HEADROOM
-  // Every bucket end frees one unit. Subchannel 0 asks every cycle and subchannel 1 every 4
-  // cycles, at each of the four phases, and the tap shows each offer's demand a cycle ahead. A
-  // replay of subchannel 1 contests the split when a unit is free in its cycle, and loses it when
-  // subchannel 0 takes the unit. It must never lose twice in a row, and must win at least one
-  // contest in four. A unit freed in a cycle without a replay goes to subchannel 0, which asks,
-  // so only the replays right after a bucket end (phase 0) meet many contests.
+  // The window is kept at the channel limit, and every bucket end frees one unit. Subchannel 0
+  // asks every cycle and subchannel 1 replays every 4 cycles, at each of the four phases of the
+  // bucket, and the tap shows each offer's demand a cycle ahead. We count the replays of
+  // subchannel 1 that pass, and the ones lost while subchannel 0 passed on a unit. At least a
+  // quarter must pass, and no two in a row may be lost. A withheld replay sets the flag of
+  // subchannel 1, so the next freed unit waits for the replay even in the cycles in which C1 shows
+  // no activate of subchannel 1.
   task automatic case_split_replay(int phase);
     int b_offers;
     int b_passes;
@@ -590,6 +608,8 @@ module tb_budget;
              b_contests);
     expect_value($sformatf("split replay phase %0d: losses in a row at most 1", phase),
                  (worst_run <= 1) ? 1 : 0, 1);
+    expect_value($sformatf("split replay phase %0d: a quarter of the replays pass", phase),
+                 (4 * b_passes >= b_offers) ? 1 : 0, 1);
     expect_value($sformatf("split replay phase %0d: a quarter of the contests won", phase),
                  (4 * b_wins >= b_contests) ? 1 : 0, 1);
     // At phase 0 every replay follows a bucket end, so it finds the freed unit
@@ -598,6 +618,62 @@ module tb_budget;
     end
     expect_value($sformatf("split replay phase %0d: subchannel 0 served", phase),
                  (a_passes > 0) ? 1 : 0, 1);
+  endtask
+
+  // DIRECTED: RESERVATION OF A WITHHELD SUBCHANNEL
+  // Both rank 0s are over MIN_SHARE 1 and the channel is at its limit. Two activates of
+  // subchannel 1 (tenants NUM_TENANTS-1 and 1, in that order) are withheld on the split, so its
+  // flag rises with the first tenant. A second withhold of tenant 1 keeps it. The limit then
+  // frees one unit while C1 shows an activate of subchannel 0 only: the reservation counts a
+  // demand of 1 for subchannel 1, which holds the priority, so the unit is kept for its replay.
+  task automatic case_reserve();
+    int last;
+    last = NUM_TENANTS - 1;
+    set_defaults();
+    reset_block(2);
+    quiet(2);
+    lookahead = 1'b1;
+    put_ahead(0, 0, CLS_ACT, 0);
+    put_ahead(1, 0, CLS_ACT, 0);
+    tick();
+    tick();
+    limit_if.chan_act_limit = ACT_LIMIT_W'(2);
+    tick();
+    expect_value("reserve: channel closed", int'(budget_if.chan_allow[0]) +
+                 int'(budget_if.chan_allow[1]), 0);
+
+    // Withholds that set the flag of subchannel 1
+    put_ahead(1, 1, CLS_ACT, 0, 0, 0, last);
+    put_ahead(1, 3, CLS_ACT, 0, 0, 0, 1);
+    tick();
+    tick();
+    expect_value("reserve: both withheld on the split", issue_if.split_out[1], 4'b1010);
+    expect_value("reserve: flag of subchannel 1", tenant_if.reserve[1], 1);
+    expect_value("reserve: flag of subchannel 0", tenant_if.reserve[0], 0);
+    expect_value("reserve: first tenant in offer order", tenant_if.reserve_tenant[1], last);
+
+    // One unit freed, C1 shows subchannel 0 only, and subchannel 1 is withheld again
+    limit_if.chan_act_limit = ACT_LIMIT_W'(3);
+    put_cand(1, 0, CLS_ACT, 0, 0, 0, 1);
+    put_ahead(0, 0, CLS_ACT, 0);
+    tick();
+    expect_value("reserve: withheld again", issue_if.split_out[1], 4'b0001);
+    expect_value("reserve: tenant kept", tenant_if.reserve_tenant[1], last);
+    expect_value("reserve: priority", last_priority, 1);
+    expect_value("reserve: chan_allow[0]", budget_if.chan_allow[0], 0);
+    expect_value("reserve: chan_allow[1]", budget_if.chan_allow[1], 1);
+
+    // Subchannel 0 is withheld and flags too, and the replay of subchannel 1 passes
+    put_ahead(1, 0, CLS_ACT, 0, 0, 0, 1);
+    tick();
+    expect_value("reserve: subchannel 0 withheld", issue_if.lane[0][0].valid, 0);
+    expect_value("reserve: flag of subchannel 0 after", tenant_if.reserve[0], 1);
+    expect_value("reserve: unit still kept", budget_if.chan_allow[1], 1);
+    tick();
+    expect_value("reserve: replay passed", issue_if.lane[1][0].valid, 1);
+    expect_value("reserve: flag cleared by the pass", tenant_if.reserve[1], 0);
+    lookahead = 1'b0;
+    clear_cands();
   endtask
 
   // DIRECTED: DEMAND ON ONE SUBCHANNEL (T4)
@@ -962,7 +1038,8 @@ module tb_budget;
         else if (pick < act_weight + rd_weight) cls = CLS_RD;
         else if (pick < act_weight + rd_weight + wr_weight) cls = CLS_WR;
         else cls = CLS_PRE_PB;
-        put_ahead(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent));
+        put_ahead(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent),
+                  below(NUM_TENANTS));
       end
     end
     tick();
@@ -992,6 +1069,8 @@ module tb_budget;
                    1);
     end
     expect_value("random run reached an older flag", (older_seen > 0) ? 1 : 0, 1);
+    expect_value("random run raised a demand by a reservation",
+                 (act_model.reserve_raises > 0) ? 1 : 0, 1);
     expect_value("random run reached a debt below minus the depth",
                  (cas_model.deep_hits > 0) ? 1 : 0, 1);
     expect_value("random run saturated no credit", cas_model.saturated_hits, 0);
@@ -1067,6 +1146,7 @@ module tb_budget;
     case_rollover();
     case_limit_one();
     for (int phase = 0; phase < 4; phase++) case_split_replay(phase);
+    case_reserve();
     case_split_one_side(0);
     case_split_one_side(1);
     case_split_covered();
@@ -1081,6 +1161,7 @@ module tb_budget;
     reset_block(2);
     headroom_seen = '{default: 0};
     older_seen = 0;
+    act_model.reserve_raises = 0;
     cas_model.deep_hits = 0;
     cas_model.emer_deep_hits = 0;
     cas_model.emer_floor_hits = 0;
@@ -1089,6 +1170,7 @@ module tb_budget;
     $display("headroom 0..4: %0d %0d %0d %0d %0d, older flag %0d, deep debt %0d %0d emergency",
              headroom_seen[0], headroom_seen[1], headroom_seen[2], headroom_seen[3],
              headroom_seen[4], older_seen, cas_model.deep_hits, cas_model.emer_deep_hits);
+    $display("reservations that raised a demand %0d", act_model.reserve_raises);
     $display("emergency floor met outside emergency %0d", cas_model.emer_floor_hits);
     finish_run();
   end

@@ -1,4 +1,4 @@
-// Unit testbench of tq_tenant against tenant_ref_pkg, with a small gate model and its checker.
+// Unit testbench of tq_tenant against tenant_ref_pkg, with small gate and split-flag models.
 module tb_tenant;
   import tq_pkg::*;
   import tenant_ref_pkg::*;
@@ -42,6 +42,8 @@ module tb_tenant;
       .tenant_limit  (cfg_if.cfg.tenant_act_limit),
       .demand        (cand_if.demand_tenant),
       .split_priority(tenant_if.split_priority),
+      .reserve       (tenant_if.reserve),
+      .reserve_tenant(tenant_if.reserve_tenant),
       .limit         (u_tenant.limit),
       .allow         (tenant_if.allow),
       .sum           (tenant_if.sum),
@@ -70,6 +72,18 @@ module tb_tenant;
   int lead;  // split priority driven in this cycle
   int other_block_percent;  // activates another throttle refuses
   cycle_s bus;
+
+  // Split flags as tq_act_budget keeps them, for the priority and the reservations
+  bit flag_drive;  // priority and reservations from the flags, otherwise as set by the case
+  bit flag[NUM_SUBCH];
+  longint flag_since[NUM_SUBCH];
+  int flag_tenant[NUM_SUBCH];
+  bit turn;
+  bit split[NUM_SUBCH];  // an activate withheld on its tenant permit in this cycle
+  int split_tenant[NUM_SUBCH];
+  bit act_passed[NUM_SUBCH];
+  bit reserve[NUM_SUBCH];  // driven while the flags are not
+  int reserve_tenant[NUM_SUBCH];
 
   int unsigned checks;
   int unsigned mismatches;
@@ -122,6 +136,9 @@ module tb_tenant;
     other_block_percent = 0;
     min_share_ok = '0;
     lead = 0;
+    flag_drive = 1'b0;
+    reserve = '{default: 0};
+    reserve_tenant = '{default: 0};
   endtask
 
   // A commit lands at the next bucket end, as from tq_csr
@@ -180,18 +197,23 @@ module tb_tenant;
       int passes = 0;
       int tenant_acts[NUM_TENANTS] = '{default: 0};
       bit rank_act[NUM_RANKS] = '{default: 0};
+      split[s] = 0;
+      split_tenant[s] = 0;
+      act_passed[s] = 0;
       for (int c = 0; c < NUM_CAND; c++) begin
         bit permit;
         bit forced;
+        bit tenant_short;
         int u;
         int r;
         if (!cand[s][c].valid || passes == NUM_PASS) continue;
         u = cand[s][c].tenant;
         r = cand[s][c].rank;
+        tenant_short = 0;
         if (cand[s][c].act) begin
           if (rank_act[r]) continue;
-          permit = min_share_ok[s][r] ||
-                   (int'(tenant_if.allow[s][u]) >= tenant_acts[u] + 1 && !chance(other_block_percent));
+          tenant_short = int'(tenant_if.allow[s][u]) < tenant_acts[u] + 1;
+          permit = min_share_ok[s][r] || (!tenant_short && !chance(other_block_percent));
         end else begin
           permit = 1;
         end
@@ -209,14 +231,63 @@ module tb_tenant;
             tenant_acts[u]++;
             bus.acts[u]++;
             acts_passed++;
+            act_passed[s] = 1;
             if (forced) forced_passes++;
             if (min_share_ok[s][r] && int'(tenant_if.allow[s][u]) < tenant_acts[u]) share_passes++;
           end
         end else begin
           acts_withheld++;
+          if (!min_share_ok[s][r] && tenant_short) begin
+            issue_if.tenant_out[s][c] = 1'b1;
+            issue_if.split_out[s][c] = 1'b1;
+            if (!split[s]) split_tenant[s] = u;
+            split[s] = 1;
+          end
         end
       end
     end
+  endtask
+
+  // SPLIT FLAGS
+  // The flags at the end of the last cycle are the reservations, and the flags after this
+  // cycle's update give the priority.
+  task automatic drive_reserve();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (flag_drive) begin
+        reserve[s] = flag[s];
+        reserve_tenant[s] = flag_tenant[s];
+      end
+      tenant_if.reserve[s] = reserve[s];
+      tenant_if.reserve_tenant[s] = TENANT_W'(reserve_tenant[s]);
+      bus.reserve[s] = reserve[s];
+      bus.reserve_tenant[s] = reserve_tenant[s];
+    end
+  endtask
+
+  task automatic update_flags();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (act_passed[s]) begin
+        flag[s] = 0;
+      end else if (split[s] && !flag[s]) begin
+        flag[s] = 1;
+        flag_since[s] = cycle;
+        flag_tenant[s] = split_tenant[s];
+      end
+    end
+    if (flag_drive) begin
+      if (flag[0] != flag[1]) lead = flag[1] ? 1 : 0;
+      else if (flag[0] && flag_since[0] != flag_since[1])
+        lead = (flag_since[0] < flag_since[1]) ? 0 : 1;
+      else lead = turn;
+    end
+    turn = !turn;
+  endtask
+
+  task automatic reset_flags();
+    flag = '{default: 0};
+    flag_since = '{default: 0};
+    flag_tenant = '{default: 0};
+    turn = 0;
   endtask
 
   // COMPARE
@@ -259,14 +330,17 @@ module tb_tenant;
     cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
     cfg_if.bucket     = 4'(bucket_count % NUM_BUCKETS);
     cfg_if.commit     = cfg_if.bucket_end && commit_pending;
-    tenant_if.split_priority = lead[0];
-    bus.lead = lead;
     bus.bucket_end = cfg_if.bucket_end;
     bus.commit = cfg_if.commit;
+    drive_reserve();
     show_demand();
     decide();
-    #1;
     in_reset = !rst_n;
+    if (in_reset) reset_flags();
+    else update_flags();
+    tenant_if.split_priority = lead[0];
+    bus.lead = lead;
+    #1;
     if (started) begin
       compare();
       checker_fires += checker_flags();
@@ -513,6 +587,27 @@ module tb_tenant;
       expect_value($sformatf("split T1: priority %0d other", p), tenant_if.allow[1-p][0], 0);
       drop_offer();
     end
+
+    // Subchannel 1 reserves tenant 0 and C1 shows an activate of subchannel 0 only. The reserved
+    // tenant keeps its unit for subchannel 1, and a reservation of another tenant leaves it to the
+    // demand.
+    lead = 1;
+    reserve = '{0, 1};
+    reserve_tenant = '{0, 0};
+    put(0, 0, 1, 0, 0);
+    tick();
+    expect_value("split reserve: reserved subchannel gets the unit", tenant_if.allow[1][0], 1);
+    expect_value("split reserve: other subchannel", tenant_if.allow[0][0], 0);
+    drop_offer();
+    reserve_tenant = '{0, 2};
+    put(0, 0, 1, 0, 0);
+    tick();
+    expect_value("split reserve: other tenant reserved, demand served", tenant_if.allow[0][0], 1);
+    expect_value("split reserve: other tenant reserved, no demand", tenant_if.allow[1][0], 0);
+    drop_offer();
+    reserve = '{0, 0};
+    reserve_tenant = '{0, 0};
+
     lead = 1;
     put(0, 0, 1, 2, 2);
     put(0, 2, 1, 2, 3);
@@ -523,6 +618,65 @@ module tb_tenant;
     expect_value("split T4: both passed", int'(issue_if.lane[0][0].valid) +
                  int'(issue_if.lane[0][1].valid), 2);
     lead = 0;
+  endtask
+
+  // DIRECTED: LAST UNIT OF A TENANT (T1 WITH THE RESERVATION)
+  // Tenant 0 is kept at its limit of 15, and every bucket end frees one unit. Subchannel 0 asks
+  // for tenant 0 every cycle and subchannel 1 replays an activate of tenant 0 every 4 cycles, at
+  // each phase of the bucket. Priority and reservations come from the split flags. We count the
+  // replays of subchannel 1 that pass: at least a quarter must, and no two in a row may be lost
+  // while subchannel 0 passes on a unit.
+  task automatic case_last_unit(int phase);
+    int b_offers;
+    int b_passes;
+    int a_passes;
+    int lost_run;
+    int worst_run;
+    set_defaults();
+    cfg_if.cfg.mode[MODE_TENANT] = 1'b1;
+    cfg_if.cfg.tenant_act_limit[0] = ACT_LIMIT_W'(NUM_BUCKETS - 1);
+    reset_block(2);
+    flag_drive = 1'b1;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      run_to(b, 1);
+      put(b % 2, 0, 1, 0, 0, 1);
+      tick();
+    end
+    run_to(NUM_BUCKETS, 0);
+    expect_value($sformatf("last unit phase %0d: window at the limit", phase), tenant_if.sum[0],
+                 NUM_BUCKETS - 1);
+    b_offers = 0;
+    b_passes = 0;
+    a_passes = 0;
+    lost_run = 0;
+    worst_run = 0;
+    for (int i = 0; i < 60 * 4; i++) begin
+      put(0, 0, 1, 0, 0);
+      if ((i + 1) % 4 == phase) put(1, 0, 1, 0, 0);
+      tick();
+      if (issue_if.lane[0][0].valid) a_passes++;
+      if (i % 4 == phase && i >= 8) begin
+        b_offers++;
+        if (issue_if.lane[1][0].valid) begin
+          b_passes++;
+          lost_run = 0;
+        end else if (issue_if.lane[0][0].valid) begin
+          lost_run++;
+          if (lost_run > worst_run) worst_run = lost_run;
+        end
+      end
+    end
+    clear_ahead();
+    tick();
+    $display("last unit phase %0d: subchannel 1 passed %0d of %0d, subchannel 0 passed %0d", phase,
+             b_passes, b_offers, a_passes);
+    expect_value($sformatf("last unit phase %0d: losses in a row at most 1", phase),
+                 (worst_run <= 1) ? 1 : 0, 1);
+    expect_value($sformatf("last unit phase %0d: a quarter of the replays pass", phase),
+                 (4 * b_passes >= b_offers) ? 1 : 0, 1);
+    expect_value($sformatf("last unit phase %0d: subchannel 0 served", phase),
+                 (a_passes > 0) ? 1 : 0, 1);
+    flag_drive = 1'b0;
   endtask
 
   // DIRECTED: REACHED PULSE AND UNBOUND MONITOR MODE
@@ -630,6 +784,7 @@ module tb_tenant;
     share_percent = chance(50) ? 0 : below(20);
     other_block_percent = chance(50) ? 0 : below(30);
     tight_percent = 30 + below(60);
+    flag_drive = chance(50);
     if (chance(70)) request_commit(random_cfg());
   endtask
 
@@ -640,6 +795,10 @@ module tb_tenant;
       end
     end
     lead = chance(50);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      reserve[s] = chance(30);
+      reserve_tenant[s] = below(NUM_TENANTS);
+    end
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
         if (!chance(load_percent)) continue;
@@ -670,6 +829,8 @@ module tb_tenant;
     expect_value("random run ramped a limit up", (model.rises > 0) ? 1 : 0, 1);
     expect_value("random run tightened a limit", (model.falls > 0) ? 1 : 0, 1);
     expect_value("random run contested a tenant headroom", (model.contests > 0) ? 1 : 0, 1);
+    expect_value("random run raised a demand by a reservation",
+                 (model.reserve_raises > 0) ? 1 : 0, 1);
     expect_value("random run pulsed reached", (model.reached_count > 0) ? 1 : 0, 1);
     expect_value("random run had unbound tenants", (model.unbound_cycles > 0) ? 1 : 0, 1);
     for (int h = 0; h <= HEAD_MAX; h++) begin
@@ -741,6 +902,7 @@ module tb_tenant;
     issue_if.credit_out = '0;
     issue_if.other_out = '0;
     set_defaults();
+    reset_flags();
     clear_ahead();
     cand = ahead;
     rst_n = 1'b0;
@@ -750,6 +912,7 @@ module tb_tenant;
     case_ramp();
     case_remap();
     case_split();
+    for (int phase = 0; phase < 4; phase++) case_last_unit(phase);
     case_reached();
     case_reset();
     set_defaults();
@@ -758,6 +921,7 @@ module tb_tenant;
     model.rises = 0;
     model.falls = 0;
     model.contests = 0;
+    model.reserve_raises = 0;
     model.reached_count = 0;
     model.unbound_cycles = 0;
     model.head_seen = '{default: 0};

@@ -20,6 +20,8 @@ package tenant_ref_pkg;
     bit commit;
     int demand[NUM_SUBCH][NUM_TENANTS];  // of the next offer, at most 2
     int lead;  // split priority
+    bit reserve[NUM_SUBCH];  // split flag at the end of the last cycle
+    int reserve_tenant[NUM_SUBCH];
   } cycle_s;
 
   // Split of a headroom of at most 4 by the demand, the same rule as the channel split
@@ -56,6 +58,7 @@ package tenant_ref_pkg;
     int      unbound_cycles;
     int      bound_cycles;
     int      contests;  // tenant demand above a headroom of 1 to 3
+    int      reserve_raises;  // a reservation raised the demand on a headroom above 0
     int      rises;
     int      falls;
     int      reached_count;
@@ -66,6 +69,7 @@ package tenant_ref_pkg;
       unbound_cycles = 0;
       bound_cycles = 0;
       contests = 0;
+      reserve_raises = 0;
       rises = 0;
       falls = 0;
       reached_count = 0;
@@ -130,7 +134,13 @@ package tenant_ref_pkg;
         head = limit[u] - window;
         head = (head < 0) ? 0 : (head > HEAD_MAX) ? HEAD_MAX : head;
         unbound = !cfg.mode && limit[u] >= ceiling;
-        for (int s = 0; s < NUM_SUBCH; s++) demand[s] = in.demand[s][u];
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          demand[s] = in.demand[s][u];
+          if (in.reserve[s] && in.reserve_tenant[s] == u && demand[s] == 0) begin
+            demand[s] = 1;
+            if (!unbound && head > 0) reserve_raises++;
+          end
+        end
         if (unbound) begin
           for (int s = 0; s < NUM_SUBCH; s++) allow[s][u] = 2;
           unbound_cycles++;
