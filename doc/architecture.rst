@@ -130,9 +130,34 @@ Budgets and credits
 for the channel, with the pass count of the cycle as the select of precomputed sums. The bucket
 that the next bucket reuses is subtracted at the bucket end, so no cycle adds more than one bucket.
 ``tq_act_split`` divides the channel headroom by the demand of the next offer, with the older-flag
-priority deciding only when the demand exceeds the headroom. It also drives that priority to
-``tq_tenant``. ``tq_cas_credit`` keeps one signed credit with 8 fraction bits and its permits for
-0, 1 and 2 charges.
+priority deciding only when the demand exceeds the headroom. A subchannel whose flag register is
+set counts at least one activate of demand, so a unit freed while its replay is on the way is kept
+for it. The raise is made on the flag register and the C1 demand before the shares are formed, so
+the issue bus still only selects a share. With each flag the unit registers the tenant of the first
+``split_out`` candidate that raised it, a four-way select after the issue bus that feeds only that
+flop. The priority, the flag registers and those tenants go to ``tq_tenant``. ``tq_cas_credit``
+keeps one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
+
+The replay case of the unit bench holds the channel at its limit with 4-cycle buckets, so one unit
+is freed per bucket. Subchannel 0 asks every cycle and subchannel 1 replays every 4 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replay cycle in the bucket
+     - Replays passed, demand rule alone
+     - Replays passed, with the reservation
+   * - 0
+     - 27 of 58
+     - 27 of 58
+   * - 1, 2 or 3
+     - 3 of 58
+     - 19 of 58
+
+With the reservation a replay still loses one bucket in three at cycles 1 to 3. Subchannel 0 is
+withheld in the same cycle as the replay, so both flags rise together, and the tie goes by the
+cycle parity, which is the same in cycle 0 of every bucket. The tenant bench gives the same figures
+for the last unit of a tenant.
 
 ``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
 four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
@@ -159,7 +184,8 @@ Both the headroom and the at-limit compare start from the window sum less the dr
 which comes from flops and the bucket end. One subtraction per tenant against the limit (and one
 against TENANT_ACT_LIMIT) is clipped to 0..8, so the results for 0 to 4 passes need only 4-bit
 logic. ``split_allow()`` then runs for every pass count and both priorities, 10 copies per tenant,
-on the demand from the tap's C1 decode. The decision reaches the permit flops through the lane
+on the demand from the tap's C1 decode, raised to 1 on a subchannel whose flag register is set when
+its registered tenant is this one. The decision reaches the permit flops through the lane
 count and a 10-way select per tenant and subchannel, and the shared priority from
 ``tq_act_split`` is one of the select bits. That priority is a few gates after ``split_out``, so
 it arrives with the lanes.
