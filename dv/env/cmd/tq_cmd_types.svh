@@ -402,7 +402,9 @@ class tq_offer;
         ca1[s][j] = CA_W'($urandom);
         cs[s][j] = RANK_W'($urandom);
         slot[s][j] = SLOT_W'($urandom);
-        req_class[s][j] = REQ_CLASS_W'($urandom);
+        // Classes of empty positions come from the words above rather than from a draw of their
+        // own, which would move every later draw of the test's random sequence
+        req_class[s][j] = REQ_CLASS_W'(ca0[s][j] ^ (ca1[s][j] >> 4));
       end
     end
   endfunction
