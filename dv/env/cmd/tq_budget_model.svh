@@ -5,9 +5,10 @@ class tq_budget_model;
   int sum_subch[NUM_SUBCH];
   int sum_chan;
 
-  // withheld flags and the cycle each was set
+  // withheld flags, the cycle each was set and the tenant it reserves a unit for
   bit flag[NUM_SUBCH];
   longint flag_cycle[NUM_SUBCH];
+  int flag_tenant[NUM_SUBCH];
 
   // registered permits, in force in the next cycle
   bit rank_ok[NUM_SUBCH][NUM_RANKS];
@@ -20,6 +21,11 @@ class tq_budget_model;
   // issue bus of the cycle; withheld is a withhold on a channel-wide headroom (split_out)
   int acts[NUM_SUBCH][NUM_RANKS];
   bit withheld[NUM_SUBCH];
+  int withheld_tenant[NUM_SUBCH];  // tenant of the first such withhold in offer order
+
+  // reservations behind the permits in force: the flags at the end of the cycle before
+  bit reserve[NUM_SUBCH];
+  int reserve_tenant[NUM_SUBCH];
 
   // demand and channel headroom behind the permits in force
   int demand[NUM_SUBCH];
@@ -46,6 +52,10 @@ class tq_budget_model;
     foreach (flag[s]) begin
       flag[s] = 1'b0;
       flag_cycle[s] = 0;
+      flag_tenant[s] = 0;
+      withheld_tenant[s] = 0;
+      reserve[s] = 1'b0;
+      reserve_tenant[s] = 0;
       subch_allow[s] = 0;
       chan_allow[s] = 0;
       sum_subch[s] = 0;
@@ -66,8 +76,10 @@ class tq_budget_model;
     acts[s][rank]++;
   endfunction
 
-  // An activate of s withheld on the channel or its tenant's headroom
-  function void held_back(int s);
+  // An activate of s and tenant u withheld on the channel or its tenant's headroom, called in
+  // offer order
+  function void held_back(int s, int u);
+    if (!withheld[s]) withheld_tenant[s] = u;
     withheld[s] = 1'b1;
   endfunction
 
@@ -83,7 +95,9 @@ class tq_budget_model;
     int h;
     int share[NUM_SUBCH];
 
-    // withheld flags, a pass wins over a withhold
+    // reservations from the flags as they were, then the flags; a pass wins over a withhold
+    reserve = flag;
+    reserve_tenant = flag_tenant;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
       for (int r = 0; r < NUM_RANKS; r++) passes += acts[s][r];
@@ -91,6 +105,7 @@ class tq_budget_model;
       else if (withheld[s] && !flag[s]) begin
         flag[s] = 1'b1;
         flag_cycle[s] = t;
+        flag_tenant[s] = withheld_tenant[s];
       end
     end
 
@@ -133,6 +148,7 @@ class tq_budget_model;
     if (h > 2 * NUM_PASS) h = 2 * NUM_PASS;
     head = h;
     demand = demand_now;
+    foreach (demand[s]) if (reserve[s] && demand[s] < 1) demand[s] = 1;
     tq_split(h, demand, first_sub, share);
     if (demand[0] + demand[1] > h && demand[0] > 0 && demand[1] > 0 && flag[first_sub]) begin
       flag_splits[first_sub]++;

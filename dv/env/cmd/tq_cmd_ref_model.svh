@@ -666,7 +666,8 @@ class tq_cmd_ref_model;
         if (res[j] == OUT_THROTTLE) begin
           if (age[s][rank][bank] == 0) next_age[rank][bank] = 1;
           if (!ref_idle) refg.stalled(s, rank);
-          if (cls == CLS_ACT && !share[j] && (cause[j] & (CAUSE_CHAN | CAUSE_TENANT)) != 0) budget.held_back(s);
+          if (cls == CLS_ACT && !share[j] && (cause[j] & (CAUSE_CHAN | CAUSE_TENANT)) != 0)
+            budget.held_back(s, tenants[j]);
         end
       end
     end
@@ -707,6 +708,8 @@ class tq_cmd_ref_model;
     tap(d, demand_act, demand_tenant);
     budget.end_cycle(n_cycle, tb.index(), bucket_end, limit.rank_limit, limit.subch_limit,
                      limit.chan_limit, cfg.min_share, cfg.emer_act, demand_act);
+    for (int s = 0; s < NUM_SUBCH; s++)
+      if (budget.reserve[s] && demand_tenant[s][budget.reserve_tenant[s]] < 1) demand_tenant[s][budget.reserve_tenant[s]] = 1;
     tenant.end_cycle(d, cfg, tb.index(), bucket_end, demand_tenant, budget.first_sub,
                      commits.exists(d) ? commits[d] : null);
     for (int s = 0; s < NUM_SUBCH; s++) begin
