@@ -51,6 +51,7 @@ all: lint elab test
 -include dv/tb/credit.mk
 -include dv/tb/pool.mk
 -include dv/tb/tenant.mk
+-include dv/tb/tenant_directed.mk
 -include dv/tb/reduced.mk
 -include dv/ring/ring.mk
 -include syn/flow.mk

@@ -16,7 +16,9 @@ package tq_stats_test_pkg;
 
   // BASE TEST
   class tq_stats_test extends tq_top_test;
-    localparam int ROUND_ROBIN = 17;  // log sources: commit, power, emergency, 2 steps, 8 ranks, 4 lanes
+    // log sources: commit, power, emergency, 2 steps, 8 ranks, 4 lanes and the tenants
+    localparam int ROUND_ROBIN = 17 + NUM_TENANTS;
+    localparam bit [31:0] ALL_CAUSES = (1 << NUM_INT) - 1;
     tq_stats_monitor mon;
     tq_stats_stream power;
     tq_stats_stream temp[NUM_DIMMS];
@@ -180,7 +182,7 @@ package tq_stats_test_pkg;
     // INTERRUPTS
     task irq_setup(int cause);
       reg_write(REG_INT_ENABLE, 0);
-      reg_write(REG_INT_STATUS, 32'h3FF);
+      reg_write(REG_INT_STATUS, ALL_CAUSES);
       reg_write(REG_INT_ENABLE, 1 << cause);
       env.wait_cycles(2);
       foreach (mon.cause_at[c]) mon.cause_at[c].delete();
@@ -673,7 +675,7 @@ package tq_stats_test_pkg;
       // telemetry and event counters, one event each
       irq_setup(INT_COUNTER_WRAP);
       for (int i = tq_stats_monitor::C_FALLBACK; i < tq_stats_monitor::C_WITHHELD; i++) load_counter(i, 32'hFFFF_FFFF);
-      for (int i = tq_stats_monitor::C_PT; i < tq_stats_monitor::NUM_COUNTERS; i++) load_counter(i, 32'hFFFF_FFFF);
+      for (int i = tq_stats_monitor::C_PT; i < tq_stats_monitor::C_TENANT; i++) load_counter(i, 32'hFFFF_FFFF);
       reg_write(REG_PT_STATUS_MASK, 16'h0001);
       reg_write(REG_TT_STATUS_MASK, 16'h0001);
       reg_write(REG_PT_TIMING, {8'd3, 16'd200});
@@ -687,7 +689,7 @@ package tq_stats_test_pkg;
       check_all_counters();
       wrapped = 0;
       first_wrap = -1;
-      for (int i = tq_stats_monitor::C_FALLBACK; i < tq_stats_monitor::NUM_COUNTERS; i++) begin
+      for (int i = tq_stats_monitor::C_FALLBACK; i < tq_stats_monitor::C_TENANT; i++) begin
         if (i >= tq_stats_monitor::C_WITHHELD && i < tq_stats_monitor::C_PT) continue;
         if (mon.wraps[i].size() == 0) fail($sformatf("%s did not wrap", tq_stats_monitor::counter_name(i)));
         else begin
@@ -974,7 +976,7 @@ package tq_stats_test_pkg;
       emergency_pulse(filter_len + 1);
       env.wait_cycles(8);
       if (vif.irq !== 1'b0) fail("irq_o high with INT_ENABLE clear");
-      reg_write(REG_INT_STATUS, 32'h3FF);
+      reg_write(REG_INT_STATUS, ALL_CAUSES);
       finish_checks();
     endtask
   endclass
@@ -1018,6 +1020,145 @@ package tq_stats_test_pkg;
     endtask
   endclass
 
+  // STATS_TENANT: TENANT_WITHHELD, TENANT_SUM and TENANT_AT_LIMIT under the tenant budget, the
+  // TENANT_LIMIT cause with its enables clear and set, and event-log code 9
+  class test_stats_tenant extends tq_stats_test;
+    longint cleared[NUM_TENANTS];  // cycle at whose end the last W1C of each flag acted
+    int flag_reads, flag_unsure, sum_reads;
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // TENANT_AT_LIMIT read in access cycle a: a flag that rose by cycle a - 1 reads 1 unless a
+    // W1C acted after it. A flag that rose within a cycle of the read or of the clear may read
+    // either way and is left out.
+    task check_flags();
+      bit [31:0] seen, sure = 0, unsure = 0;
+      longint a;
+      stats_read(REG_TENANT_AT_LIMIT, seen, a);
+      for (int u = 0; u < NUM_TENANTS; u++)
+        foreach (mon.flag_at[u][i]) begin
+          longint f = mon.flag_at[u][i];
+          if (f < cleared[u]) continue;
+          if (f <= cleared[u] + 1 || f >= a - 1) unsure[u] = 1'b1;
+          else sure[u] = 1'b1;
+        end
+      unsure &= ~sure;
+      flag_reads++;
+      flag_unsure += $countones(unsure);
+      if ((seen & ~unsure) !== sure)
+        fail($sformatf("TENANT_AT_LIMIT read in access cycle %0d: %02h, expected %02h (bits %02h either way)", a, seen, sure,
+                       unsure));
+    endtask
+
+    task clear_flags(bit [7:0] mask);
+      longint a;
+      stats_write(REG_TENANT_AT_LIMIT, 32'(mask), a);
+      for (int u = 0; u < NUM_TENANTS; u++) if (mask[u]) cleared[u] = a + 1;
+    endtask
+
+    task check_sum(int u);
+      bit [31:0] seen;
+      longint a;
+      stats_read(REG_TENANT_SUM0 + 12'(4 * u), seen, a);
+      sum_reads++;
+      if (!mon.tenant_sum.exists(a)) fail($sformatf("no window sum kept for access cycle %0d", a));
+      else if (seen !== 32'(mon.tenant_sum[a][u]))
+        fail($sformatf("TENANT_SUM%0d read in access cycle %0d: %0d, expected %0d", u, a, seen, mon.tenant_sum[a][u]));
+    endtask
+
+    task set_enables(bit [7:0] bits);
+      reg_write(REG_TENANT_INT_ENABLE, 32'(bits));
+      mon.tenant_enable = bits;
+    endtask
+
+    // Registers and bits of tenants this build does not have read zero and ignore writes
+    task check_absent_tenants();
+      bit [31:0] data;
+      longint a;
+      for (int u = NUM_TENANTS; u < MAX_TENANTS; u++) begin
+        stats_read(REG_TENANT_SUM0 + 12'(4 * u), data, a);
+        if (data !== 0) fail($sformatf("TENANT_SUM%0d of an absent tenant reads %0d", u, data));
+        load_counter(tq_stats_monitor::C_TENANT + u, 32'h1234);
+        check_counter(tq_stats_monitor::C_TENANT + u, data);
+        reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 32'h55);
+        reg_read(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), data);
+        if (data !== 0) fail($sformatf("TENANT_ACT_LIMIT%0d of an absent tenant reads %0d after a write", u, data));
+      end
+      reg_write(REG_TENANT_INT_ENABLE, 32'hFF);
+      reg_read(REG_TENANT_INT_ENABLE, data);
+      if (data !== 32'((1 << NUM_TENANTS) - 1))
+        fail($sformatf("TENANT_INT_ENABLE reads %02h after writing every bit", data));
+      set_enables(8'h0);
+    endtask
+
+    virtual task body();
+      tq_log_entry_t entries[$];
+      bit [31:0] data, seen;
+      bit [7:0] enable;
+      int count, code9 = 0;
+      bit overflow;
+      longint withheld = 0;
+      start();
+      foreach (cleared[u]) cleared[u] = -1;
+      base_setup();
+      reg_write(REG_TENANT_MAP0, 32'h3210_3210);
+      reg_write(REG_TENANT_MAP0 + 12'd4, 32'h3210_3210);
+      for (int u = 0; u < MAX_TENANTS; u++)
+        reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), u < 4 ? $urandom_range(48, 16) : 1024);
+      for (int i = 0; i < 8; i++) reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * i), $urandom_range(32, 16));
+      reg_write(REG_MIN_SHARE, 1);
+      reg_write(REG_MODE, (1 << MODE_BUDGET) | (1 << MODE_TENANT));
+      commit();
+
+      // every enable clear: the flags rise and the cause stays clear
+      irq_setup(INT_TENANT_LIMIT);
+      set_enables(8'h0);
+      env.start_traffic();
+      env.wait_cycles(1500);
+      reg_read(REG_INT_STATUS, data);
+      if (mon.reached == 0) fail("no tenant reached its limit");
+      if (data[INT_TENANT_LIMIT] !== 1'b0) fail("INT_STATUS.TENANT_LIMIT set with every TENANT_INT_ENABLE bit clear");
+      check_flags();
+
+      do enable = 8'($urandom_range(15)); while (enable == 0);
+      set_enables(enable);
+      irq_setup(INT_TENANT_LIMIT);
+      irq_check(INT_TENANT_LIMIT, "TENANT_LIMIT");
+
+      repeat (200) begin
+        int u = $urandom_range(NUM_TENANTS - 1);
+        env.wait_cycles($urandom_range(40, 5));
+        case ($urandom_range(5))
+          0, 1: check_counter(tq_stats_monitor::C_TENANT + u, seen);
+          2: check_sum(u);
+          3: check_flags();
+          4: clear_flags(8'($urandom()));
+          default: load_counter(tq_stats_monitor::C_TENANT + u, $urandom_range(1) ? 32'hFFFF_FFF0 + $urandom_range(15) :
+                                                                                   $urandom_range(1000));
+        endcase
+      end
+      env.drain_traffic(4);
+      check_all_counters();
+      check_flags();
+      clear_flags(8'hFF);
+      check_flags();
+
+      read_log(entries, count, overflow);
+      compare_log(entries, overflow);
+      foreach (entries[i]) code9 += entries[i].code == 9;
+      if (NUM_TENANTS < MAX_TENANTS) check_absent_tenants();
+      for (int u = 0; u < NUM_TENANTS; u++) withheld += mon.total[tq_stats_monitor::C_TENANT + u];
+      print_counters();
+      $display("MEASURED %s seed=%0d tenant_enable=%02h reached_pulses=%0d tenant_withheld=%0d log_code9_entries=%0d flag_reads=%0d flags_either_way=%0d sum_reads=%0d",
+               name, seed, enable, mon.reached, withheld, code9, flag_reads, flag_unsure, sum_reads);
+      if (withheld == 0) fail("no activate was withheld by its tenant budget");
+      if (code9 == 0) fail("no entry of code 9 in the log");
+      finish_checks();
+    endtask
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_stats_counters t1;
@@ -1027,6 +1168,7 @@ package tq_stats_test_pkg;
     test_stats_log t5;
     test_stats_irq t6;
     test_stats_reset t7;
+    test_stats_tenant t8;
     case (name)
       "stats_counters": begin t1 = new(name, vif, avif, seed); return t1; end
       "stats_access": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -1035,7 +1177,9 @@ package tq_stats_test_pkg;
       "stats_log": begin t5 = new(name, vif, avif, seed); return t5; end
       "stats_irq": begin t6 = new(name, vif, avif, seed); return t6; end
       "stats_reset": begin t7 = new(name, vif, avif, seed); return t7; end
-      default: return null;
+      "stats_tenant": begin t8 = new(name, vif, avif, seed); return t8; end
+      // tb_top names this package, which hands on the directed tenant tests
+      default: return tq_tenant_directed_pkg::create(name, vif, avif, seed);
     endcase
   endfunction
 endpackage

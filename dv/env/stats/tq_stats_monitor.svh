@@ -20,7 +20,8 @@ class tq_stats_monitor;
   localparam int WITHHELD_PER_KIND = NUM_SUBCH * tq_reg_model::RANK_SLOTS;
   localparam int C_PT = C_WITHHELD + NUM_KINDS * WITHHELD_PER_KIND;
   localparam int C_TT = C_PT + NUM_REJECT;
-  localparam int NUM_COUNTERS = C_TT + NUM_REJECT;
+  localparam int C_TENANT = C_TT + NUM_REJECT;
+  localparam int NUM_COUNTERS = C_TENANT + MAX_TENANTS;
 
   tq_cmd_env env;
   virtual tq_cmd_if vif;
@@ -37,6 +38,8 @@ class tq_stats_monitor;
 
   // GATE OUTCOMES
   outcome_e pre_res[NUM_SUBCH][NUM_CAND];
+  int pre_cause[NUM_SUBCH][NUM_CAND];
+  int pre_tenant[NUM_SUBCH][NUM_CAND];
   int pre_offer_n;
   longint pre_cycle = -1;
   longint decisions, outcome_mismatches, port_leaveouts;
@@ -51,6 +54,14 @@ class tq_stats_monitor;
   longint urgent_rises[$];
   tq_log_event_t log_expected[$];
   longint cause_at[NUM_INT][$];  // expected INT_STATUS set cycles by cause
+
+  // TENANT FLAGS
+  // Window sums as TENANT_SUM shows them, by access cycle, and the cycles in which a reached pulse
+  // sets each TENANT_AT_LIMIT flag
+  bit [MAX_TENANTS-1:0] tenant_enable;
+  int tenant_sum[longint][NUM_TENANTS];
+  longint flag_at[NUM_TENANTS][$];
+  longint reached;
 
   // APB ACCESS
   bit access_open;
@@ -73,7 +84,8 @@ class tq_stats_monitor;
     if (i < C_WITHHELD) return REG_THROTTLED_CYCLES + 12'(4 * i);
     if (i < C_PT) return REG_WITHHELD0 + 12'(4 * (i - C_WITHHELD));
     if (i < C_TT) return REG_PT_REJECT0 + 12'(4 * (i - C_PT));
-    return REG_TT_REJECT0 + 12'(4 * (i - C_TT));
+    if (i < C_TENANT) return REG_TT_REJECT0 + 12'(4 * (i - C_TT));
+    return REG_TENANT_WITHHELD0 + 12'(4 * (i - C_TENANT));
   endfunction
 
   static function string counter_name(int i);
@@ -83,7 +95,8 @@ class tq_stats_monitor;
     if (i < C_WITHHELD) return singles[i];
     if (i < C_PT) return $sformatf("WITHHELD%0d", i - C_WITHHELD);
     if (i < C_TT) return $sformatf("PT_REJECT%0d(%s)", i - C_PT, reasons[i - C_PT]);
-    return $sformatf("TT_REJECT%0d(%s)", i - C_TT, reasons[i - C_TT]);
+    if (i < C_TENANT) return $sformatf("TT_REJECT%0d(%s)", i - C_TT, reasons[i - C_TT]);
+    return $sformatf("TENANT_WITHHELD%0d", i - C_TENANT);
   endfunction
 
   function void clear_counters(longint c);
@@ -126,8 +139,10 @@ class tq_stats_monitor;
     return base[i];
   endfunction
 
-  // A WITHHELD counter of a rank slot with no rank in this build, which reads zero and ignores writes
+  // A WITHHELD counter of a rank slot, or a TENANT_WITHHELD counter of a tenant, with no rank or
+  // tenant in this build, which reads zero and ignores writes
   static function bit absent(int i);
+    if (i >= C_TENANT) return i - C_TENANT >= NUM_TENANTS;
     return tq_reg_model::absent(address(i));
   endfunction
 
@@ -188,7 +203,11 @@ class tq_stats_monitor;
       outcome_e res[NUM_CAND];
       bit renewed[NUM_CAND];
       env.model.decide(s, o, 1'b1, res, renewed);
-      foreach (res[j]) pre_res[s][j] = res[j];
+      foreach (res[j]) begin
+        pre_res[s][j] = res[j];
+        pre_cause[s][j] = env.model.cause_of[j];
+        pre_tenant[s][j] = env.model.tenant_of[j];
+      end
     end
     env.model.offer_n = saved;
     pre_offer_n = saved + 1;
@@ -208,6 +227,8 @@ class tq_stats_monitor;
       log_expected.delete();
       urgent_rises.delete();
       foreach (cause_at[k]) cause_at[k].delete();
+      foreach (flag_at[u]) flag_at[u].delete();
+      tenant_enable = '0;
     end else if (!rst_prev) release_cycle = cycle;
     rst_prev = rst;
 
@@ -220,6 +241,21 @@ class tq_stats_monitor;
         for (int i = 0; i < NUM_PASS; i++)
           if (vif.phy_valid[s][i] === 1'b1 && tq_decode(vif.phy_ca0[s][i]) == CLS_UNKNOWN) unknown++;
       add(C_UNRECOGNIZED, cycle - 1, unknown);
+    end
+
+    // TENANT PULSES
+    // The model closed cycle - 1 in this step, so a pulse it raised is in this cycle, and its sum
+    // is the one tenant_if.sum shows now
+    if (rst) begin
+      tenant_sum.delete(cycle - 65);
+      foreach (env.model.tenant.sum[u]) tenant_sum[cycle - 1][u] = env.model.tenant.sum[u];
+      foreach (env.model.tenant.reached[u])
+        if (env.model.tenant.reached[u]) begin
+          reached++;
+          expect_log(9, u, env.model.tenant.sum[u], cycle);
+          flag_at[u].push_back(cycle + 2);
+          if (tenant_enable[u]) expect_cause(INT_TENANT_LIMIT, cycle + 2);
+        end
     end
 
     // URGENT FLAGS AND IRQ
@@ -278,6 +314,7 @@ class tq_stats_monitor;
         if (res == OUT_THROTTLE) begin
           withheld[kind][rank] = 1'b1;
           any = 1'b1;
+          if (cls == CLS_ACT && (pre_cause[s][j] & CAUSE_TENANT) != 0) add(C_TENANT + pre_tenant[s][j], d);
         end
         if (res == OUT_PASS_FORCED) begin
           add(C_FORCED, d);
