@@ -1223,13 +1223,12 @@ isolation between tenants holds per bank only as far as the scheduler's own bank
 Readouts and events
 ~~~~~~~~~~~~~~~~~~~
 
-``tenant_if.sum[u]`` is a flop that holds ``S_u(t)`` in cycle ``t + 1``, as the permits do. A tenant
-is at its limit in cycle ``t`` when MODE.TENANT is set and ``S_u(t) >= TENANT_ACT_LIMIT``\ *u* of
-the active configuration. ``tenant_if.reached[u]`` is a one-cycle pulse in cycle ``t + 1`` after a
-cycle ``t`` in which the tenant is at its limit and was not in cycle ``t - 1`` (the cycle before the
-first with ``rst_n`` high counts as not at its limit). The statistics unit turns each pulse into the
-TENANT_AT_LIMIT flag, the TENANT_LIMIT interrupt cause and an event-log entry (see
-`Statistics and event log`_).
+``tenant_if.sum[u]`` is ``S_u(t)``. A tenant is at its limit in cycle ``t`` when MODE.TENANT is set
+and ``S_u(t) >= TENANT_ACT_LIMIT``\ *u* of the active configuration. ``tenant_if.reached[u]`` is a
+one-cycle pulse in cycle ``t + 1`` after a cycle ``t`` in which the tenant is at its limit and was
+not in cycle ``t - 1`` (the cycle before the first with ``rst_n`` high counts as not at its limit).
+The statistics unit turns each pulse into the TENANT_AT_LIMIT flag, the TENANT_LIMIT interrupt
+cause and an event-log entry (see `Statistics and event log`_).
 
 Timing
 ~~~~~~
