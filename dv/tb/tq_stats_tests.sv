@@ -1097,16 +1097,20 @@ package tq_stats_test_pkg;
       tq_log_entry_t entries[$];
       bit [31:0] data, seen;
       bit [7:0] enable;
-      int count, code9 = 0;
+      int count, code9 = 0, limit[4], tightest = 0;
       bit overflow;
-      longint withheld = 0;
+      longint withheld = 0, waited = 0;
       start();
+      clear_log();
       foreach (cleared[u]) cleared[u] = -1;
       base_setup();
       reg_write(REG_TENANT_MAP0, 32'h3210_3210);
       reg_write(REG_TENANT_MAP0 + 12'd4, 32'h3210_3210);
-      for (int u = 0; u < MAX_TENANTS; u++)
-        reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), u < 4 ? $urandom_range(48, 16) : 1024);
+      foreach (limit[u]) begin
+        limit[u] = $urandom_range(48, 16);
+        if (limit[u] < limit[tightest]) tightest = u;
+      end
+      for (int u = 0; u < MAX_TENANTS; u++) reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), u < 4 ? limit[u] : 1024);
       for (int i = 0; i < 8; i++) reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * i), $urandom_range(32, 16));
       reg_write(REG_MIN_SHARE, 1);
       reg_write(REG_MODE, (1 << MODE_BUDGET) | (1 << MODE_TENANT));
@@ -1122,9 +1126,14 @@ package tq_stats_test_pkg;
       if (data[INT_TENANT_LIMIT] !== 1'b0) fail("INT_STATUS.TENANT_LIMIT set with every TENANT_INT_ENABLE bit clear");
       check_flags();
 
-      do enable = 8'($urandom_range(15)); while (enable == 0);
+      // the tenant with the tightest limit among the enabled ones, so pulses come soon
+      enable = 8'($urandom_range(15)) | 8'(1 << tightest);
       set_enables(enable);
       irq_setup(INT_TENANT_LIMIT);
+      while (mon.cause_at[INT_TENANT_LIMIT].size() == 0 && waited < 4000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
       irq_check(INT_TENANT_LIMIT, "TENANT_LIMIT");
 
       repeat (200) begin

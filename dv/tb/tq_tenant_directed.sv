@@ -313,6 +313,15 @@ package tq_tenant_directed_pkg;
       return n;
     endfunction
 
+    // Leave-outs of tenant u in one decision that the model puts down to its tenant budget
+    function int count_one(tq_tenant_decision r, int u);
+      int n = 0;
+      for (int s = 0; s < NUM_SUBCH; s++)
+        for (int j = 0; j < NUM_CAND; j++)
+          n += r.mine(s, j, u) && !r.accepted[s][j] && r.res[s][j] == OUT_THROTTLE && (r.cause[s][j] & CAUSE_TENANT) != 0;
+      return n;
+    endfunction
+
     // TENANT_WITHHELD against the tenant withholds the model counted
     task check_tenant_withheld();
       for (int u = 0; u < NUM_TENANTS; u++) begin
@@ -397,7 +406,7 @@ package tq_tenant_directed_pkg;
     virtual task body();
       int limit = 24 + 8 * $urandom_range(2);
       longint c, k0, last;
-      int most_rise = 0, held_before, after, ramp_buckets = -1;
+      int closest = -1 << 30, held_before = 0, after, ramp_buckets = -1;
       act_step = 4 + 4 * $urandom_range(1);
       foreach (tenant_map[k]) tenant_map[k] = k < 12 ? 0 : 1;
       foreach (tenant_limit[u]) tenant_limit[u] = ceiling_4w();
@@ -416,11 +425,10 @@ package tq_tenant_directed_pkg;
       // The commit falls in the last cycle of a bucket, so bucket k0 starts right after it and
       // the limit is limit + j * step from the start of bucket k0 + j
       k0 = bucket_from(c + 1);
-      held_before = watch.window(0, k0 - 1, 1);
+      for (longint k = k0 - 8; k < k0; k++) if (watch.window(0, k, 1) > held_before) held_before = watch.window(0, k, 1);
       for (longint k = k0; k <= last; k++) begin
         int n = watch.window(0, k, 1), bound = limit + act_step * int'(k - k0);
-        int rise = n - watch.window(0, k - 1, 1);
-        if (rise > most_rise) most_rise = rise;
+        if (n - bound > closest) closest = n - bound;
         if (ramp_buckets < 0 && n >= limit + 8 * act_step) ramp_buckets = int'(k - k0);
         if (n > bound) begin
           fail($sformatf("tenant 0 passed %0d activates in the window of bucket %0d, %0d buckets after MODE.TENANT cleared; bound %0d + %0d x %0d",
@@ -429,9 +437,9 @@ package tq_tenant_directed_pkg;
         end
       end
       after = watch.window(0, last, 1);
-      $display("MEASURED %s seed=%0d limit=%0d act_step=%0d window_before_clear=%0d window_at_end=%0d largest_rise_per_bucket=%0d buckets_to_rise_8_steps=%0d buckets_checked=%0d",
-               name, seed, limit, act_step, held_before, after, most_rise, ramp_buckets, last - k0 + 1);
-      if (held_before < limit - 2)
+      $display("MEASURED %s seed=%0d limit=%0d act_step=%0d most_in_window_before_clear=%0d window_at_end=%0d closest_to_ramp_bound=%0d buckets_to_rise_8_steps=%0d buckets_checked=%0d",
+               name, seed, limit, act_step, held_before, after, closest, ramp_buckets, last - k0 + 1);
+      if (held_before < limit)
         fail($sformatf("tenant 0 held only %0d activates of its limit %0d before the clear", held_before, limit));
       if (ramp_buckets < 0) fail("tenant 0 did not rise eight steps above its old limit after the clear");
       check_activity();
@@ -448,7 +456,7 @@ package tq_tenant_directed_pkg;
     endfunction
 
     virtual task body();
-      int idle = idle_tenant(), most = 0, first_bucket = -1, at_end;
+      int idle = idle_tenant(), most = 0, first_bucket = -1, at_bound = 0, held_back = 0, passed = 0;
       longint c, k0, last;
       act_step = 4 + 4 * $urandom_range(1);
       foreach (tenant_map[k]) tenant_map[k] = k < 4 ? 0 : 1;
@@ -475,6 +483,8 @@ package tq_tenant_directed_pkg;
       for (longint k = k0; k <= last; k++) begin
         int n = watch.window(idle, k, 1), bound = act_step * int'(k - k0);
         if (n > most) most = n;
+        if (n == bound && bound > 0) at_bound++;
+        passed += watch.bucket_acts(idle, k);
         if (first_bucket < 0 && watch.bucket_acts(idle, k) > 0) first_bucket = int'(k - k0);
         if (n > bound) begin
           fail($sformatf("tenant %0d passed %0d activates in the window of bucket %0d, %0d buckets after it gained class 3; bound %0d x %0d",
@@ -482,11 +492,17 @@ package tq_tenant_directed_pkg;
           break;
         end
       end
-      at_end = watch.window(idle, last, 1);
-      $display("MEASURED %s seed=%0d tenant0_limit=%0d act_step=%0d first_bucket_with_a_pass=%0d window_at_end=%0d buckets_checked=%0d restarts=%0d",
-               name, seed, tenant_limit[0], act_step, first_bucket, at_end, last - k0 + 1, env.model.tenant.restarts[idle]);
+
+      // the backlog of class 3 that the ramp held back in the first four buckets
+      foreach (watch.log[i])
+        if (watch.log[i].bucket >= k0 && watch.log[i].bucket < k0 + 4) held_back += count_one(watch.log[i], idle);
+      $display("MEASURED %s seed=%0d tenant0_limit=%0d act_step=%0d withheld_in_first_4_buckets=%0d first_bucket_with_a_pass=%0d buckets_at_ramp_bound=%0d passed=%0d most_in_a_window=%0d buckets_checked=%0d",
+               name, seed, tenant_limit[0], act_step, held_back, first_bucket, at_bound, passed, most, last - k0 + 1);
       if (watch.window(idle, k0 - 1) != 0) fail($sformatf("tenant %0d was not idle before the remap", idle));
-      if (at_end < 4 * act_step) fail($sformatf("tenant %0d passed only %0d activates in its last window", idle, at_end));
+      if (held_back < 2 * act_step)
+        fail($sformatf("only %0d activates of tenant %0d were withheld in the first four buckets, too small a backlog", held_back,
+                       idle));
+      if (at_bound == 0) fail("the window of the new tenant never reached its ramp");
       check_activity();
     endtask
   endclass
@@ -503,8 +519,8 @@ package tq_tenant_directed_pkg;
 
     virtual task body();
       int limit = 32 + 8 * $urandom_range(2);
-      longint c, first;
-      int last_units = 0, wasted = 0, fewest[NUM_SUBCH], windows = 0;
+      longint c, first, last;
+      int last_units = 0, checked = 0, wasted = 0, fewest[NUM_SUBCH], windows = 0;
       int per_bucket[NUM_SUBCH][longint];
       foreach (tenant_limit[u]) tenant_limit[u] = ceiling_4w();
       set_all_limits(ceiling_c(), 2 * ceiling_c(), limit, 1);
@@ -514,7 +530,8 @@ package tq_tenant_directed_pkg;
       check_clamp_flag(0, 1'b1);
       start_watch();
       env.start_traffic();
-      run_for(8000 + $urandom_range(500));
+      run_for(16000 + $urandom_range(500));
+      last = env.model.tb.bucket - 2;
       env.drain_traffic();
 
       first = c + 2 * window_len();
@@ -534,6 +551,7 @@ package tq_tenant_directed_pkg;
         end
         if (h > 4) h = 4;
         if (h < 1 || !all_free || other > 0 || r.offered(0) == 0 || r.offered(1) == 0) continue;
+        checked++;
         if (h == 1) last_units++;
         if (r.passed(0) + r.passed(1) == 0) begin
           wasted++;
@@ -544,7 +562,7 @@ package tq_tenant_directed_pkg;
       end
 
       // every window after the first two holds activates of both subchannels beyond their shares
-      for (longint k = bucket_from(first) + NUM_BUCKETS - 1; k < env.model.tb.bucket - 2; k++) begin
+      for (longint k = bucket_from(first) + NUM_BUCKETS - 1; k <= last; k++) begin
         windows++;
         for (int s = 0; s < NUM_SUBCH; s++) begin
           int n = 0;
@@ -552,8 +570,8 @@ package tq_tenant_directed_pkg;
           if (n < fewest[s]) fewest[s] = n;
         end
       end
-      $display("MEASURED %s seed=%0d limit=%0d decisions_with_last_unit_and_demand_on_both=%0d wasted_units=%0d windows=%0d fewest_per_window sub0=%0d sub1=%0d",
-               name, seed, limit, last_units, wasted, windows, fewest[0], fewest[1]);
+      $display("MEASURED %s seed=%0d limit=%0d decisions_with_headroom_and_demand_on_both=%0d with_the_last_unit=%0d wasted_units=%0d windows=%0d fewest_per_window sub0=%0d sub1=%0d",
+               name, seed, limit, checked, last_units, wasted, windows, fewest[0], fewest[1]);
       if (last_units == 0) fail("no decision met the last unit with demand on both subchannels");
       if (windows == 0) fail("no whole window to measure");
       foreach (fewest[s]) if (fewest[s] < 1) fail($sformatf("subchannel %0d passed nothing beyond its shares in some window", s));
