@@ -1101,6 +1101,7 @@ package tq_stats_test_pkg;
       bit overflow;
       longint withheld = 0, waited = 0;
       start();
+      env.wait_cycles(60);
       clear_log();
       foreach (cleared[u]) cleared[u] = -1;
       base_setup();
@@ -1135,6 +1136,11 @@ package tq_stats_test_pkg;
         waited++;
       end
       irq_check(INT_TENANT_LIMIT, "TENANT_LIMIT");
+      reg_read(REG_TENANT_INT_ENABLE, data);
+      reg_read(REG_INT_STATUS, seen);
+      $display("INFO %s seed=%0d TENANT_INT_ENABLE=%02h INT_STATUS=%04h pulses_of_enabled_tenants=%0d waited=%0d", name, seed,
+               data, seen, mon.cause_at[INT_TENANT_LIMIT].size(), waited);
+      if (data !== 32'(enable)) fail($sformatf("TENANT_INT_ENABLE reads %02h, written %02h", data, enable));
 
       repeat (200) begin
         int u = $urandom_range(NUM_TENANTS - 1);

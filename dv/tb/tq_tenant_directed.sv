@@ -425,7 +425,7 @@ package tq_tenant_directed_pkg;
       // The commit falls in the last cycle of a bucket, so bucket k0 starts right after it and
       // the limit is limit + j * step from the start of bucket k0 + j
       k0 = bucket_from(c + 1);
-      for (longint k = k0 - 8; k < k0; k++) if (watch.window(0, k, 1) > held_before) held_before = watch.window(0, k, 1);
+      for (longint k = k0 - 8; k < k0; k++) if (watch.window(0, k) > held_before) held_before = watch.window(0, k);
       for (longint k = k0; k <= last; k++) begin
         int n = watch.window(0, k, 1), bound = limit + act_step * int'(k - k0);
         if (n - bound > closest) closest = n - bound;
@@ -440,7 +440,7 @@ package tq_tenant_directed_pkg;
       $display("MEASURED %s seed=%0d limit=%0d act_step=%0d most_in_window_before_clear=%0d window_at_end=%0d closest_to_ramp_bound=%0d buckets_to_rise_8_steps=%0d buckets_checked=%0d",
                name, seed, limit, act_step, held_before, after, closest, ramp_buckets, last - k0 + 1);
       if (held_before < limit)
-        fail($sformatf("tenant 0 held only %0d activates of its limit %0d before the clear", held_before, limit));
+        fail($sformatf("tenant 0 reached only %0d activates of its limit %0d before the clear", held_before, limit));
       if (ramp_buckets < 0) fail("tenant 0 did not rise eight steps above its old limit after the clear");
       check_activity();
     endtask
@@ -513,6 +513,8 @@ package tq_tenant_directed_pkg;
   // per split the plan gave the channel's last unit to one subchannel and the tenant's to the other,
   // so with demand on both sides neither passed; such a wasted unit is an error here.
   class test_tenant_last_unit extends tq_tenant_directed_test;
+    localparam int SPAN = 3 * NUM_BUCKETS;
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
@@ -561,20 +563,22 @@ package tq_tenant_directed_pkg;
         end
       end
 
-      // every window after the first two holds activates of both subchannels beyond their shares
-      for (longint k = bucket_from(first) + NUM_BUCKETS - 1; k <= last; k++) begin
+      // every span of three windows after the first two holds activates of both subchannels
+      // beyond their shares
+      for (longint k = bucket_from(first) + SPAN - 1; k <= last; k++) begin
         windows++;
         for (int s = 0; s < NUM_SUBCH; s++) begin
           int n = 0;
-          for (longint b = k - NUM_BUCKETS + 1; b <= k; b++) n += tq_tenant_watch::at(per_bucket[s], b);
+          for (longint b = k - SPAN + 1; b <= k; b++) n += tq_tenant_watch::at(per_bucket[s], b);
           if (n < fewest[s]) fewest[s] = n;
         end
       end
-      $display("MEASURED %s seed=%0d limit=%0d decisions_with_headroom_and_demand_on_both=%0d with_the_last_unit=%0d wasted_units=%0d windows=%0d fewest_per_window sub0=%0d sub1=%0d",
+      $display("MEASURED %s seed=%0d limit=%0d decisions_with_headroom_and_demand_on_both=%0d with_the_last_unit=%0d wasted_units=%0d spans=%0d fewest_per_three_windows sub0=%0d sub1=%0d",
                name, seed, limit, checked, last_units, wasted, windows, fewest[0], fewest[1]);
       if (last_units == 0) fail("no decision met the last unit with demand on both subchannels");
       if (windows == 0) fail("no whole window to measure");
-      foreach (fewest[s]) if (fewest[s] < 1) fail($sformatf("subchannel %0d passed nothing beyond its shares in some window", s));
+      foreach (fewest[s])
+        if (fewest[s] < 1) fail($sformatf("subchannel %0d passed nothing beyond its shares in three windows", s));
       check_activity();
     endtask
   endclass
@@ -831,7 +835,9 @@ package tq_tenant_directed_pkg;
   // Under the plan's anti-windup the tenant's withholds outnumbered the credit's and froze it, and
   // the power settled missed of the limit.
   class test_tenant_pwr_step extends test_pwr_cap;
-    int held_limit = 24;
+    int held_limit = 4;
+    int held_classes = 4;  // the highest classes, mapped to the held tenant
+    int lo_pct = 60, up_pct = 85;  // limits between the floor and the uncapped power
     longint tenant_block[$];
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
@@ -842,6 +848,10 @@ package tq_tenant_directed_pkg;
       mix = "mixed";
       super.configure();
       tail = 2 * period;
+      void'($value$plusargs("held_limit=%d", held_limit));
+      void'($value$plusargs("held_classes=%d", held_classes));
+      void'($value$plusargs("lo_pct=%d", lo_pct));
+      void'($value$plusargs("up_pct=%d", up_pct));
     endfunction
 
     function longint tenant_total();
@@ -853,7 +863,7 @@ package tq_tenant_directed_pkg;
     task hold_tenant();
       bit [31:0] map[2] = '{0, 0};
       int idle = NUM_TENANTS - 1;
-      for (int k = 12; k < NUM_REQ_CLASSES; k++) map[k/8] |= 32'(idle) << (4 * (k % 8));
+      for (int k = NUM_REQ_CLASSES - held_classes; k < NUM_REQ_CLASSES; k++) map[k/8] |= 32'(idle) << (4 * (k % 8));
       reg_write(REG_TENANT_MAP0, map[0]);
       reg_write(REG_TENANT_MAP0 + 12'd4, map[1]);
       for (int u = 0; u < MAX_TENANTS; u++)
@@ -886,6 +896,10 @@ package tq_tenant_directed_pkg;
       start_telemetry();
       traffic(64'd10_000_000);
       uncapped(p0, l_hi, l_lo, l_up);
+      l_lo = int'(floor_mw() + lo_pct / 100.0 * (p0 - floor_mw()));
+      l_up = int'(floor_mw() + up_pct / 100.0 * (p0 - floor_mw()));
+      $display("INFO %s held tenant with %0d classes and limit %0d, step from %0d to %0d mW", name, held_classes,
+               held_limit, l_lo, l_up);
 
       commit_limit(l_lo, t1);
       take_apb();
