@@ -16,6 +16,13 @@ An offer takes three cycles from the scheduler's ports to the PHY lanes.
   a class and a 32-bit bank scope, and registers them together with the raw words, the rank, the
   slot and the DRAM-clock stamp. The stamp is a 29-bit offer counter next to the 3-bit slot, so no
   adder sits on it.
+- The request class is registered with the offer as well. In C1 it selects the tenant from
+  TENANT_MAP of the active configuration, a 16-way multiplexer of 3-bit fields, and the tenant is
+  registered with the candidate. In the same stage the tap counts the activates of each subchannel,
+  in total and per tenant, and clips each count to two. These demands leave the tap without a
+  register, because tq_act_budget and tq_tenant register their permits from them. Their path is
+  the decode of CA0 and CA1, the map and a four-input count, all from C1 flops and the active
+  registers.
 - tq_gate decides in C2 from the decoded candidates and from permits that every constraint unit
   registered in the previous cycle. Its outputs are registered and reach the ports in C3.
 - The decision also drives the issue bus, which every state unit reads in the same cycle to compute
@@ -27,15 +34,45 @@ Gate
 For each subchannel ``tq_gate_pick`` computes, in parallel for all four candidates, every check that
 does not depend on the other candidates: held scope, activate timing against the tracker's first
 legal slot, the RAA block, the exempt class, the expired starvation age and the throttle permits for
-``n = 1`` and ``n = 2``. The six pairwise relations (scope overlap, same kind, two activates to one
-rank) are formed in parallel too. Only the four pass bits then ripple through the priority chain,
-which picks the first two eligible candidates. Lane 0 carries the first pass in offer order.
+``n = 1`` and ``n = 2``. An activate also gets the tenant permit for ``m = 2`` on top of
+``n = 2``, since an earlier activate of its tenant is also an earlier activate. The relations of
+the six pairs of candidates (scope overlap, same kind, two activates to one rank, two activates of
+one tenant, the last a 3-bit compare) are formed in parallel too. From them each pair of candidates gets the
+permit that the later one needs after a pass of the earlier one. A later candidate with two
+earlier passes fails on width, so one earlier pass is all a permit has to account for. Only the
+four pass bits then ripple through the priority chain, which picks the first two eligible
+candidates and selects each permit with the pass bits before it. Lane 0 carries the first pass in
+offer order.
 
-``tq_gate_hold`` keeps a 2-bit countdown per rank and bank. Every left-out candidate loads 3 into the
-banks of its scope, and a bank is held while its count is not zero. ``tq_gate_starve`` keeps a 3-bit
-age per rank and bank that starts at the first throttle leave-out, counts epochs of STARVE_BOUND / 4
-cycles and expires at 4. A 3-bit counter started at reset marks offers 1 to 3, which are left out
-whole.
+The tenant permit did not lengthen the chain. We compared the pick before and after the change
+with Yosys, each output on its own, mapped to generic two-input gates by ABC, and counted the
+longest path with ``ltp``. ``split_out`` is on the loop too, because it sets the split flags in
+tq_act_budget that give the priority of the next permits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of ``tq_gate_pick``
+     - Gate levels before
+     - Gate levels after
+   * - ``pass``
+     - 32
+     - 26
+   * - ``lane``
+     - 37
+     - 34
+   * - ``outcome``
+     - 37
+     - 37
+   * - ``other_out``
+     - 29
+     - 26
+   * - ``split_out``
+     - none
+     - 28
+
+These counts move by a few levels with the way ABC restructures the logic, so we read them only as
+showing that nothing got deeper. ``make synth`` gives the timed figures.
 
 Activate tracker
 ~~~~~~~~~~~~~~~~
@@ -55,7 +92,10 @@ Register block
 ``tq_csr`` decodes APB in the setup phase and answers in the first access cycle, so local accesses
 have no wait state. Shadow and active registers are held as ``cfg_t`` records, and reads and writes
 go through one pair of pack and unpack functions. Statistics accesses are forwarded on the register
-bus and complete one cycle after its acknowledge.
+bus and complete one cycle after its acknowledge. TENANT_INT_ENABLE is the one enable that a unit
+reads and that is not shadowed. It is kept apart from the active set and joins ``cfg_if.cfg`` as the
+field ``tenant_int_enable`` at the output, so it follows every write while the active set changes
+only at a commit.
 
 ``tq_csr_sanitize`` takes a snapshot of the shadow set one cycle after a commit request. Three chains
 run side by side, each stage holding at most one add:
@@ -63,7 +103,7 @@ run side by side, each stage holding at most one add:
 - the estimation period is divided by the window (14 steps) and rounded, then 2^32 is divided by the
   sanitized period for EST_RECIP (27 steps);
 - the activate ceiling C comes from ``8 * W / TFAW`` (13 steps) and bounds the channel, subchannel and
-  rank limits in that order, then MIN_SHARE;
+  rank limits in that order, with the tenant limits in the rank step, then MIN_SHARE;
 - the remaining rules run in the order of their dependencies.
 
 The result is ready 52 cycles after the request. It is copied to the active set at the first bucket
@@ -89,14 +129,50 @@ Budgets and credits
 ``tq_act_window`` keeps 16 bucket counts and a running sum. It is used per rank, per subchannel and
 for the channel, with the pass count of the cycle as the select of precomputed sums. The bucket
 that the next bucket reuses is subtracted at the bucket end, so no cycle adds more than one bucket.
-``tq_act_split`` divides the channel headroom with the older-flag priority. ``tq_cas_credit`` keeps
-one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
+``tq_act_split`` divides the channel headroom by the demand of the next offer, with the older-flag
+priority deciding only when the demand exceeds the headroom. It also drives that priority to
+``tq_tenant``. ``tq_cas_credit`` keeps one signed credit with 8 fraction bits and its permits for
+0, 1 and 2 charges.
 
 ``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
 four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
 the next cycle the credit adds the refill from the loop less the four weights, and the same sum
 less the depth is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
 reaches the permit two cycles later, which the overrun bound of the specification counts.
+
+Tenant budgets
+--------------
+
+``tq_tenant`` sits next to ``tq_act_budget`` in ``tq_decide`` and reuses its parts. Each tenant has
+a ``tq_act_window`` with 11-bit bucket counts and a 15-bit sum, sized for four activates a cycle.
+The lanes of the issue bus are compared with every tenant index and counted, and that count (0 to
+4) is the select of the window and of the permits.
+
+The ramped limit is a 16-bit flop per tenant behind a registered target, the same rule as in
+``tq_cap_combine`` but without the ceiling and emergency clamps. A class gain is found by
+comparing the active map with a copy of the map from the cycle before, in the cycle after a commit
+pulse. In that cycle the limit in force is the smaller of the ramp flop and the window sum flop,
+which is the sum of the commit cycle, and the ramp continues from it. The extra compare sits on
+register outputs only.
+
+Both the headroom and the at-limit compare start from the window sum less the dropping bucket,
+which comes from flops and the bucket end. One subtraction per tenant against the limit (and one
+against TENANT_ACT_LIMIT) is clipped to 0..8, so the results for 0 to 4 passes need only 4-bit
+logic. ``split_allow()`` then runs for every pass count and both priorities, 10 copies per tenant,
+on the demand from the tap's C1 decode. The decision reaches the permit flops through the lane
+count and a 10-way select per tenant and subchannel, and the shared priority from
+``tq_act_split`` is one of the select bits. That priority is a few gates after ``split_out``, so
+it arrives with the lanes.
+
+The reached pulse comes from a flop, and so does the sum readout, which is the window's own
+sum flop.
+
+A flat synthesis of ``tq_tenant`` alone with the steps of ``syn/synth.tcl`` (eight tenants, ports
+made flat by a wrapper) gives 17,938 cells, 1,881 of them flops. The eight windows hold 1,528 of
+the flops, so the shift-register form of ``tq_act_window`` noted under `Area`_ would cut this
+unit as well. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
+because excusing minimum-share passes needs ``budget_if.min_share_ok``. The unit bench
+instantiates it directly.
 
 Power loop and limit combiner
 -----------------------------
