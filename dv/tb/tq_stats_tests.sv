@@ -1068,6 +1068,22 @@ package tq_stats_test_pkg;
         fail($sformatf("TENANT_SUM%0d read in access cycle %0d: %0d, expected %0d", u, a, seen, mon.tenant_sum[a][u]));
     endtask
 
+    // The cause cleared with its source running: it is cleared again until irq_o is low after the
+    // clear, and only the events still to come are kept, so irq_check sees the first rise after it
+    task quiet_cause(int cause);
+      irq_setup(cause);
+      for (int tries = 0; tries < 50; tries++) begin
+        reg_write(REG_INT_STATUS, 1 << cause);
+        env.wait_cycles(4);
+        if (vif.irq === 1'b0) begin
+          while (mon.cause_at[cause].size() > 0 && mon.cause_at[cause][0] <= now()) void'(mon.cause_at[cause].pop_front());
+          mon.irq_rises.delete();
+          return;
+        end
+      end
+      fail("irq_o never went low after the cause was cleared");
+    endtask
+
     task set_enables(bit [7:0] bits);
       reg_write(REG_TENANT_INT_ENABLE, 32'(bits));
       mon.tenant_enable = bits;
@@ -1130,7 +1146,7 @@ package tq_stats_test_pkg;
       // the tenant with the tightest limit among the enabled ones, so pulses come soon
       enable = 8'($urandom_range(15)) | 8'(1 << tightest);
       set_enables(enable);
-      irq_setup(INT_TENANT_LIMIT);
+      quiet_cause(INT_TENANT_LIMIT);
       while (mon.cause_at[INT_TENANT_LIMIT].size() == 0 && waited < 4000) begin
         env.wait_cycles(1);
         waited++;
