@@ -880,7 +880,9 @@ package tq_stats_test_pkg;
         longint lost = mon.log_expected[64].cycle;
         $display("MEASURED %s seed=%0d irq=LOG_OVERFLOW lost_event_cycle=%0d seen_cycle=%0d", name, seed, lost,
                  mon.irq_rises[0]);
-        if (mon.irq_rises[0] < lost || mon.irq_rises[0] > lost + 8)
+        // the lost event can wait up to a round-robin turn behind others before its write finds
+        // the log full
+        if (mon.irq_rises[0] < lost || mon.irq_rises[0] > lost + ROUND_ROBIN + 2)
           fail($sformatf("LOG_OVERFLOW irq in cycle %0d, the first lost event arrived in cycle %0d", mon.irq_rises[0], lost));
       end
       reg_read(REG_INT_STATUS, data);

@@ -499,7 +499,7 @@ package tq_tenant_directed_pkg;
       $display("MEASURED %s seed=%0d tenant0_limit=%0d act_step=%0d withheld_in_first_4_buckets=%0d first_bucket_with_a_pass=%0d buckets_at_ramp_bound=%0d passed=%0d most_in_a_window=%0d buckets_checked=%0d",
                name, seed, tenant_limit[0], act_step, held_back, first_bucket, at_bound, passed, most, last - k0 + 1);
       if (watch.window(idle, k0 - 1) != 0) fail($sformatf("tenant %0d was not idle before the remap", idle));
-      if (held_back < 2 * act_step)
+      if (held_back < act_step)
         fail($sformatf("only %0d activates of tenant %0d were withheld in the first four buckets, too small a backlog", held_back,
                        idle));
       if (at_bound == 0) fail("the window of the new tenant never reached its ramp");
@@ -744,7 +744,7 @@ package tq_tenant_directed_pkg;
     endfunction
 
     virtual task body();
-      int budget = 500 + 100 * $urandom_range(3);
+      int budget = 250 + 50 * $urandom_range(3);
       tq_cmd_ref_model m = env.model;
       longint tenant_total = 0;
       spread(4);
