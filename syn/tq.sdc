@@ -37,16 +37,6 @@ set_output_delay -clock clk -min $output_min -reference_pin $clock_leaf [all_out
 # flop, so it reaches every partition boundary.
 set_input_delay -clock clk -max $reset_max -reference_pin $clock_leaf [get_ports rst_n]
 
-# The ring input comes straight from the output register of the upstream instance or of a hop
-# stage, so it arrives early. tq_pool decides on a token and counts it in the cycle it arrives, and
-# those events leave the pool partition for the statistics. An integration whose hop wires take
-# longer than a tenth of the cycle puts a register stage at the receiving end of the hop.
-set ring_max [expr {0.1 * $clk_period}]
-set ring_inputs [get_ports -quiet {pool_valid_i pool_data_i* ring_valid_i ring_data_i*}]
-if {[llength $ring_inputs] > 0} {
-  set_input_delay -clock clk -max $ring_max -reference_pin $clock_leaf $ring_inputs
-}
-
 # PARTITION PORTS
 # make pnr lays the block out in partitions. A port named through an interface (cfg_if.cfg and
 # the like) joins two partitions. The sending side must deliver by a split point and the

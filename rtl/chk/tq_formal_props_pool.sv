@@ -7,8 +7,8 @@ module tq_formal_props_pool
     // Only the base and the pool fields are read, and some members of the records
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t                     cfg,
-    input logic                     ring_valid_i,
-    input logic        [FLIT_W-1:0] ring_data_i,
+    input logic                     flit_valid,   // registered ring input, decided on
+    input logic        [FLIT_W-1:0] flit_data,
     input logic                     ring_valid_o,
     input logic        [FLIT_W-1:0] ring_data_o,
     input logic        [  MW_W-1:0] limit,
@@ -102,9 +102,9 @@ module tq_formal_props_pool
   logic [HIST-1:0][ FLIT_W-1:0] flit_before;
   logic [HIST-1:0][EPOCH_W-1:0] issue_epoch_before;
 
-  assign kept    = is_token(ring_valid_i, ring_data_i) && !events.dropped;
+  assign kept    = is_token(flit_valid, flit_data) && !events.dropped;
   assign take    = kept && (enable || state.drain);
-  assign foreign = ring_valid_i && !is_token(ring_valid_i, ring_data_i);
+  assign foreign = flit_valid && !is_token(flit_valid, flit_data);
   assign issued  = events.issue;
   assign holder  = state.borrowed != '0 || state.lent != '0;
 
@@ -120,7 +120,7 @@ module tq_formal_props_pool
       foreign_before <= {foreign_before[HIST-2:0], foreign};
       issued_before  <= {issued_before[HIST-2:0], issued};
     end
-    flit_before        <= {flit_before[HIST-2:0], ring_data_i};
+    flit_before        <= {flit_before[HIST-2:0], flit_data};
     issue_epoch_before <= {issue_epoch_before[HIST-2:0], events.issue_epoch};
   end
 
@@ -166,7 +166,7 @@ module tq_formal_props_pool
     limit_before    <= state.limit;
     excess_before   <= excess;
     idle_before     <= idle;
-    second_token    <= is_token(ring_valid_i, ring_data_i) && dropped_first && !active_master;
+    second_token    <= is_token(flit_valid, flit_data) && dropped_first && !active_master;
     issued_last     <= issued;
   end
 
@@ -211,19 +211,19 @@ module tq_formal_props_pool
 
   a_arrivals :
   assert property (@(posedge clk) disable iff (!rst_n) events.token == is_token(
-      ring_valid_i, ring_data_i
+      flit_valid, flit_data
   ) && events.unknown == foreign && (!events.dropped || events.token) &&
       (!events.issue || active_master))
   else begin
     failures++;
     $error("events token %0b unknown %0b dropped %0b issue %0b for flit %0b %h", events.token,
-           events.unknown, events.dropped, events.issue, ring_valid_i, ring_data_i);
+           events.unknown, events.dropped, events.issue, flit_valid, flit_data);
   end
 
   a_issue_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     (settled && events.issue) |->
-      (!ring_valid_i && 32'(idle) >= 32'(cfg.pool_lease) + 2 * 32'(cfg.pool_round)))
+      (!flit_valid && 32'(idle) >= 32'(cfg.pool_lease) + 2 * 32'(cfg.pool_round)))
   else begin
     failures++;
     $error("token issued with a flit arriving or Q %0d below POOL_LEASE + 2 x POOL_ROUND", idle);

@@ -5,6 +5,8 @@ bind tq_pool tq_pool_chk u_chk (
     .cfg          (cfg_if.cfg),
     .ring_valid_i (ring_valid_i),
     .ring_data_i  (ring_data_i),
+    .flit_valid   (in_valid_q),
+    .flit_data    (in_flit_q),
     .ring_valid_o (ring_valid_o),
     .ring_data_o  (ring_data_o),
     .limit_out    (pool_if.limit),

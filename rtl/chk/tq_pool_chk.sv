@@ -10,6 +10,8 @@ module tq_pool_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      ring_valid_i,
     input logic        [ FLIT_W-1:0] ring_data_i,
+    input logic                      flit_valid,     // the registered input, decided on
+    input logic        [ FLIT_W-1:0] flit_data,
     input logic                      ring_valid_o,
     input logic        [ FLIT_W-1:0] ring_data_o,
     input logic        [   MW_W-1:0] limit_out,
@@ -99,7 +101,7 @@ module tq_pool_chk
   assign past_lease    = WIDE_W'(idle) >= lease;
   assign past_restore  = WIDE_W'(idle) >= restore_at;
   assign past_regen    = WIDE_W'(idle) >= regen_at;
-  assign is_token      = ring_valid_i && ring_data_i[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN;
+  assign is_token      = flit_valid && flit_data[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN;
   assign participating = (enable || drain) && !rejoin;
 
   // REGISTER RANGES
@@ -117,7 +119,19 @@ module tq_pool_chk
   // RING
   logic passing;
 
-  assign passing = (ring_valid_i && !events.dropped) || events.issue;
+  assign passing = (flit_valid && !events.dropped) || events.issue;
+
+  a_ring_input :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_valid == $past(
+      rst_n && ring_valid_i
+  ) && (!flit_valid || flit_data == $past(
+      ring_data_i
+  )))
+  else begin
+    failures++;
+    $error("registered flit %0b %h is not the one that arrived in the cycle before", flit_valid,
+           flit_data);
+  end
 
   a_ring_reset :
   assert property (@(posedge clk) !rst_n |-> !ring_valid_o && ring_data_o == '0)
@@ -147,12 +161,12 @@ module tq_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n) (live == 2'd3 && ring_valid_o && !$past(
       visit_start, 2
   )) |-> ring_data_o == $past(
-      ring_data_i, 3
+      flit_data, 3
   ))
   else begin
     failures++;
     $error("forwarded flit %0h differs from the one that arrived, %0h", ring_data_o,
-           $past(ring_data_i, 3));
+           $past(flit_data, 3));
   end
 
   a_ring_epoch :
@@ -186,7 +200,7 @@ module tq_pool_chk
 
   a_master_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (is_token && master && ring_data_i[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] != epoch) |->
+    (is_token && master && flit_data[FLIT_W-FLIT_TYPE_W-1-:EPOCH_W] != epoch) |->
       events.dropped)
   else begin
     failures++;
@@ -212,7 +226,7 @@ module tq_pool_chk
 
   a_unknown :
   assert property (@(posedge clk) disable iff (!rst_n)
-    events.unknown == (ring_valid_i && !is_token) && events.token == is_token)
+    events.unknown == (flit_valid && !is_token) && events.token == is_token)
   else begin
     failures++;
     $error("token or unknown-flit count differs from the arriving flit");
@@ -606,7 +620,7 @@ module tq_pool_chk
 
   a_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    events.issue == (master && !master_rise && past_regen && !ring_valid_i))
+    events.issue == (master && !master_rise && past_regen && !flit_valid))
   else begin
     failures++;
     $error("token issue %0b at idle count %0d", events.issue, idle);

@@ -74,6 +74,21 @@ module tq_pool
   assign past_restore = idle - lease - round >= 0;
   assign past_regen   = idle - lease - round - round >= 0;
 
+  // RING INPUT
+  // A flit that arrives in reset is dropped, because the register clears.
+  logic              in_valid_q;
+  logic [FLIT_W-1:0] in_flit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_flit_q  <= '0;
+    end else begin
+      in_valid_q <= ring_valid_i;
+      in_flit_q  <= ring_data_i;
+    end
+  end
+
   // TOKEN DECISION
   logic [FLIT_TYPE_W-1:0] kind_in;
   logic [    EPOCH_W-1:0] epoch_in;
@@ -89,9 +104,9 @@ module tq_pool
   logic                   dropped;
   logic                   issue;
 
-  assign {kind_in, epoch_in} = ring_data_i[FLIT_W-1-:FLIT_TYPE_W+EPOCH_W];
-  assign is_token            = ring_valid_i && kind_in == FLIT_TOKEN;
-  assign is_other            = ring_valid_i && kind_in != FLIT_TOKEN;
+  assign {kind_in, epoch_in} = in_flit_q[FLIT_W-1-:FLIT_TYPE_W+EPOCH_W];
+  assign is_token            = in_valid_q && kind_in == FLIT_TOKEN;
+  assign is_other            = in_valid_q && kind_in != FLIT_TOKEN;
   assign master_drop         = is_token && master && !(issued_q && epoch_in == epoch_q);
   assign rejoin_drop         = is_token && !master && rejoin_q && !first_dropped_q;
   assign rejoin_token        = is_token && !master && rejoin_q && first_dropped_q;
@@ -101,7 +116,7 @@ module tq_pool
   assign dropped             = master_drop || rejoin_drop || busy_drop;
 
   // A master that has just become active waits its full idle time first.
-  assign issue               = master && !master_rise && past_regen && !ring_valid_i;
+  assign issue               = master && !master_rise && past_regen && !in_valid_q;
 
   // IDLE COUNTER AND LEASE
   logic idle_clear;
@@ -180,9 +195,9 @@ module tq_pool
       out_valid_q    <= 1'b0;
       out_flit_q     <= '0;
     end else begin
-      stage1_valid_q <= (ring_valid_i && !dropped) || issue;
+      stage1_valid_q <= (in_valid_q && !dropped) || issue;
       stage1_visit_q <= take || issue;
-      stage1_flit_q  <= issue ? new_token : ring_data_i;
+      stage1_flit_q  <= issue ? new_token : in_flit_q;
       stage2_valid_q <= stage1_valid_q;
       stage2_flit_q  <= stage1_flit_q;
       out_valid_q    <= stage2_valid_q;

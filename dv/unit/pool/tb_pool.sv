@@ -134,30 +134,31 @@ module tb_pool;
     exp_event[at] = e;
   endtask
 
-  // Drives a flit in this cycle and books the arrival events.
+  // Drives a flit in this cycle. The unit registers it and decides on it in the next cycle, so
+  // the arrival events are booked there.
   task automatic send(logic [FLIT_W-1:0] flit);
     ring_valid_i = 1'b1;
     ring_data_i  = flit;
-    if (flit[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN) expect_event(cyc, EV_TOKEN);
-    else expect_event(cyc, EV_UNKNOWN);
+    if (flit[FLIT_W-1-:FLIT_TYPE_W] == FLIT_TOKEN) expect_event(cyc + 1, EV_TOKEN);
+    else expect_event(cyc + 1, EV_UNKNOWN);
   endtask
 
-  // A token that is dropped on arrival
+  // A token that is dropped at its decision
   task automatic send_dropped(logic [FLIT_W-1:0] flit);
     send(flit);
-    expect_event(cyc, EV_DROPPED);
+    expect_event(cyc + 1, EV_DROPPED);
   endtask
 
-  // A flit that leaves unchanged three cycles later
+  // A flit that leaves unchanged four cycles later
   task automatic send_through(logic [FLIT_W-1:0] flit);
     send(flit);
-    expect_flit(cyc + 3, flit);
+    expect_flit(cyc + 4, flit);
   endtask
 
-  // A token that is visited: its result leaves three cycles later.
+  // A token that is visited: its result leaves four cycles later.
   task automatic send_visit(logic [FLIT_W-1:0] flit, logic [FLIT_W-1:0] result);
     send(flit);
-    expect_flit(cyc + 3, result);
+    expect_flit(cyc + 4, result);
   endtask
 
   // MONITOR
@@ -357,21 +358,22 @@ module tb_pool;
   endtask
 
   // Leaves rejoin with two tokens of the given epoch, the second visited without a move because
-  // no measurement is valid. Returns in the cycle after the second token has left.
+  // no measurement is valid. Returns in the cycle the second token leaves, three cycles after
+  // it was taken.
   task automatic join_ring(int epoch);
     send_dropped(token(epoch, 0, 0));
     tick();
     send_visit(token(epoch, 0, 0), token(epoch, 0, 0));
-    tick(3);
+    tick(4);
   endtask
 
-  // Sends a token that the instance visits, checks the event of the visit in t+2, and returns
-  // in t+3 with the new loan state checked.
+  // Sends a token in t that the instance takes in t+1, checks the event of the visit in t+3, and
+  // returns in t+4 with the new loan state checked.
   task automatic visit(int epoch, int free, int recall, int free_out, int recall_out, event_e kind,
                        bit counted, int borrowed, int lent, int claim);
     send_visit(token(epoch, free, recall), token(epoch, free_out, recall_out));
-    if (counted) expect_event(cyc + 2, kind);
-    tick(3);
+    if (counted) expect_event(cyc + 3, kind);
+    tick(4);
     check_loan(borrowed, lent, claim);
   endtask
 
@@ -392,13 +394,15 @@ module tb_pool;
     check_flags(1, 0, 1, 1);
     send_visit(token(9, 100, 50), token(9, 100, 50));
     tick();
+    check_flags(1, 0, 1, 1);  // r + 4: the second token is decided on now
+    tick();
     check_flags(0, 0, 1, 1);
     check_epoch(9);
     check_limit(10000, 2000);
     tick();
     check_flags(0, 0, 1, 0);
     check_limit(10000, 10000);
-    if (cyc != r + 5) fail("rejoin test lost its cycle count");
+    if (cyc != r + 6) fail("rejoin test lost its cycle count");
     end_test();
 
     // A disabled instance forwards the second token, and leaves rejoin all the same.
@@ -408,6 +412,8 @@ module tb_pool;
     tick();
     check_flags(1, 0, 1, 1);
     send_through(token(3, 40, 0));
+    tick();
+    check_flags(1, 0, 1, 1);
     tick();
     check_flags(0, 0, 1, 1);
     check_epoch(0);
@@ -423,9 +429,9 @@ module tb_pool;
     int r;
     begin_test("rejoin by the idle count");
     r = cyc;
-    tick(5);
-    send_dropped(token(0, 0, 0));  // Q is 0 again in r + 6
-    tick();
+    tick(4);
+    send_dropped(token(0, 0, 0));  // dropped in r + 5, so Q is 0 again in r + 6
+    tick(2);
     tick(95);
     check_flags(1, 0, 1, 1);  // r + 101: Q = 95
     tick();
@@ -624,7 +630,7 @@ module tb_pool;
     send_through(token(9, 11, 12));
     tick(3);
     check_epoch(6);
-    if (cyc != d + 9) fail("drain test lost its cycle count");
+    if (cyc != d + 11) fail("drain test lost its cycle count");
     end_test();
 
     begin_test("drain of a lender");
@@ -651,20 +657,20 @@ module tb_pool;
     join_ring(3);
     measure(1000, 1, 0);
     send_visit(token(3, 0, 0), token(3, 250, 0));
-    expect_event(cyc + 2, EV_LEND);
+    expect_event(cyc + 3, EV_LEND);
     tick();
     send_dropped(token(3, 7, 7));
     tick();
     send_through(other(2'b11, 99));
     tick();
-    check_loan(0, 250, 0);
-    send_visit(token(3, 0, 0), token(3, 250, 0));
-    expect_event(cyc + 2, EV_LEND);
+    send_visit(token(3, 0, 0), token(3, 250, 0));  // decided in the cycle after the write
+    expect_event(cyc + 3, EV_LEND);
     tick();
+    check_loan(0, 250, 0);
     send_dropped(token(3, 1, 1));
     tick();
     send_dropped(token(3, 2, 2));
-    tick();
+    tick(2);
     check_loan(0, 500, 0);
     end_test();
   endtask
@@ -687,16 +693,16 @@ module tb_pool;
     check_epoch(1);
     tick(3);
     send_dropped(token(0, 0, 0));  // r + 100
-    tick(3);
-    send_visit(token(1, 20, 0), token(1, 20, 0));  // r + 103, Q = 0 in r + 104
-    tick();
+    tick(2);
+    send_visit(token(1, 20, 0), token(1, 20, 0));  // r + 102, taken in r + 103
+    tick(2);
     // The lease ends in r + 168 without a loan, so no expiry is raised.
     tick(80);
     check_loan(0, 0, 0);  // r + 184, restore of nothing
-    tick(16);
-    // r + 200: a flit delays the issue by one cycle.
+    tick(15);
+    // r + 199: a flit decided on in r + 200 delays the issue by one cycle.
     send_through(other(2'b00, 1));
-    tick();
+    tick(2);
     expect_event(cyc, EV_ISSUE, 2);
     expect_flit(cyc + 3, token(2, 0, 0));
     if (cyc != r + 201) fail("master test lost its cycle count");
@@ -738,7 +744,7 @@ module tb_pool;
     begin_test("lease expiry of a borrower");
     join_ring(8);
     measure(10000, 1, 1);
-    t = cyc;
+    t = cyc + 1;
     visit(8, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);  // taken in t, Q = 0 in t + 1
     tick(61);
     check_loan(250, 0, 0);  // t + 64
@@ -758,7 +764,7 @@ module tb_pool;
     measure(1000, 1, 0);
     visit(8, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
     measure(10000, 1, 1);
-    t = cyc;
+    t = cyc + 1;
     visit(8, 0, 0, 0, 250, EV_RECALL, 1, 0, 250, 250);  // taken in t
     tick(78);
     check_loan(0, 250, 250);  // t + 81: Q = 80
@@ -836,10 +842,10 @@ module tb_pool;
     join_ring(11);
     measure(1000, 1, 0);
     send(token(11, 0, 0));
-    tick();
+    tick(2);
     rst_n = 1'b0;
     send(token(11, 0, 0));  // dropped in reset without a count
-    exp_event.delete(cyc);
+    exp_event.delete(cyc + 1);
     tick();
     rst_n = 1'b1;
     check_flags(1, 0, 1, 1);
@@ -852,15 +858,29 @@ module tb_pool;
     join_ring(11);
     measure(1000, 1, 0);
     send_through(other(2'b10, 77));  // due in the reset cycle, never driven
-    exp_flit.delete(cyc + 3);
+    exp_flit.delete(cyc + 4);
     tick();
     send(token(11, 0, 0));
-    tick(2);
+    tick(3);
     rst_n = 1'b0;
     tick();
     rst_n = 1'b1;
     check_loan(0, 0, 0);
     check_flags(1, 0, 1, 1);
+    end_test();
+
+    // A token held in the input register when reset begins is neither counted nor decided on.
+    begin_test("reset with a flit in the input register");
+    join_ring(11);
+    measure(1000, 1, 0);
+    send(token(11, 0, 0));
+    exp_event.delete(cyc + 1);
+    tick();
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    check_flags(1, 0, 1, 1);
+    check_epoch(0);
     end_test();
   endtask
 
@@ -999,7 +1019,7 @@ module tb_pool;
     check_loan(0, 0, 0);
 
     measure(10000, 1, 1);
-    t = cyc;
+    t = cyc + 1;
     visit(9, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
     tick(61);
     expect_event(cyc + 1, EV_EXPIRY, 250);  // t + 65
@@ -1056,8 +1076,11 @@ module tb_pool;
     cfg.pool_lease = 20'd64;
     tick();
     checks++;
-    if (pool_if.events.token !== 1'b1) fail("token event not out in the cycle after the arrival");
+    if (pool_if.events.token !== 1'b0) fail("token event out in the cycle of the decision");
     if (int'(pool_if.state.limit) != 12000) fail("state record not one cycle late");
+    tick();
+    checks++;
+    if (pool_if.events.token !== 1'b1) fail("token event not out in the cycle after the decision");
     end_test();
   endtask
 
@@ -1278,6 +1301,8 @@ module tb_pool;
     int                    sweep_end;
     token_t                taken;
     logic     [FLIT_W-1:0] flit;
+    logic     [FLIT_W-1:0] arrived;
+    bit                    in_register;
     outputs_t              snapshot;
 
     begin_test("visit sweep");
@@ -1288,6 +1313,7 @@ module tb_pool;
     pending_at       = -1;
     taken_at         = -10;
     last_token       = cyc;
+    in_register      = 1'b0;
     epoch            = 0;
     visits           = 0;
     capped_claims    = 0;
@@ -1335,10 +1361,26 @@ module tb_pool;
         recalls += int'(recalled);
       end
 
+      // Decision on the flit sent in the cycle before, from the state and registers of this cycle
+      drain = !cfg.pool_enable && (s.borrowed > 0 || s.lent > 0);
+      if (in_register) begin
+        in_register = 1'b0;
+        if (arrived[FLIT_W-1-:FLIT_TYPE_W] != FLIT_TOKEN) begin
+          expect_flit(cyc + 3, arrived);
+        end else if (cyc - taken_at <= 2) begin
+          expect_event(cyc, EV_DROPPED);
+        end else if (cfg.pool_enable || drain) begin
+          taken    = arrived;
+          taken_at = cyc;
+          drains += int'(drain);
+        end else begin
+          expect_flit(cyc + 3, arrived);
+        end
+      end
+
       // A flit: mostly tokens, some arriving during a visit
       // The last cycles send none, because the model of a visit runs only inside the loop.
-      drain = !cfg.pool_enable && (s.borrowed > 0 || s.lent > 0);
-      if (cyc < sweep_end - 3 && ($urandom_range(3) == 0 || cyc - last_token > 60)) begin
+      if (cyc < sweep_end - 4 && ($urandom_range(3) == 0 || cyc - last_token > 60)) begin
         if ($urandom_range(19) == 0) begin
           flit = other(
               FLIT_TYPE_W'($urandom_range(
@@ -1348,22 +1390,14 @@ module tb_pool;
               ) != 0 ? 2 : 3)),
               int'($urandom)
           );
-          send_through(flit);
         end else begin
           if ($urandom_range(7) == 0) epoch = int'($urandom_range(15));
           flit = token(epoch, pick_free(s.borrowed), pick_amount());
           last_token = cyc;
-          if (cyc - taken_at <= 2) begin
-            send_dropped(flit);
-          end else if (cfg.pool_enable || drain) begin
-            send(flit);
-            taken    = flit;
-            taken_at = cyc;
-            drains += int'(drain);
-          end else begin
-            send_through(flit);
-          end
         end
+        send(flit);
+        arrived     = flit;
+        in_register = 1'b1;
       end
 
       // State of this cycle, and the loop limit from the cycle before
