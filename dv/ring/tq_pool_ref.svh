@@ -25,12 +25,16 @@ class tq_pool_ref;
   bit in_use_q;
   bit loop_rejoin_q;
 
-  // PIPELINE, stage 0 holds the flit that arrived in the previous cycle
+  // INPUT REGISTER, the flit that arrived in the previous cycle and is decided on in this one
+  bit        reg_valid;
+  bit [31:0] reg_data;
+
+  // PIPELINE, stage 0 holds the flit decided on in the previous cycle
   bit        pipe_valid[3];
   bit [31:0] pipe_data [3];
   bit        pipe_visit[3];
 
-  // VISIT, read in t+1 and written at the end of t+2
+  // VISIT, read in the cycle after the decision and written at the end of the next
   int        next_borrowed;
   int        next_lent;
   int        next_claim;
@@ -107,6 +111,8 @@ class tq_pool_ref;
     restore_seen = 1'b0;
     issued = 1'b0;
     first_dropped = 1'b0;
+    reg_valid = 1'b0;
+    reg_data = '0;
     foreach (pipe_valid[i]) begin
       pipe_valid[i] = 1'b0;
       pipe_data[i]  = '0;
@@ -142,13 +148,13 @@ class tq_pool_ref;
 
   // Free budget of the tokens inside the unit in the current cycle
   function int free_inside();
-    int sum = 0;
+    int sum = (reg_valid && is_token(reg_data)) ? flit_free(reg_data) : 0;
     foreach (pipe_valid[i]) if (pipe_valid[i] && is_token(pipe_data[i])) sum += flit_free(pipe_data[i]);
     return sum;
   endfunction
 
   function int tokens_inside();
-    int n = 0;
+    int n = int'(reg_valid && is_token(reg_data));
     foreach (pipe_valid[i]) if (pipe_valid[i] && is_token(pipe_data[i])) n++;
     return n;
   endfunction
@@ -287,7 +293,7 @@ class tq_pool_ref;
     bit active = cfg.enable && cfg.master;
     bit drain = is_drain(cfg);
     int e = effective(cfg);
-    bit token = in.valid && is_token(in.data);
+    bit token = reg_valid && is_token(reg_data);
     bit become_active = active && !last_active;
     bit enable_set = cfg.enable && !last_enable;
     bit has_issued = issued && !become_active;
@@ -346,14 +352,14 @@ class tq_pool_ref;
       return;
     end
 
-    // ARRIVAL
-    if (in.valid && !token) begin
+    // DECISION ON THE REGISTERED FLIT
+    if (reg_valid && !token) begin
       ev.unknown = 1'b1;
       forward = 1'b1;
     end
     if (token) begin
       ev.token = 1'b1;
-      if (active && !(has_issued && flit_epoch(in.data) == epoch)) begin
+      if (active && !(has_issued && flit_epoch(reg_data) == epoch)) begin
         drop = 1'b1;
       end else if (rejoin && !active) begin
         if (!first_dropped) begin
@@ -375,7 +381,7 @@ class tq_pool_ref;
     ev.dropped = drop;
 
     // ISSUE
-    if (active && !become_active && idle >= issue_time(cfg) && !in.valid) begin
+    if (active && !become_active && idle >= issue_time(cfg) && !reg_valid) begin
       issue = 1'b1;
       ev.issue = 1'b1;
       ev.issue_epoch = EPOCH_W'(new_epoch);
@@ -432,8 +438,8 @@ class tq_pool_ref;
     restore_seen = !clear_idle && (restore_seen || idle >= restore_time(cfg));
     idle = clear_idle ? 0 : min2(idle + 1, (1 << IDLE_W) - 1);
 
-    // The epoch is taken with the token, in the cycle after it arrives
-    if (take) epoch = flit_epoch(in.data);
+    // The epoch is taken with the token, in the cycle after the decision
+    if (take) epoch = flit_epoch(reg_data);
     if (issue) begin
       issued = 1'b1;
       epoch = new_epoch;
@@ -473,8 +479,10 @@ class tq_pool_ref;
     pipe_data[1]  = pipe_data[0];
     pipe_visit[1] = pipe_visit[0];
     pipe_valid[0] = take || forward || issue;
-    pipe_data[0]  = issue ? make_token(new_epoch, 0, 0) : in.data;
+    pipe_data[0]  = issue ? make_token(new_epoch, 0, 0) : reg_data;
     pipe_visit[0] = take || issue;
+    reg_valid = in.valid;
+    reg_data  = in.data;
 
     borrowed = b;
     lent = l;

@@ -196,7 +196,7 @@ class tq_ring_b1_loss extends tq_ring_directed;
     if (phase[k] != 0 && phase[k] != 2) return;
     unit = (phase[k] == 0) ? 0 : 6;
     if (!loan_held(r, 0, 6, 5000) || r.model[unit].last_take != r.cycle) return;
-    // The token leaves the unit three cycles after it arrived
+    // The token leaves the unit three cycles after it was taken
     r.lose_token(unit, r.cycle + 1);
     lost_at[k] = r.cycle + 3;
     if (k == 0) foreach (last_visit[i]) last_visit[i] = r.model[i].last_take;
@@ -546,11 +546,16 @@ class tq_ring_unit_reset extends tq_ring_directed;
     bring_up();
     wait_loans('{0, 1, 2}, '{6, 7, 8}, 5000, 40);
     reset_and_rejoin(1, 1, 1);
+    // The other resets start just after a unit upstream has taken the token, so the token reaches
+    // every reset unit after its reset. A token lost in the reset would leave the unit to race a
+    // new token against its idle count, and whether it dropped one would depend on the hops.
     wait_loans('{0, 1, 2}, '{6, 7, 8}, 5000, 40);
+    wait_take(master_unit, 4 * round);
     reset_and_rejoin(7, 8, 0);
     wait_loans('{0, 1, 2}, '{6, 7, 8}, 5000, 40);
 
-    // Two units at once
+    // Two units at once, with the token between them
+    wait_take(5, 4 * round);
     ring.reset_unit(4, 2);
     reset_and_rejoin(9, 2, 0);
 
@@ -558,6 +563,7 @@ class tq_ring_unit_reset extends tq_ring_directed;
     wait_loans('{0, 1, 2}, '{6, 7, 8}, 5000, 40);
     enable(10, 0);
     tick(4);
+    wait_take(master_unit, 4 * round);
     reset_and_rejoin(10, 3, 0);
     enable(10, 1);
 

@@ -61,9 +61,9 @@ class tq_ring_test;
   virtual function void check_cycle();
   endfunction
 
-  // POOL_ROUND is twelve times the pipeline and the worst hop, plus slack
+  // POOL_ROUND is twelve times the input register, the pipeline and the worst hop, plus slack
   function int round_for(int slack);
-    return NUM_UNITS * (3 + worst) + slack;
+    return NUM_UNITS * (4 + worst) + slack;
   endfunction
 
   function void set_timing(int round, int lease);
