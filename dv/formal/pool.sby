@@ -21,7 +21,7 @@ sum: depth 1
 lemma: mode prove
 lemma: depth 1
 reach: mode bmc
-reach: depth 90
+reach: depth 120
 reach: expect fail
 timeout 600
 
@@ -32,7 +32,7 @@ share: smtbmc bitwuzla
 balance: smtbmc bitwuzla
 sum: smtbmc bitwuzla
 lemma: smtbmc yices
-reach: abc bmc3 -S 85
+reach: abc bmc3 -S 100
 
 [script]
 unit: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone
@@ -68,7 +68,7 @@ sum: cutpoint w:*.u_visit.borrowed_next w:*.u_visit.lent_next w:*.u_visit.claim_
 lemma: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_sum
 lemma: prep -top tq_formal_pool_sum
 
-reach: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=13 -G REACH=1
+reach: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=16 -G REACH=1
 reach: prep -top tq_formal_pool
 reach: chformal -remove a:src=*tq_formal_pool_ports.sv*
 reach: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv*

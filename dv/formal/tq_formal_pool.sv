@@ -26,8 +26,8 @@ module tq_formal_pool
 
   localparam int unsigned UNIT_W = 2;
   localparam int unsigned SUM_W = ELIMIT_W + 2;
-  localparam int unsigned UNIT_TRIP = 4;  // arrival to arrival at the next unit, at most
-  localparam int unsigned TRIP = NUM_UNITS * UNIT_TRIP;  // 12 cycles round the ring
+  localparam int unsigned UNIT_TRIP = 5;  // decision to decision at the next unit, at most
+  localparam int unsigned TRIP = NUM_UNITS * UNIT_TRIP;  // 15 cycles round the ring
   localparam int unsigned ARRIVE_W = 4;
 
   function automatic logic is_token(input logic valid, input token_t data);
@@ -96,6 +96,8 @@ module tq_formal_pool
   logic        [NUM_UNITS-1:0][FLIT_W-1:0] in_data;
   logic        [NUM_UNITS-1:0]             out_valid;
   logic        [NUM_UNITS-1:0][FLIT_W-1:0] out_data;
+  logic        [NUM_UNITS-1:0]             reg_valid;
+  token_t      [NUM_UNITS-1:0]             reg_flit;
   logic        [NUM_UNITS-1:0][IDLE_W-1:0] idle;
   logic        [NUM_UNITS-1:0][POOL_W-1:0] borrowed;
   logic        [NUM_UNITS-1:0]             rejoin;
@@ -137,6 +139,8 @@ module tq_formal_pool
         .in_data      (in_data[u]),
         .out_valid    (out_valid[u]),
         .out_data     (out_data[u]),
+        .reg_valid    (reg_valid[u]),
+        .reg_flit     (reg_flit[u]),
         .idle         (idle[u]),
         .borrowed     (borrowed[u]),
         .rejoin       (rejoin[u]),
@@ -202,15 +206,15 @@ module tq_formal_pool
   end
 
   // TOKENS
-  // A token is counted where it is held: the first or second stage of a unit, its output, or the
-  // stage of the hop after it. A token on a hop that bypasses the stage is counted at the output
-  // of the unit before.
-  logic [NUM_UNITS-1:0][3:0] held;  // hop stage, output, second and first stage
-  logic [NUM_UNITS-1:0][3:0][POOL_W-1:0] held_free;
+  // A token is counted where it is held: the first or second stage of a unit, its output, the
+  // stage of the hop after it, or the input register of the next unit. A token on a hop that
+  // bypasses the stage is counted at the output of the unit before.
+  logic [NUM_UNITS-1:0][4:0] held;  // next input register, hop stage, output, second, first stage
+  logic [NUM_UNITS-1:0][4:0][POOL_W-1:0] held_free;
   logic live;
   logic [3:0] tokens;
   logic [POOL_W-1:0] free;
-  logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive;  // cycles until the token arrives, at most
+  logic [NUM_UNITS-1:0][ARRIVE_W-1:0] arrive;  // cycles until the token is decided on, at most
 
   always_comb begin
     live   = 1'b0;
@@ -218,16 +222,23 @@ module tq_formal_pool
     free   = '0;
     arrive = '0;
     for (int w = 0; w < NUM_UNITS; w++) begin
+      int unsigned down;
+      down = (w + 1) % NUM_UNITS;
       held[w] = {
         is_token(stage1_valid[w], stage1_flit[w]),
         is_token(stage2_valid[w], stage2_flit[w]),
         is_token(out_valid[w], out_data[w]),
-        is_token(hop_valid[w], hop_data[w])
+        is_token(hop_valid[w], hop_data[w]),
+        is_token(reg_valid[down], reg_flit[down])
       };
       held_free[w] = {
-        free_of(stage1_flit[w]), free_of(stage2_flit[w]), free_of(out_data[w]), free_of(hop_data[w])
+        free_of(stage1_flit[w]),
+        free_of(stage2_flit[w]),
+        free_of(out_data[w]),
+        free_of(hop_data[w]),
+        free_of(reg_flit[down])
       };
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 5; k++) begin
         if (held[w][k]) begin
           live = 1'b1;
           free |= held_free[w][k];
@@ -355,7 +366,7 @@ module tq_formal_pool
   // flits of another type. Measurements, losses and resets stay free.
   if (REACH) begin : g_reach
     always_comb begin
-      assume (lease == LEASE_W'(12) && round == ROUND_W'(12) && master_index == '0);
+      assume (lease == LEASE_W'(15) && round == ROUND_W'(15) && master_index == '0);
       assume (enable == '1 && hop_delay == '0 && hop_insert == '0);
       for (int u = 0; u < NUM_UNITS; u++) begin
         assume (base[u] == MW_W'(10000) && floor[u] == MW_W'(2000) && margin[u] == MW_W'(500));
@@ -407,6 +418,8 @@ module tq_formal_pool_node
     input  logic [FLIT_W-1:0] in_data,
     output logic              out_valid,
     output logic [FLIT_W-1:0] out_data,
+    output logic              reg_valid,  // input register
+    output token_t            reg_flit,
 
     output logic        [  IDLE_W-1:0] idle,
     output logic        [  POOL_W-1:0] borrowed,
@@ -465,6 +478,8 @@ module tq_formal_pool_node
       .ring_data_o (out_data)
   );
 
+  assign reg_valid     = u_pool.in_valid_q;
+  assign reg_flit      = u_pool.in_flit_q;
   assign idle          = u_pool.idle_q;
   assign borrowed      = u_pool.borrowed_q;
   assign rejoin        = u_pool.rejoin_q;
@@ -493,8 +508,8 @@ module tq_formal_pool_node
       .active_master  (enable && master),
       .lease          (lease),
       .round          (round),
-      .in_valid       (in_valid),
-      .in_data        (in_data),
+      .in_valid       (u_pool.in_valid_q),
+      .in_data        (u_pool.in_flit_q),
       .out_valid      (out_valid),
       .out_data       (out_data),
       .limit_out      (pool_if.limit),
@@ -544,6 +559,8 @@ module tq_formal_pool_node
       .clk            (clk),
       .started        (started),
       .rst_n          (rst_n),
+      .ring_valid     (in_valid),
+      .ring_data      (in_data),
       .base           (base),
       .floor          (floor),
       .max_borrow     (max_borrow),
@@ -551,8 +568,8 @@ module tq_formal_pool_node
       .active_master  (enable && master),
       .lease          (lease),
       .round          (round),
-      .in_valid       (in_valid),
-      .in_data        (in_data),
+      .in_valid       (u_pool.in_valid_q),
+      .in_data        (u_pool.in_flit_q),
       .out_valid      (out_valid),
       .out_data       (out_data),
       .limit_out      (pool_if.limit),
@@ -635,8 +652,8 @@ module tq_formal_pool_cfg
     round      <= round;
   end
 
-  // Values the registers can hold: POOL_ROUND at least 8, POOL_LEASE at least POOL_ROUND and
-  // POOL_STEP at least 1
+  // Values the registers can hold: POOL_ROUND at least ROUND_MIN, POOL_LEASE at least POOL_ROUND
+  // and POOL_STEP at least 1
   always_comb begin
     assume (32'(round) >= ROUND_MIN && 32'(round) <= ROUND_MAX);
     assume (32'(lease) >= 32'(round) && 32'(lease) <= LEASE_MAX);
@@ -711,6 +728,8 @@ module tq_formal_pool_alone
       .in_data      (in_data),
       .out_valid    (),
       .out_data     (),
+      .reg_valid    (),
+      .reg_flit     (),
       .idle         (),
       .borrowed     (),
       .rejoin       (),

@@ -8,6 +8,10 @@ module tq_formal_pool_ports
     input logic started,
     input logic rst_n,
 
+    // Ring input port, ahead of the input register
+    input logic              ring_valid,
+    input logic [FLIT_W-1:0] ring_data,
+
     // Pool registers, held
     input logic [   MW_W-1:0] base,
     input logic [   MW_W-1:0] floor,
@@ -17,7 +21,7 @@ module tq_formal_pool_ports
     input logic [LEASE_W-1:0] lease,
     input logic [ROUND_W-1:0] round,
 
-    // Ports
+    // Ports, with the flit of the input register that the unit decides on
     input logic                     in_valid,
     input logic        [FLIT_W-1:0] in_data,
     input logic                     out_valid,
@@ -195,7 +199,20 @@ module tq_formal_pool_ports
   end
 
   // RING PORTS
+  // A flit is registered only while rst_n is high.
+  logic              port_valid_before;
+  logic [FLIT_W-1:0] port_data_before;
+
+  always_ff @(posedge clk) begin
+    port_valid_before <= rst_n && ring_valid;
+    port_data_before  <= ring_data;
+  end
+
   always_comb begin
+    if (started) begin
+      assert (in_valid == port_valid_before);
+      if (in_valid) assert (in_data == port_data_before);
+    end
     if (rst_n) begin
       assert (out_valid == out_valid_q && out_data == out_flit);
     end

@@ -17,7 +17,7 @@ module tq_formal_pool_unit
     input logic [LEASE_W-1:0] lease,
     input logic [ROUND_W-1:0] round,
 
-    // Ports
+    // Ports, with the flit of the input register that the unit decides on
     input logic                     in_valid,
     input logic        [FLIT_W-1:0] in_data,
     input logic                     out_valid,
