@@ -153,12 +153,15 @@ one pending event per source with its time, and writes one per cycle, in round-r
 Budget pooling
 --------------
 
-``tq_pool`` sits beside the power loop and gives it its limit. The ring input goes straight into
-the token decision, which looks at the type, the epoch and the unit's rejoin and master state in
-the arrival cycle and puts the flit, or a token that the master issues, into the first of three
-pipeline registers. Unknown flits and forwarded tokens go through the same three registers, so
-every flit leaves exactly three cycles after it arrives and there is never a collision at the
-output. A visit is split over the two cycles after the arrival (``tq_pool_visit``):
+``tq_pool`` sits beside the power loop and gives it its limit. The ring input is registered as it
+enters, so a hop runs from register to register and the ring ports take the ordinary input delay
+of the block instead of a tenth of the cycle. The token decision looks at the type and epoch of
+the registered flit and at the unit's rejoin and master state in the cycle after the arrival, and
+puts the flit, or a token that the master issues, into the first of three pipeline registers.
+Unknown flits and forwarded tokens go through the same registers, so every flit leaves exactly four
+cycles after it arrives and there is never a collision at the output. The input register clears
+in reset, which drops a flit that arrives then. A visit is split over the two cycles after the
+decision (``tq_pool_visit``):
 
 - In the first cycle every difference that the case table needs is formed from registered operands
   in parallel (surplus, the gaps to the floor, ``R - F``, ``F - R``, the room under the maximum
@@ -170,7 +173,7 @@ output. A visit is split over the two cycles after the arrival (``tq_pool_visit`
 
 Only one visit can be in progress, because a token that meets a visit is dropped, so no state
 bypass is needed. The idle counter and its three thresholds are compared by subtraction in the
-arrival cycle. The limit, ``in_use`` and ``rejoin`` are registered one cycle after the state and
+decision cycle. The limit, ``in_use`` and ``rejoin`` are registered one cycle after the state and
 reach the loop together. The event and state records for the statistics leave from registers of
 their own, so no path runs from the partition's inputs (the active registers and the ring) to its
 outputs. The first layout of the partition, with those records combinational, missed setup by

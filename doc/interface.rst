@@ -170,7 +170,7 @@ gated only with ``rst_n``.
    * - ``pool_valid_i``, ``pool_data_i``
      - in
      - 1, 32
-     - Budget pooling ring input from the upstream instance (see `Budget pooling`_).
+     - Budget pooling ring input from the upstream instance, registered (see `Budget pooling`_).
    * - ``pool_valid_o``, ``pool_data_o``
      - out
      - 1, 32
@@ -2637,7 +2637,7 @@ a move between the token and the one instance that holds it, so this sum holds i
 
 ``E`` is an instance's effective limit and ``F`` the token's free budget. It holds with hop delays
 of any length, lost flits and resets of any instance, as long as POOL_ROUND bounds the time a flit
-takes to go round the ring once (the pipeline of every instance and every hop stage included),
+takes to go round the ring once (four cycles through every instance and every hop stage included),
 exactly one instance is the master, and the bases and pool registers do not change through a reset
 (see `Pool reset`_).
 
@@ -2674,11 +2674,13 @@ Ring ports
      - Flit for the downstream instance. Registered.
 
 The ring carries at most one flit per cycle per hop and has no backpressure. The integration may
-put any number of register stages in a hop. An instance passes every flit it forwards or changes
-three cycles after it arrives: a flit on ``pool_data_i`` in cycle ``t`` leaves on ``pool_data_o``
-in cycle ``t+3``. While ``rst_n`` is low the instance drops every flit that arrives and drives none,
-and the flits inside its pipeline when reset begins are lost. A standalone channel ties
-``pool_valid_i`` to 0.
+put any number of register stages in a hop. An instance registers every flit at its input, so a
+hop without stages runs from the output register of one instance to the input register of the
+next. It decides on a flit in the cycle after it arrives and passes every flit it forwards or
+changes four cycles after it arrives: a flit on ``pool_data_i`` in cycle ``t`` is decided on in
+``t+1`` and leaves on ``pool_data_o`` in cycle ``t+4``. While ``rst_n`` is low the instance drops
+every flit that arrives and drives none, and the flits inside it when reset begins, the one in its
+input register included, are lost. A standalone channel ties ``pool_valid_i`` to 0.
 
 Flit format
 ~~~~~~~~~~~
@@ -2765,9 +2767,10 @@ visit.
 Visit
 ~~~~~
 
-A token that arrives in cycle ``t`` and is taken is visited in cycles ``t+1`` and ``t+2``. The visit
-reads the instance's state and the pool registers in cycle ``t+1``, writes the new state at the end
-of cycle ``t+2`` and sends the token on in ``t+3`` with EPOCH unchanged. Each visit does at most one
+A token that arrives in cycle ``t`` is decided on in ``t+1``, and one that is taken is visited in
+cycles ``t+2`` and ``t+3``. The visit reads the instance's state and the pool registers in cycle
+``t+2``, writes the new state at the end of cycle ``t+3`` and sends the token on in ``t+4`` with
+EPOCH unchanged. Each visit does at most one
 of the moves below, chosen in this order from the state at its start. A case whose condition
 holds makes no move when its amount is 0, and the visit ends there. ``D`` is POOL_STEP, ``G``
 POOL_FLOOR, ``X`` POOL_MAX_BORROW and ``min`` takes the least of its arguments. ``H = 8191 - D``
@@ -2816,7 +2819,7 @@ the claim shrinks by ``c = min(C, y)`` with ``C -= c`` and ``R -= min(c, R)``. T
 toward what is still missing: ``z = min(T - y - C, 8191 - R)`` when positive, ``C += z``,
 ``R += z``. A visit with ``z > 0`` counts as a recall.
 
-A visit of a token taken while enabled, in which POOL_CTRL.ENABLE is 0 in cycle ``t+1`` and
+A visit of a token taken while enabled, in which POOL_CTRL.ENABLE is 0 in cycle ``t+2`` and
 nothing is lent or borrowed, makes no move, and the token leaves unchanged.
 
 The take-back of the Keep case empties a token that lenders filled while no instance borrowed. A
@@ -2831,13 +2834,13 @@ by what it took.
 Tokens and the master
 ~~~~~~~~~~~~~~~~~~~~~
 
-For a token that arrives in cycle ``t`` the instance decides in ``t``, from its state in ``t``:
+For a token that arrives in cycle ``t`` the instance decides in ``t+1``, from its state in ``t+1``:
 
 - As the active master (POOL_CTRL.ENABLE and MASTER both 1) it drops the token unless it has
   issued a token since it last left reset or became the active master, and EPOCH equals its epoch.
 - In rejoin, and not the active master, it drops the token or leaves rejoin as `Pool reset`_ gives.
-- It drops a token that arrives while it is visiting another (cycles ``t'+1`` and ``t'+2`` of a
-  visit taken in ``t'``). Only a ring with two tokens can do this.
+- It drops a token that it decides on while it is visiting another (cycles ``d+1`` and ``d+2`` of
+  a visit taken in cycle ``d``). Only a ring with two tokens can do this.
 - Enabled or in drain, and not in rejoin, it takes the token and visits it.
 - Disabled, it forwards the token unchanged. A disabled instance is never the active master.
 
@@ -2866,9 +2869,10 @@ POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
 The borrower drops its loan first. A lender lets a round more pass, because a borrower downstream
 may have seen the token up to a round later and holds the loan until its own lease ends.
 
-The active master issues a new token in the first cycle with ``Q >= Lease + 2 x Round`` in which no
-flit arrives at its input. It takes its epoch plus one as the token's EPOCH, with ``F = R = 0``, and
-visits it as if it had arrived in that cycle, so it leaves the master three cycles later. Each
+The active master issues a new token in the first cycle with ``Q >= Lease + 2 x Round`` in which it
+decides on no flit (none arrived in the cycle before). It takes its epoch plus one as the token's
+EPOCH, with ``F = R = 0``, and visits it as if it had decided on it in that cycle, so it leaves the
+master three cycles later. Each
 issue counts in POOL_REGENS and raises event code 8 and INT_STATUS.POOL_REGEN. By the time a new
 token can reach any instance, every loan of the old token has ended: every borrower last saw the
 old token at most a round after the master did, dropped its loan ``Lease`` later, and every lender
@@ -2939,9 +2943,9 @@ Statistics and events
 The statistics unit counts POOL_TOKENS, POOL_LENDS, POOL_BORROWS, POOL_RECALLS, POOL_EXPIRIES,
 POOL_REGENS, POOL_DROPPED and POOL_UNKNOWN (see `Statistics and event log`_). The pool registers
 its events at its boundary, so each reaches the statistics one cycle after it happens: a visit's
-lend, borrow or recall counts in cycle ``t+3`` (its state is written at the end of ``t+2``), a
-token, a dropped token or an unknown flit in the cycle after it arrives, and an expiry or an issue
-in the cycle after its own. The two events go to the event log (code 7, lease expiry, with the
+lend, borrow or recall counts in cycle ``t+4`` (its state is written at the end of ``t+3``), a
+token, a dropped token or an unknown flit in the cycle after its decision, two after it arrives,
+and an expiry or an issue in the cycle after its own. The two events go to the event log (code 7, lease expiry, with the
 dropped ``B`` as value; code 8, token issued, with the new EPOCH as value) and to INT_STATUS.POOL_LEASE
 and POOL_REGEN two cycles after the statistics see them, three after the event.
 
@@ -2971,7 +2975,7 @@ The ring testbench drives ``tq_pool`` on its own, so its ports are part of this 
        ``pool_state_t``).
    * - ``ring_valid_i``, ``ring_data_i``
      - in, 1 and 32
-     - Flit in.
+     - Flit in, registered.
    * - ``ring_valid_o``, ``ring_data_o``
      - out, 1 and 32
      - Flit out, registered.
@@ -2979,8 +2983,8 @@ The ring testbench drives ``tq_pool`` on its own, so its ports are part of this 
 ``state`` and ``events`` leave the unit from registers. ``state`` gives ``B``, ``Lt``, ``C``,
 ``E``, the epoch and the rejoin and drain flags as they were in the previous cycle, so the readouts
 of the statistics block show the state one cycle late. ``events`` carries one-cycle pulses one
-cycle after their events: ``token``, ``dropped`` and ``unknown`` in the cycle after the arrival,
-``lend``, ``borrow`` and ``recall`` in cycle ``t+3`` of the visit, and ``expiry`` (with the dropped
+cycle after their events: ``token``, ``dropped`` and ``unknown`` in the cycle after the decision,
+``lend``, ``borrow`` and ``recall`` in cycle ``t+4`` of the visit, and ``expiry`` (with the dropped
 ``B``) and ``issue`` (with the new epoch) in the cycle after theirs. The registers keep every path
 from the partition's inputs (the active registers and the ring) off its event and state outputs.
 

@@ -237,7 +237,9 @@ Two other changes of the same revision have nothing to act on in the model. It h
 a lease expiry raised only with a loan changes nothing in it, and ``B`` is still set to 0 at every
 expiry. The registers on ``events`` and ``state`` at the boundary of ``tq_pool`` delay what the
 statistics see by a cycle, but nothing in the pool reads them, and the ring output and ``limit``
-keep their timing, so the protocol is the same with them.
+keep their timing, so the protocol is the same with them. The register at the ring input adds a
+cycle to every instance. A hop of the model takes any number of ticks up to the round, so it
+covers that cycle as well, and the model is unchanged by it.
 
 Case files
 ----------
@@ -400,10 +402,10 @@ Decisions
 The specification is silent on these points, and the model takes the reading that an integrator
 of twelve instances would expect:
 
-- A visit is taken whole at the arrival. The state it reads in cycle ``t+1`` differs from the
-  state at the arrival only by register writes, which may as well fall before the arrival, since
-  ``Q`` is cleared and no lease acts in those cycles. A reset in cycles ``t+1`` to ``t+3`` loses
-  the token, which the model covers as a reset with a loss.
+- A visit is taken whole at the decision, one cycle after the arrival. The state it reads in
+  cycle ``t+2`` differs from the state at the decision only by register writes, which may as well
+  fall before it, since ``Q`` is cleared and no lease acts in those cycles. A reset in any cycle
+  from ``t`` to ``t+4`` loses the token, which the model covers as a reset with a loss.
 - A case of the visit table whose condition holds but whose amount is 0 does nothing. It does not
   pass the visit to a later case.
 - The take-back of the Keep case compares FREE with ``max(H, R)`` after the claim is dropped,
@@ -669,7 +671,7 @@ Two more case files come from the model without a variant. ``pool_rejoin_base_wr
 first counterexample of the specification as written (see `Spec findings`_).
 ``pool_lease_round.txt`` keeps a loan over trips of exactly POOL_ROUND with POOL_LEASE equal to
 POOL_ROUND. A first version of the model cleared its counter in the arrival tick, and then lost
-the loan at every trip, so an RTL that clears ``Q`` in the arrival cycle fails it.
+the loan at every trip, so an RTL that clears ``Q`` in the cycle of the decision fails it.
 
 Spec findings
 -------------

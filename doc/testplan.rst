@@ -865,18 +865,19 @@ The pool proof (``make formal_pool``, also part of ``make formal``) shows the co
 the interface specification, section "Budget pooling", on a ring of three tq_pool instances.
 The harness ``tq_formal_pool`` connects the three units through hops of its own and drives every
 other input freely. The sum is taken as the sum of ``E - PWR_LIMIT`` over the instances plus the
-free budget of every token in a unit pipeline, on a unit output or in a hop stage, and it must
-never be above 0.
+free budget of every token in a unit's input register or pipeline, on a unit output or in a hop
+stage, and it must never be above 0.
 
 The harness assumes:
 
 - PWR_LIMIT and the pool registers of each instance take any value at the start and are held for
-  the whole trace. POOL_STEP is at least 1, POOL_ROUND at least 12 and POOL_LEASE at least
+  the whole trace. POOL_STEP is at least 1, POOL_ROUND at least 15 and POOL_LEASE at least
   POOL_ROUND, as the sanitizer gives them. POOL_ENABLE is free per instance and exactly one
   instance has POOL_CTRL.MASTER set.
 - A hop passes a flit on in the cycle it leaves the unit or one cycle later, keeps the order of
-  flits and may lose any flit. A flit of another type may take an idle slot. A trip round the
-  ring therefore takes at most 12 cycles, which is why POOL_ROUND starts at 12.
+  flits and may lose any flit. A flit of another type may take an idle slot. A unit decides on a
+  flit in the cycle after it arrives and sends it on three cycles after that, so a trip round the
+  ring takes at most 15 cycles, which is why POOL_ROUND starts at 15.
 - Each tq_pool is in reset in the first cycle and may be reset alone in any later cycle. The
   measurement, valid and bound inputs are free in every cycle.
 
@@ -895,13 +896,13 @@ tasks above it in the table as assumptions, so none of them is assumed without b
        give ``E - PWR_LIMIT`` as ``B - Lt`` or the floor in rejoin, the bounds on B, Lt and C,
        that B is 0 after POOL_LEASE idle cycles and Lt after POOL_LEASE + POOL_ROUND, that a
        visit holds the token in the pipeline and never raises ``E - PWR_LIMIT`` plus the token's
-       F. The port checks cover the three-cycle ring latency, the limit, and the events and state
-       one cycle late.
+       F. The port checks cover the input register, the three cycles from the decision to the
+       ring output, the limit, and the events and state one cycle late.
    * - ``track``
      - On the ring, that at most one token exists, that only the units which took the token
        issued last (the current units) hold borrowed budget, that while the token lives every
-       current unit sees it again within 12 cycles, and that every current unit has taken the
-       token at most 11 cycles before every current borrower. From these, lent budget returns
+       current unit sees it again within 15 cycles, and that every current unit has taken the
+       token at most 14 cycles before every current borrower. From these, lent budget returns
        and rejoin ends only when no token lives and no current unit has borrowed.
    * - ``share``
      - That each current unit holds a share of the budget (``tq_formal_pool_share``) of at least
@@ -927,7 +928,7 @@ visit's new B, Lt, C, F and R). The state lemmas of the unit task, taken as assu
 for the visit. We split the sum in this way because bitwuzla did not finish the induction step on
 the sum itself within 15 minutes, nor yices, boolector or z3 within 3 minutes. The sum counts the
 free budget of the token once, which is exact because the track task proves that at most one token
-exists. The reach run keeps the real visit and narrows the search to POOL_LEASE = POOL_ROUND = 12,
+exists. The reach run keeps the real visit and narrows the search to POOL_LEASE = POOL_ROUND = 15,
 one register setting (base 10 W, floor 2 W, step 250 mW, margin 500 mW, borrow limit 4 W), unit 0 as
 the master and hops without a stage.
 
@@ -935,9 +936,8 @@ Results
 ^^^^^^^
 
 Times are the wall-clock seconds that sby reports in one run of ``make formal_pool`` on the shared
-machine while other jobs kept its load between 15 and 20 on eight cores. Every task ran on the RTL
-with the registered event and state records. The whole target took 421 s of wall time and 420 s of
-CPU time.
+machine while other jobs kept its load between 11 and 17 on eight cores. Every task ran on the RTL
+with the registered ring input. The whole target took 964 s of wall time and 621 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -950,51 +950,53 @@ CPU time.
    * - ``formal_pool_unit``
      - k-induction
      - 3
-     - 71
+     - 203
      - proved
    * - ``formal_pool_track``
      - k-induction
      - 1
-     - 16
+     - 23
      - proved
    * - ``formal_pool_share``
      - k-induction
      - 1
-     - 8
+     - 16
      - proved
    * - ``formal_pool_balance``
      - k-induction
      - 1
-     - 102
+     - 211
      - proved
    * - ``formal_pool_lemma``
      - k-induction (no state)
      - 1
-     - 7
+     - 17
      - proved
    * - ``formal_pool_sum``
      - k-induction
      - 1
-     - 8
+     - 18
      - proved
    * - ``formal_pool_reach``
      - bounded, expected to fail
-     - 90, from step 85
-     - 202
-     - trace found at step 85
+     - 120, from step 100
+     - 367
+     - trace found at step 106
 
-In the trace of the reach run the master issues the token at step 37, unit 1 lends at step 42, the
-master borrows at step 48, unit 1 recalls at step 51, the token is lost on the next hop at step 52
-while the master holds its loan, the master's lease expires at step 59, the master issues a new
-token at step 83 and is reset in the visit of that token at step 84. The reach run checks frames
-from step 85 on only. The flags it asserts on stay set once reached, so a trace found earlier also
-shows at step 85.
+In the trace of the reach run the master issues the token at step 46 and lends at step 48, unit 1
+borrows at step 52, unit 2 lends at step 56, the master recalls at step 60, the token is lost on a
+hop at step 65 while unit 1 holds its loan, unit 1's lease expires at step 78, and the master
+issues a new token at step 104 and is reset in the visit of that token at step 105. The reach run
+checks frames from step 100 on only. The flags it asserts on stay set once reached, so a trace
+found earlier also shows at step 100.
 
 Fault injection
 ^^^^^^^^^^^^^^^
 
 Each fault was put into a copy of the RTL, or of the harness for the last three rows, and run with
 the proof's own script. Every RTL fault fails the unit task, so ``make formal_pool`` fails on it.
+The RTL faults were run before the ring input was registered, and the steps given for them are
+from that RTL. The trip bound was run again on the present harness.
 For the first two we also ran a bounded check from reset of the sum alone on the ring, with the real
 visit and the narrowed search of the reach run, to show that the fault breaks the sum itself.
 
@@ -1022,7 +1024,7 @@ visit and the narrowed search of the reach run, to show that the fault breaks th
    * - tq_pool leaves rejoin at the first token after reset
      - ``unit``
      - rejoin ends only as the specification gives, from reset at step 2
-   * - harness with a trip bound of 11 cycles (and POOL_ROUND from 11)
+   * - harness with a trip bound of 14 cycles (and POOL_ROUND from 14)
      - ``track``
      - a current unit sees the token again within the trip (induction)
    * - harness whose visit leaves the unit's old share out of the token's share
@@ -1037,7 +1039,7 @@ Limits
 
 - The registers never change. Register writes, enabling and disabling (drain) and the exception
   of the specification for a base written below the loan are not covered.
-- The ring has three instances and hops of at most one stage, so POOL_ROUND values of 8 to 11,
+- The ring has three instances and hops of at most one stage, so POOL_ROUND values of 8 to 14,
   which the register allows, are not covered. Longer hops need a larger POOL_ROUND and change
   only the constants of the track lemmas, but that is not proved.
 - Free budget lost when the token is dropped only lowers the sum. The proof does not show that
