@@ -15,7 +15,7 @@ typedef struct {
 } tq_pool_entry_t;
 
 class tq_pool_dut extends tq_pool_inst;
-  tq_pool_entry_t held[longint];  // flits that entered the block, by arrival cycle
+  tq_pool_entry_t held[longint];  // flits that entered the block, by decision cycle
   tq_pool_snap_t hist[$];
   int errors;
   int max_report = 30;
@@ -65,7 +65,7 @@ class tq_pool_dut extends tq_pool_inst;
     end
   endfunction
 
-  // One flit that arrives in cycle t, or the issue due in t; checked three cycles later
+  // One flit decided on in cycle t, or the issue due in t; checked three cycles later
   function void enter(longint t, bit valid, bit [FLIT_W-1:0] data, bit stray);
     tq_pool_entry_t e;
     e.stray = stray;
@@ -95,20 +95,20 @@ class tq_pool_dut extends tq_pool_inst;
     end
     if (!had && !valid) return 1'b0;
     if (!had) begin
-      err(c, $sformatf("the flit %h left with nothing at the input in cycle %0d and no issue due (active master=%0d, Q=%0d, Lease+2xRound=%0d)",
+      err(c, $sformatf("the flit %h left with nothing in the input register in cycle %0d and no issue due (active master=%0d, Q=%0d, Lease+2xRound=%0d)",
                        data, c - 3, active_master(), q(c - 3), cfg.lease + 2 * cfg.round));
       return 1'b1;
     end
     case (e.what)
       ARRIVE_DROP: begin
         if (valid)
-          err(c, $sformatf("a token that arrived in cycle %0d should have been dropped (%s), but %h left",
+          err(c, $sformatf("a token decided on in cycle %0d should have been dropped (%s), but %h left",
                            c - 3, why_drop(e.data), data));
         return valid;
       end
       ARRIVE_ISSUE: begin
         if (!valid) begin
-          err(c, $sformatf("no token issued in cycle %0d, with Q at Lease+2xRound=%0d and nothing at the input",
+          err(c, $sformatf("no token issued in cycle %0d, with Q at Lease+2xRound=%0d and nothing in the input register",
                            c - 3, cfg.lease + 2 * cfg.round));
           return 1'b0;
         end
@@ -120,18 +120,18 @@ class tq_pool_dut extends tq_pool_inst;
       ARRIVE_FORWARD: begin
         n_forwards++;
         if (!valid) begin
-          err(c, $sformatf("the flit %h that arrived in cycle %0d was not forwarded three cycles later",
+          err(c, $sformatf("the flit %h decided on in cycle %0d was not forwarded three cycles later",
                            e.data, c - 3));
           return 1'b0;
         end
         if (data !== e.data)
-          err(c, $sformatf("the flit %h that arrived in cycle %0d left as %h; it must be forwarded unchanged",
+          err(c, $sformatf("the flit %h decided on in cycle %0d left as %h; it must be forwarded unchanged",
                            e.data, c - 3, data));
         return 1'b1;
       end
       default: begin
         if (!valid) begin
-          err(c, $sformatf("the token %h that arrived in cycle %0d was taken for a visit but did not leave in cycle %0d",
+          err(c, $sformatf("the token %h decided on in cycle %0d was taken for a visit but did not leave in cycle %0d",
                            e.data, c - 3, c));
           return 1'b0;
         end

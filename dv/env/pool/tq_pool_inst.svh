@@ -32,7 +32,7 @@ endfunction
 // FLIT ON THE RING
 class tq_pool_flit;
   bit [FLIT_W-1:0] data;
-  longint arrive;              // cycle it reaches its destination's input
+  longint arrive;              // cycle it reaches its destination's input, decided on in the next
   int dest;                    // ring position, 0 is the block
   bit stray;                   // injected by the testbench; removed after it leaves the block
 
@@ -77,8 +77,9 @@ class tq_pool_cfg;
 endclass
 
 // STATE AND TOKEN RULES OF ONE INSTANCE
-// Shared by the model's instances and by the account the testbench keeps of the block. A state
-// change made by a visit of a token that arrived in t is applied in t+3, with the token's exit.
+// Shared by the model's instances and by the account the testbench keeps of the block. Cycle t of
+// a flit is the cycle it is decided on, one after it arrives at the instance's input. A state
+// change made by a visit of a token decided on in t is applied in t+3, with the token's exit.
 // Events are kept by the cycle in which their pulse reaches the statistics, one cycle after the
 // pool's own event, because the pool registers them at its boundary.
 class tq_pool_inst;
@@ -177,7 +178,7 @@ class tq_pool_inst;
     return expired;
   endfunction
 
-  // What the instance does with a flit that arrives in t, from its state in t
+  // What the instance does with a flit decided on in t, from its state in t
   function tq_arrive_e arrive(longint t, bit [FLIT_W-1:0] data);
     if (!tq_is_token(data)) begin
       ev_unknown.push_back(t + 1);
@@ -214,8 +215,8 @@ class tq_pool_inst;
     return ARRIVE_TAKE;
   endfunction
 
-  // The active master issues in the first cycle with Q >= Lease + 2 x Round and no flit at its
-  // input; the token is visited as if it had arrived then
+  // The active master issues in the first cycle with Q >= Lease + 2 x Round and no flit in its
+  // input register; the token is visited as if it had been decided on then
   function bit issue_due(longint c, bit arriving);
     return active_master() && !arriving && q(c) >= cfg.lease + 2 * cfg.round && c > visit_end;
   endfunction

@@ -36,7 +36,8 @@ class tq_pool_node extends tq_pool_inst;
     demand = mw;
   endfunction
 
-  // The visit of a token taken in t, on the state of t+1, applied in t+3
+  // The visit of a token taken in t, on the state of t+1, applied in t+3, four cycles after it
+  // arrived
   function void visit(longint t, bit [FLIT_W-1:0] data);
     int f = tq_flit_free(data), r = tq_flit_recall(data);
     int e = limit();

@@ -2,6 +2,7 @@
 // Position p sends to p+1 through hop p, whose delay is hop[p] register stages. Every step runs in
 // one cycle at the falling edge: the block's output of the cycle is read, the model instances
 // move their flits, the conservation sum is checked, and the block's input for the cycle is driven.
+// Every instance registers a flit at its input and decides on it in the cycle after it arrives.
 class tq_pool_ring;
   localparam int N = 12;
   virtual tq_ring_if vif;
@@ -11,6 +12,9 @@ class tq_pool_ring;
   tq_pool_flit flits[$];        // flits on the hops
   tq_pool_flit passing[$];     // flits a model instance forwards, with their exit cycle in arrive
   bit [FLIT_W-1:0] inject[$];  // flits the testbench puts on the block's input
+  bit in_valid_q;              // the block's input register
+  bit [FLIT_W-1:0] in_data_q;
+  bit in_stray_q;
   longint cycle = -1;
   bit started;
   bit rst_prev;
@@ -45,9 +49,9 @@ class tq_pool_ring;
     if (errors <= 30) $display("RING ERROR cycle=%0d: %s", c, msg);
   endfunction
 
-  // Twelve times the block's three cycles plus every hop
+  // Twelve times the four cycles of an instance plus every hop
   function int round_trip();
-    int n = 3 * N;
+    int n = 4 * N;
     foreach (hop[p]) n += hop[p];
     return n;
   endfunction
@@ -132,7 +136,7 @@ class tq_pool_ring;
         arriving = 1'b0;
         void'(n.lease_step(c, dropped));
         for (int i = 0; i < flits.size(); i++) begin
-          if (flits[i].dest != p || flits[i].arrive != c) continue;
+          if (flits[i].dest != p || flits[i].arrive + 1 != c) continue;
           f = flits[i];
           flits.delete(i);
           arriving = 1'b1;
@@ -177,10 +181,13 @@ class tq_pool_ring;
     if (rst_n) begin
       int dropped;
       void'(dut.lease_step(c, dropped));
-      dut.enter(c, valid, data, stray);
+      dut.enter(c, in_valid_q, in_data_q, in_stray_q);
       dut.snap(c + 1);
       if (loss_cycle >= 0 && dut_at_base < 0 && dut.limit() == dut.cfg.base) dut_at_base = c + 1;
     end
+    in_valid_q = rst_n && valid;
+    in_data_q = data;
+    in_stray_q = stray;
   endfunction
 
   // Effective limits and the free budget of every token in flight against the sum of the bases
@@ -196,6 +203,7 @@ class tq_pool_ring;
       if (dut.held[t].what == ARRIVE_DROP || !tq_is_token(dut.held[t].data)) continue;
       total += tq_flit_free(dut.held[t].data);
     end
+    if (in_valid_q && tq_is_token(in_data_q)) total += tq_flit_free(in_data_q);
     excess = total - base_sum();
     sum_checked++;
     if (excess > worst_excess) begin
@@ -225,6 +233,7 @@ class tq_pool_ring;
     foreach (flits[i]) if (tq_is_token(flits[i].data)) n++;
     foreach (passing[i]) if (tq_is_token(passing[i].data)) n++;
     foreach (dut.held[t]) if (dut.held[t].what != ARRIVE_DROP && tq_is_token(dut.held[t].data)) n++;
+    if (in_valid_q && tq_is_token(in_data_q)) n++;
     return n;
   endfunction
 
