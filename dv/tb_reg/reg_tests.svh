@@ -1241,13 +1241,13 @@ function void check_when(string what, longint expected, longint last_same, longi
                   first_new, expected));
 endfunction
 
-// With issue the cycle a token was issued on a ring of one instance, it arrives every three
+// With issue the cycle a token was issued on a ring of one instance, it arrives every four
 // cycles from three cycles later. An issue of -1 means no token.
 task check_pool_counters(longint issue, int expiries, int regens);
   bit [31:0] data;
   longint a, tokens;
   read_at(REG_POOL_TOKENS, data, a);
-  tokens = issue < 0 ? 0 : (a - issue) / 3;
+  tokens = issue < 0 ? 0 : (a - issue) / 4;
   check(longint'(data) >= tokens - 2 && longint'(data) <= tokens + 2,
         $sformatf("POOL_TOKENS reads %0d at cycle %0d, expected %0d for a token issued at cycle %0d",
                   data, a, tokens, issue));
@@ -1259,38 +1259,39 @@ task check_pool_counters(longint issue, int expiries, int regens);
   end
 endtask
 
-// The statistics see a token one cycle after it arrives and a read returns the counts up to its
-// first access cycle a, so a read counts the arrivals up to a - 1. On a ring of one instance the
-// token arrives every three cycles from first_in on, so reads at every phase of the three pin the
-// delay. The delays that fit every read are reported.
+// The pool decides on a token in the cycle after it arrives and the statistics see it a cycle
+// later, and a read returns the counts up to its first access cycle a, so a read counts the
+// arrivals up to a - 2. On a ring of one instance the token arrives every four cycles from
+// first_in on, so reads at every phase of the four pin the delay. The delays that fit every read
+// are reported.
 task check_token_timing(longint first_in, int reads);
   bit [31:0] data;
   longint a, at[$];
   int seen[$];
-  bit fits[4];
+  bit fits[5];
   string fitting = "";
-  bit [2:0] phases = 0;
+  bit [3:0] phases = 0;
   for (int i = 0; i < reads; i++) begin
     read_at(REG_POOL_TOKENS, data, a);
     at.push_back(a);
     seen.push_back(data);
-    phases[(a - first_in) % 3] = 1'b1;
+    phases[(a - first_in) % 4] = 1'b1;
   end
   foreach (fits[k]) begin
     fits[k] = 1'b1;
     foreach (at[i]) begin
       longint last = at[i] - k;
-      longint n = last < first_in ? 0 : (last - first_in) / 3 + 1;
+      longint n = last < first_in ? 0 : (last - first_in) / 4 + 1;
       if (seen[i] != n) fits[k] = 1'b0;
     end
     if (fits[k]) fitting = {fitting, $sformatf(" %0d", k)};
   end
   $display("INFO %s seed=%0d: POOL_TOKENS timing, first arrival %0d, reads %0d, delays that fit:%s", test, seed,
            first_in, reads, fitting == "" ? " none" : fitting);
-  check(phases == 3'b111, $sformatf("the POOL_TOKENS reads covered the phases %b of the token's three cycles",
-                                    phases));
-  check(fits[1] && !fits[0] && !fits[2],
-        $sformatf("POOL_TOKENS counts the arrivals up to a - 1 for a read with first access cycle a; delays that fit:%s",
+  check(phases == 4'b1111, $sformatf("the POOL_TOKENS reads covered the phases %b of the token's four cycles",
+                                     phases));
+  check(fits[2] && !fits[1] && !fits[3],
+        $sformatf("POOL_TOKENS counts the arrivals up to a - 2 for a read with first access cycle a; delays that fit:%s",
                   fitting == "" ? " none" : fitting));
 endtask
 
@@ -1304,10 +1305,10 @@ task inject_flit(bit [31:0] flit, output longint at);
   tb.inject_valid <= 1'b0;
 endtask
 
-// A disabled instance passes a flit unchanged three cycles after it arrives
+// A disabled instance passes a flit unchanged four cycles after it arrives
 task check_forwarded(string what, bit [31:0] flit, longint at, int flits_before);
   idle(8);
-  check(tb.flits_out == flits_before + 1 && tb.flit_out_cycle == at + 3 && tb.flit_out_data == flit,
+  check(tb.flits_out == flits_before + 1 && tb.flit_out_cycle == at + 4 && tb.flit_out_data == flit,
         $sformatf("%s 0x%08h in cycle %0d: %0d flits out, the last 0x%08h in cycle %0d", what, flit, at,
                   tb.flits_out - flits_before, tb.flit_out_data, tb.flit_out_cycle));
 endtask
@@ -1377,7 +1378,7 @@ task test_reg_pool();
   check(data == 0, $sformatf("POOL_STATUS reads 0x%08h while enabled with no loan", data));
 
   // Master on a ring of one instance: it drops tokens until its own issue, POOL_LEASE plus
-  // 2 x POOL_ROUND after it became master, and then the token comes back every three cycles
+  // 2 x POOL_ROUND after it became master, and then the token comes back every four cycles
   tb.ring_loop = 1'b1;
   arm_irq(32'h2);
   wr(REG_POOL_CTRL, 32'h3);
@@ -1389,7 +1390,7 @@ task test_reg_pool();
   await_change(POOL_REGENS, 0, copy + lease + 2 * round + 200, data, last_same, first_new);
   check(data == 1, $sformatf("POOL_REGENS reads %0d, expected 1", data));
   check(tb.flits_out > tokens, "no token left the ring output after the issue");
-  first_out = tb.flit_out_cycle - 3 * (tb.flits_out - tokens - 1);
+  first_out = tb.flit_out_cycle - 4 * (tb.flits_out - tokens - 1);
   check(first_out == issue + 3, $sformatf("the issued token left in cycle %0d, expected %0d", first_out, issue + 3));
   check_when("token issue", first_out - 1, last_same, first_new);
   check_irq(1, "with POOL_REGEN enabled after a token issue");
@@ -1459,8 +1460,9 @@ task test_reg_pool();
     check(first_cycle + rejoin_cycles > tb.cycle, "the rejoin tokens came too late to be told from the time-out");
   end
 
-  // The second token after reset ends the rejoin in its arrival cycle t, and the statistics see
-  // the state a cycle late, so REJOIN reads 1 in a read from cycle t and 0 in one from t+1
+  // The second token after reset, arriving in cycle t, ends the rejoin in its decision cycle t+1,
+  // and the statistics see the state a cycle late, so REJOIN reads 1 in a read from cycle t+1 and
+  // 0 in one from t+2
   for (int k = 0; k < 2; k++) begin
     bit [31:0] first = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
     bit [31:0] second = {FLIT_TOKEN, 4'($urandom()), 13'($urandom()), 13'($urandom())};
@@ -1472,7 +1474,7 @@ task test_reg_pool();
     x = tb.cycle + 4;
     fork
       begin
-        idle_until(x - 1 + k);
+        idle_until(x + k);
         read_at(REG_POOL_STATUS, data, a);
       end
       begin
@@ -1482,8 +1484,8 @@ task test_reg_pool();
     join
     $display("INFO %s seed=%0d: POOL_STATUS reads 0x%08h in the read from cycle %0d, the second token in cycle %0d",
              test, seed, data, a, at);
-    check(at == x && a == at + k, $sformatf("the read from cycle %0d and the token in cycle %0d missed their cycles %0d and %0d",
-                                            a, at, x + k, x));
+    check(at == x && a == at + 1 + k, $sformatf("the read from cycle %0d and the token in cycle %0d missed their cycles %0d and %0d",
+                                                a, at, x + 1 + k, x));
     check(data[4] == (k == 0), $sformatf("POOL_STATUS reads 0x%08h in the read from cycle %0d, the second token arrived in cycle %0d",
                                          data, a, at));
     idle(8);
