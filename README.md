@@ -80,8 +80,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
   timebase. Statistics counters that software can load (so a wrap can be tested), read-only
   readouts, a 64-entry event log and every interrupt cause.
 - Budget pooling with the other channel instances of a CPU over a one-way sideband ring
-  (`tq_pool`). One token carries the free budget and a recall amount; each instance lends measured
-  surplus less two margins down to its floor, returns borrowed budget first, borrows a step per
+  (`tq_pool`), whose input every instance registers, so a hop runs from register to register.
+  One token carries the free budget and a recall amount; each instance lends measured surplus
+  less two margins down to its floor, returns borrowed budget first, borrows a step per
   visit while its energy credit bound in the last period and its mean sat within a margin of its
   limit, and pays recalls before anyone borrows again. The margin between a want and a surplus is a
   dead band, and lenders fill the token only to a step below its full scale and take back what is
@@ -152,10 +153,10 @@ if it starts to pass.
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
 | Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 28 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 13 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 11 top-level runs. Proved unbounded on a ring of three units with the registers held (see the formal row) | `make test` (`ring_*`, `test_top_pool_*`), `make formal` |
-| Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,561 and 1,416 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds (112 and 114 cycles) at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
-| Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (560 at POOL_LEASE 420, POOL_ROUND 140) | 559 cycles with the lender last to see the token and 507 to 515 with the borrower last; the new token 624 to 679 cycles after the loss. At the top level the block's limit was at its base 982 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
-| Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,011 and 1,823 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,099 and 1,953, a short lender from -2 W to its 2 W floor in 1,683 and 1,530; at the top level every recall paid 2,604 and 2,444 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 13 and 15 rounds, and paid a recall of it in 15 and 17 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
-| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (30,720 cycles, 0.81 % overshoot, no lend or borrow in any period once borrowed), both recall seeds (36,864 cycles) and all three loss seeds (30,720); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
+| Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,750 and 1,605 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds (136 and 138 cycles) at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
+| Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (608 at POOL_LEASE 456, POOL_ROUND 152) | 607 cycles with the lender last to see the token and 549 and 557 with the borrower last; the new token 675 to 736 cycles after the loss. At the top level the block's limit was at its base 973 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
+| Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,254 and 2,066 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,354 and 2,176 (16 and 15 rounds), a short lender from -2 W to its 2 W floor in 1,887 and 1,734; at the top level every recall paid 2,884 and 2,204 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 15 and 14 rounds, and paid a recall of it in 17 and 15 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
+| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (30,720 cycles, 0.00 % overshoot, no lend or borrow in any period once borrowed), both recall seeds (36,864 cycles) and both loss seeds with the block borrowing (30,720), and with the block lending no period above its base (484 mW at most against 1,947); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +300.0 ps on main, from PADDR into the register decode (+366.1 ps at the reduced sizes); +302.7 ps on the release RTL | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1171.4 ps into the activate tracker and +1292.7 ps into the energy credit's lane weights on main; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
@@ -164,8 +165,8 @@ if it starts to pass.
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 97.9 % of lines and 95.2 % of branches, and all 648 test-plan bins, merged from 104 top-level runs on main, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 69 s, token tracking 18 s, shares 7 s, balance 95 s, an arithmetic lemma 11 s, the sum 8 s), with the registers held and POOL_ROUND at least 12 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 85 steps | `make formal` (`formal_pool_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 44 rows, all run by the last `.ci/run`: 41 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The six rows of `tq_pool` (M042 to M044, M046 and M047, the last two drawn with the existing script for the new visit rules) are killed by `test_pool`. M045 left the table with its line: after the Keep row every visit with a loan sets the claim, so the claim's default could only be reached with no claim, and it is now a clear (as M023 left with its line before). On the release RTL, 39 rows | `make mutants-ci` |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps | `make formal` (`formal_pool_*`) |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 44 rows, all run by the last `.ci/run`: 41 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The five rows of `tq_pool` (M042 to M044, M046 and M047, the last two drawn with the existing script for the new visit rules) are killed by `test_pool`, also with the ring input registered (M043 at its new line). M045 left the table with its line: after the Keep row every visit with a loan sets the claim, so the claim's default could only be reached with no claim, and it is now a clear (as M023 left with its line before). On the release RTL, 39 rows | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 97 minutes pinned to two cores (`taskset -c 0,1`, so `make ci` ran at `-j2` with two mutant copies), a clean clone with an empty HOME: 284 checks passed, 0 failed, 3 known failures, about 11,300 CPU seconds. Inside the two hours, with 23 minutes to spare, which is less than we aim for (known issues). A clean clone of a later commit with only documents and whitespace changed ran on six cores (`taskset -c 2-7`) in 35 minutes with the same verdicts | `.ci/run` |
@@ -175,17 +176,17 @@ if it starts to pass.
 - The SymbiYosys proof of the pooling sum (`make formal_pool`) holds the registers for the whole
   trace, so register writes, a drain, a master change and the specification's exception for a base
   written below a loan are covered only by the ring testbench and the protocol model. Its ring has
-  three units and hops of at most one stage, so it needs POOL_ROUND of at least 12, and POOL_ROUND 8
-  to 11 is not proved. The sum itself is proved through shares that the units hold, in four tasks,
+  three units and hops of at most one stage, so it needs POOL_ROUND of at least 15, and POOL_ROUND 8
+  to 14 is not proved. The sum itself is proved through shares that the units hold, in four tasks,
   because no solver here finished the induction step of the sum on the units directly. The reach
-  task is one trace from reset, at step 85, with one register setting.
+  task is one trace from reset, at step 106, with one register setting.
 - With POOL_MARGIN at 0 there is no dead band, and a borrower can again return budget at one visit
   and borrow it back at the next. With POOL_STEP above 8190 a lender puts none of its own budget
   into the token. Neither value is clamped.
 - The protocol model shows that a draining borrower hands back at every visit with three instances.
   On a longer ring a second borrower's return can fill the token above `H` between the lenders and
   a draining borrower, which costs that borrower a round per step. This is not modelled, and
-  `ring_full_token` measured 13 to 15 rounds for a drain of 20 steps.
+  `ring_full_token` measured 14 and 15 rounds for a drain of 20 steps.
 - `top_pool_borrow_2` settles at 67,584 cycles after the last borrow, over the 64,000 of the
   power-cap target, because one period dips 4.3 % where the traffic falls below the budget, as in
   `top_pwr_cap_acts_clean_1`. The block's limit held at base plus borrowed throughout.
