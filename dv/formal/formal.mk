@@ -10,7 +10,7 @@ formal_run    = { rm -rf $(FORMAL_BUILD)/$(1); \
                   dv/formal/formal_result.sh formal_$(1) $(FORMAL_BUILD)/$(1) || run_status=1; \
                   test $$run_status -eq 0; }
 
-.PHONY: formal formal_faw formal_order formal_refresh formal_pool
+.PHONY: formal formal_faw formal_order formal_refresh formal_pool formal_tenant
 
 formal_faw:
 	@mkdir -p $(FORMAL_BUILD)
@@ -45,6 +45,16 @@ formal_pool:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; $(formal_pool_runs); exit $$status
 
+# The tenant reach run is a bounded check that must fail its one assertion, like the pool's
+formal_tenant_runs = $(call formal_run,tenant,dv/formal/tenant.sby prove) || status=1; \
+	{ rm -rf $(FORMAL_BUILD)/tenant_reach; \
+	  scripts/run_test.sh $(TEST_LOGS) formal_tenant_reach \
+	    $(SBY) -f -d $(FORMAL_BUILD)/tenant_reach dv/formal/tenant.sby reach; } || status=1
+
+formal_tenant:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; $(formal_tenant_runs); exit $$status
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
@@ -52,4 +62,5 @@ formal:
 	$(call formal_run,order,dv/formal/order.sby) || status=1; \
 	$(formal_refresh_runs); \
 	$(formal_pool_runs); \
+	$(formal_tenant_runs); \
 	exit $$status
