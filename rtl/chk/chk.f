@@ -34,3 +34,5 @@ rtl/chk/tq_formal_props_ref.sv
 rtl/chk/tq_formal_props_ref_bind.sv
 rtl/chk/tq_formal_props_pool.sv
 rtl/chk/tq_formal_props_pool_bind.sv
+rtl/chk/tq_formal_props_tenant.sv
+rtl/chk/tq_formal_props_tenant_bind.sv
