@@ -6,6 +6,15 @@ COV_EXCLUSIONS := dv/cov/exclusions.txt
 COV_GROUPS     := dv/cov/cover_points.txt
 VL_COVERAGE    ?= verilator_coverage
 
+# TENANT COVER PROBE
+# The tenant permits, demands and ramped limits never reach the ports, so a probe bound into
+# tq_decide samples them for tq_tenant_cov. It needs the RTL hierarchy, so the netlist build of
+# dv/gate leaves it out.
+COV_PROBE_SRCS := dv/cov/tq_tenant_cov_probe.sv dv/cov/tq_tenant_cov_bind.sv
+TOP_TB_SRCS    += $(COV_PROBE_SRCS)
+
+$(TOP_SIM) $(RED_SIM): $(COV_PROBE_SRCS)
+
 # RUNS IN THE COVERAGE SET
 # The top-level simulation is built with line coverage, so every run of every top-level test
 # writes its own data file, <test>_<seed>.dat in $(COV_DATA), and the coverage figures come from

@@ -121,3 +121,52 @@ class tq_cmd_cov;
     cg_sched = new();
   endfunction
 endclass
+
+// FUNCTIONAL COVERAGE OF THE TENANT BUDGETS
+// Sampled inside the design by tq_tenant_cov_probe (dv/cov), because the permits, the demand and
+// the ramped limits never reach the ports.
+class tq_tenant_cov;
+
+  // permit of a tenant in one subchannel and that tenant's demand in the offer it was given for,
+  // while the tenant mode is set
+  covergroup cg_tenant_permit with function sample(int subch, int allow, int demand);
+    cp_subch: coverpoint subch {
+      bins subch[] = {[0:1]};
+    }
+    cp_allow: coverpoint allow {
+      bins allow[] = {[0:2]};
+    }
+    cp_demand: coverpoint demand {
+      bins demand[] = {[0:2]};
+    }
+    x_subch_allow_demand: cross cp_subch, cp_allow, cp_demand;
+  endgroup
+
+  // withheld flags of the subchannels, shared by the channel split and every tenant split
+  covergroup cg_tenant_flag with function sample(int state);
+    cp_state: coverpoint state {
+      bins neither = {0};
+      bins one_0 = {1};
+      bins one_1 = {2};
+      bins both_same_cycle = {3};
+      bins older_0 = {4};
+      bins older_1 = {5};
+    }
+  endgroup
+
+  // commits, limits and ramps of the tenants
+  covergroup cg_tenant_event with function sample(int kind);
+    cp_kind: coverpoint kind {
+      bins gained_class = {0};
+      bins at_limit = {1};
+      bins ramp_rise = {2};
+      bins ramp_after_gain = {3};
+    }
+  endgroup
+
+  function new();
+    cg_tenant_permit = new();
+    cg_tenant_flag = new();
+    cg_tenant_event = new();
+  endfunction
+endclass
