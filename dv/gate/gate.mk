@@ -9,10 +9,11 @@ ASAP7_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS    = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
 
 # Top-level runs on the netlist, as test:seed. path_random throttles nothing, throttle_caps keeps
-# the static budget and the bandwidth cap binding, cycle exact, and throttle_credit adds the energy
-# credit of the power cap. NETLIST_THROTTLE_ARGS goes to the throttle_credit run only, for example
-# +power_cap=<budget in mW>.
-NETLIST_RUNS          := path_random:1 throttle_caps:1 throttle_credit:1
+# the static budget and the bandwidth cap binding, cycle exact, throttle_credit adds the energy
+# credit of the power cap, and tenant_window holds one tenant far over its tenant budget while the
+# others stay under theirs. NETLIST_THROTTLE_ARGS goes to the throttle_credit run only, for
+# example +power_cap=<budget in mW>.
+NETLIST_RUNS          := path_random:1 throttle_caps:1 throttle_credit:1 tenant_window:1
 NETLIST_THROTTLE_ARGS ?=
 
 .PHONY: gate_netlist gate_x gate_top gate_top_rtl netlist_present
@@ -44,17 +45,19 @@ gate_x: netlist_present
 
 # TOP-LEVEL TEST ON THE NETLIST
 # The netlist is synthesized at reduced sizes, so the testbench is built with the same defines. The
-# bound checkers need the RTL hierarchy and are left out.
+# bound checkers and the cover probe need the RTL hierarchy and are left out.
+NETLIST_TB_SRCS = $(filter-out $(COV_PROBE_SRCS),$(TOP_TB_SRCS))
+
 $(NETLIST_DIR)/flat.v: $(NETLIST) $(SYNTH_LIBS) dv/gate/netlist_flat.tcl | netlist_present
 	@mkdir -p $(@D)
 	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" NETLIST=$(NETLIST) OUT=$@ TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(NETLIST_DIR)/flat.log -c dv/gate/netlist_flat.tcl
 
-$(NETLIST_DIR)/top/sim: $(NETLIST_DIR)/flat.v $(TOP_TB_SRCS)
+$(NETLIST_DIR)/top/sim: $(NETLIST_DIR)/flat.v $(NETLIST_TB_SRCS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_SIM_FLAGS) $(NETLIST_DEFINES) --top-module tb_top -Mdir $(@D) -o sim \
 	  rtl/pkg/tq_pkg.sv $(NETLIST_DIR)/flat.v +incdir+dv/env/cmd +incdir+dv/env/apb +incdir+dv/env/pwr \
-	  $(TOP_TB_SRCS) > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+	  $(NETLIST_TB_SRCS) > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
 # $(call gate_runs,prefix,simulator) runs every test of NETLIST_RUNS, logs named <prefix>_<test>_<seed>
 gate_runs = fail=0; for run in $(NETLIST_RUNS); do \

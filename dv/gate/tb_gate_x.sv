@@ -22,6 +22,7 @@ module tb_gate_x;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0] sched_ca1;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] sched_cs;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][SLOT_W-1:0] sched_slot;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][REQ_CLASS_W-1:0] sched_class;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] sched_accept;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_pullin;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_urgent;
@@ -64,6 +65,7 @@ module tb_gate_x;
       .sched_ca1_i     (sched_ca1),
       .sched_cs_i      (sched_cs),
       .sched_slot_i    (sched_slot),
+      .sched_class_i   (sched_class),
       .sched_accept_o  (sched_accept),
       .hint_pullin_o   (hint_pullin),
       .hint_urgent_o   (hint_urgent),
@@ -179,6 +181,7 @@ module tb_gate_x;
     sched_ca1 = '0;
     sched_cs = '0;
     sched_slot = '0;
+    sched_class = '0;
     pwr_valid = 1'b0;
     pwr_sample = '0;
     pwr_status = '0;
