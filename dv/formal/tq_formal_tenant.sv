@@ -5,7 +5,7 @@ module tq_formal_tenant
 #(
     parameter int unsigned TENANT = 1,  // tenant under proof
     parameter int unsigned MAX_BUCKET_LEN = 256,  // longest bucket, in cycles
-    parameter int unsigned PROOF = 0  // 0 permits and step, 1 window, 2 reach of a tight step
+    parameter int unsigned PROOF = 0  // 0 permits and step, 1 reach of a tight step
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,8 +71,7 @@ module tq_formal_tenant
   localparam int unsigned ROOM_W = ACT_LIMIT_W + 1;
 
   localparam int unsigned PROOF_STEP = 0;
-  localparam int unsigned PROOF_WINDOW = 1;
-  localparam int unsigned PROOF_REACH = 2;
+  localparam int unsigned PROOF_REACH = 1;
 
   // Sanitized ranges: BUCKET_LEN 4 to 256, RAMP.ACT_STEP 1 or more, and a tenant limit from 1 to
   // 4C, which is never above 4 x 16 x 256
@@ -354,65 +353,6 @@ module tq_formal_tenant
           assert (tenant_if.allow[0][TENANT] == ALLOW_W'(NUM_PASS));
           assert (tenant_if.allow[1][TENANT] == ALLOW_W'(NUM_PASS));
         end
-      end
-    end
-  end
-
-  // WINDOW
-  // Counts per bucket of every activate of the tenant and of its plain passes, cleared as the
-  // bucket drops out. The readout must be their sum, and the plain passes in the window never
-  // exceed the limit behind the permits of the latest plain pass.
-  if (PROOF == PROOF_WINDOW) begin : g_window
-    logic [NUM_BUCKETS-1:0][COUNT_W-1:0] all_count;
-    logic [NUM_BUCKETS-1:0][COUNT_W-1:0] plain_count;
-    logic [      SUM_W-1:0]              all_sum;
-    logic [      SUM_W-1:0]              plain_sum;
-    logic [   BUCKET_W-1:0]              oldest;
-    logic [ACT_LIMIT_W-1:0]              last_limit;
-    logic                                last_bound;
-
-    assign oldest = cfg_if.bucket + 1'b1;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        all_count   <= '0;
-        plain_count <= '0;
-      end else begin
-        for (int b = 0; b < NUM_BUCKETS; b++) begin
-          if (cfg_if.bucket_end && oldest == BUCKET_W'(b)) begin
-            all_count[b]   <= '0;
-            plain_count[b] <= '0;
-          end else if (cfg_if.bucket == BUCKET_W'(b)) begin
-            all_count[b]   <= all_count[b] + COUNT_W'(charged);
-            plain_count[b] <= plain_count[b] + COUNT_W'(plain);
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      all_sum   = '0;
-      plain_sum = '0;
-      for (int b = 0; b < NUM_BUCKETS; b++) begin
-        all_sum   = all_sum + SUM_W'(all_count[b]);
-        plain_sum = plain_sum + SUM_W'(plain_count[b]);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        last_limit <= '0;
-        last_bound <= 1'b0;
-      end else if (plain != '0) begin
-        last_limit <= limit_q;
-        last_bound <= bound_q && was_high;
-      end
-    end
-
-    always_comb begin
-      if (rst_n) begin
-        assert (window_sum == all_sum);
-        if (last_bound) assert (ROOM_W'(plain_sum) <= ROOM_W'(last_limit));
       end
     end
   end

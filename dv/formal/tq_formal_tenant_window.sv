@@ -1,0 +1,249 @@
+// Formal harness of the tenant windows of tq_tenant alone, with the permit step rule assumed.
+module tq_formal_tenant_window
+  import tq_pkg::*;
+  import tq_csr_pkg::CFG_RESET;
+#(
+    parameter int unsigned TENANT = 1,  // tenant under proof
+    parameter int unsigned MAX_BUCKET_LEN = 4  // longest bucket, in cycles
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free issue bus, with the minimum-share permits in force
+    input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_valid,
+    input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_act,
+    input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0][   TENANT_W-1:0] lane_tenant,
+    input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_forced,
+    input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_share,  // min_share_ok
+    input logic   [NUM_SUBCH-1:0][NUM_TENANTS-1:0][    ALLOW_W-1:0] demand_tenant,
+    input logic                                                     split_priority,
+
+    // Free timebase and commits
+    input logic                                                 bucket_end,
+    input logic                                                 commit_request,
+    input logic [   NUM_MODES-1:0]                              mode,
+    input logic [BUCKET_LEN_W-1:0]                              bucket_len,
+    input logic [ ACT_LIMIT_W-1:0]                              ramp_act,
+    input logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0]             tenant_map,
+    input logic [    NUM_TENANTS-1:0][ACT_LIMIT_W-1:0]          tenant_act_limit
+);
+
+  localparam int unsigned BUCKET_W = $clog2(NUM_BUCKETS);
+  localparam int unsigned AGE_W = $clog2(MAX_BUCKET_LEN);
+  localparam int unsigned MAX_ADD = NUM_SUBCH * NUM_PASS;
+  localparam int unsigned ADD_W = $clog2(MAX_ADD + 1);
+  localparam int unsigned COUNT_W = $clog2(MAX_ADD * 256 + 1);
+  localparam int unsigned SUM_W = TENANT_SUM_W;
+  localparam int unsigned ROOM_W = ACT_LIMIT_W + 1;
+  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MIN = 4;
+  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MAX = 256;
+  localparam logic [ACT_LIMIT_W-1:0] TENANT_LIMIT_MAX = 16384;
+
+  // INITIAL RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // TIMEBASE AND ACTIVE REGISTERS
+  // Buckets of 1 to MAX_BUCKET_LEN cycles, and commits of the budget fields at bucket ends
+  logic [AGE_W-1:0] bucket_age;
+  logic [BUCKET_W-1:0] bucket;
+  logic commit;
+  cfg_t active;
+
+  assign commit = rst_n && bucket_end && commit_request;
+
+  always_comb begin
+    if (!rst_n) assume (!bucket_end);
+    if (rst_n && bucket_age == AGE_W'(MAX_BUCKET_LEN - 1)) assume (bucket_end);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || bucket_end) bucket_age <= '0;
+    else bucket_age <= bucket_age + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bucket <= '0;
+    else if (bucket_end) bucket <= bucket + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= CFG_RESET;
+    end else if (commit) begin
+      active.mode             <= mode;
+      active.bucket_len       <= bucket_len;
+      active.ramp_act         <= ramp_act;
+      active.tenant_map       <= tenant_map;
+      active.tenant_act_limit <= tenant_act_limit;
+    end
+  end
+
+  always_comb begin
+    assume (active.bucket_len >= BUCKET_LEN_MIN && active.bucket_len <= BUCKET_LEN_MAX);
+    assume (active.ramp_act != '0);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      assume (active.tenant_act_limit[t] != '0);
+      assume (active.tenant_act_limit[t] <= TENANT_LIMIT_MAX);
+    end
+  end
+
+  // UNIT
+  tq_cfg_if cfg_if ();
+  tq_issue_if issue_if ();
+  tq_cand_if cand_if ();
+  tq_tenant_if tenant_if ();
+
+  always_comb begin
+    cfg_if.cfg               = active;
+    cfg_if.commit            = commit;
+    cfg_if.bucket_end        = bucket_end;
+    cfg_if.window_end        = 1'b0;
+    cfg_if.period_end        = 1'b0;
+    cfg_if.bucket            = bucket;
+
+    issue_if.lane            = '0;
+    issue_if.outcome         = '0;
+    issue_if.stalled         = '0;
+    issue_if.offered         = '0;
+    issue_if.withheld        = '0;
+    issue_if.charged         = '0;
+    issue_if.credit_out      = '0;
+    issue_if.other_out       = '0;
+    issue_if.tenant_out      = '0;
+    issue_if.split_out       = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int l = 0; l < NUM_PASS; l++) begin
+        issue_if.lane[s][l].valid  = lane_valid[s][l];
+        issue_if.lane[s][l].cls    = lane_act[s][l] ? CLS_ACT : CLS_RD;
+        issue_if.lane[s][l].forced = lane_forced[s][l];
+        issue_if.lane[s][l].tenant = lane_tenant[s][l];
+      end
+    end
+
+    cand_if.cand             = '0;
+    cand_if.now              = '0;
+    cand_if.demand_act       = '0;
+    cand_if.demand_tenant    = demand_tenant;
+
+    tenant_if.split_priority = split_priority;
+  end
+
+  tq_tenant u_tenant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_if   (cfg_if),
+      .issue_if (issue_if.unit),
+      .cand_if  (cand_if.unit),
+      .tenant_if(tenant_if.tenant)
+  );
+
+  // ACTIVATES OF THE TENANT
+  logic [ADD_W-1:0] charged;
+  logic [ADD_W-1:0] plain;
+
+  always_comb begin
+    charged = '0;
+    plain   = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int l = 0; l < NUM_PASS; l++) begin
+        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == TENANT_W'(TENANT)) begin
+          charged = charged + 1'b1;
+          if (!lane_forced[s][l] && !lane_share[s][l]) plain = plain + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STEP RULE, AS PROVED BY THE STEP TASK
+  // In a cycle after one in which the tenant is bound, plain(t + 1) <= max(0, L(t) - S(t)).
+  logic [ACT_LIMIT_W-1:0] limit;
+  logic [ACT_LIMIT_W+1:0] ceiling;
+  logic                   bound;
+  logic                   was_high;
+  logic [ACT_LIMIT_W-1:0] limit_q;
+  logic                   bound_q;
+  logic [      SUM_W-1:0] window_sum;
+  logic [     ROOM_W-1:0] room;
+
+  assign limit      = u_tenant.limit[TENANT];
+  assign ceiling    = (ACT_LIMIT_W + 2)'(active.bucket_len) << 6;
+  assign bound      = active.mode[MODE_TENANT] || (ACT_LIMIT_W + 2)'(limit) < ceiling;
+  assign window_sum = tenant_if.sum[TENANT];
+  assign room = (ROOM_W'(limit_q) > ROOM_W'(window_sum)) ?
+      ROOM_W'(limit_q) - ROOM_W'(window_sum) : '0;
+
+  always_ff @(posedge clk) begin
+    was_high <= rst_n;
+    limit_q  <= limit;
+    bound_q  <= bound;
+  end
+
+  always_comb begin
+    if (rst_n && was_high && bound_q) assume (ROOM_W'(plain) <= room);
+  end
+
+  // WINDOW HISTORY
+  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;
+  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] plain_count;
+  logic [      SUM_W-1:0]                all_sum;
+  logic [      SUM_W-1:0]                plain_sum;
+  logic [   BUCKET_W-1:0]                oldest;
+  logic [ACT_LIMIT_W-1:0]                last_limit;
+  logic                                  last_bound;
+
+  assign oldest = bucket + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      all_count   <= '0;
+      plain_count <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        if (bucket_end && oldest == BUCKET_W'(b)) begin
+          all_count[b]   <= '0;
+          plain_count[b] <= '0;
+        end else if (bucket == BUCKET_W'(b)) begin
+          all_count[b]   <= all_count[b] + COUNT_W'(charged);
+          plain_count[b] <= plain_count[b] + COUNT_W'(plain);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    all_sum   = '0;
+    plain_sum = '0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      all_sum   = all_sum + SUM_W'(all_count[b]);
+      plain_sum = plain_sum + SUM_W'(plain_count[b]);
+    end
+  end
+
+  // Limit behind the permits of the latest plain pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_limit <= '0;
+      last_bound <= 1'b0;
+    end else if (plain != '0) begin
+      last_limit <= limit_q;
+      last_bound <= bound_q && was_high;
+    end
+  end
+
+  // PROPERTIES
+  // The readout is the sum of the tenant's activates in the last 16 buckets, and the plain passes
+  // in the window never exceed the limit behind the permits of the latest plain pass.
+  always_comb begin
+    if (rst_n) begin
+      assert (window_sum == all_sum);
+      if (last_bound) assert (ROOM_W'(plain_sum) <= ROOM_W'(last_limit));
+    end
+  end
+
+endmodule
