@@ -317,6 +317,72 @@ outcome.
        while the DIMM is lost and then the step of the new temperature, and every TEMP_FILT read
        shows the old smoothed value until it shows the new one, with nothing in between.
      -
+   * - tenant_window
+     - 1-4
+     - One tenant far over its tenant budget and the others under theirs. Over every rolling
+       window each tenant's activates, counted on the PHY with the tenant of each offer, stay
+       within its limit plus its minimum-share and forced passes. Seed 2 adds a short
+       STARVE_BOUND and seed 3 a MIN_SHARE of 4, so those terms are not empty. ``gate_top`` runs
+       seed 1 on the netlist.
+     - tenant permit by demand, tenant at its limit
+   * - tenant_isolation
+     - 1-2
+     - Tenants held at their budgets beside tenants under theirs (odd tenants held on odd seeds,
+       even tenants on even seeds). A tenant under its budget is never withheld by a tenant
+       budget, by the reference model's cause of every leave-out.
+     - tenant permit by demand, tenant at its limit
+   * - tenant_path_random
+     - 1-6
+     - path_random with request classes and the tenant mode on, every tenant limit above what the
+       traffic reaches: no command delayed and no tenant withhold.
+     - tenant permit by demand
+   * - tenant_zero_limit
+     - 1-2
+     - A tenant limit written as 0 in the middle of a window becomes 1 and keeps the counts, so the
+       tenant's passes stop within two cycles and resume only as its window drains.
+     - tenant permit 0, tenant at its limit
+   * - tenant_mode_clear
+     - 1-2
+     - A tenant held at its limit, then MODE.TENANT cleared under saturating demand: the window
+       grows by at most RAMP.ACT_STEP per bucket.
+     - ramp rising
+   * - tenant_remap
+     - 1-2
+     - Design-review case T3: a class of a held tenant moved to an idle tenant restarts the idle
+       tenant's limit at its window sum, so the backlog leaves at the ramp and not at full width.
+     - gained class, ramp rising after the gain
+   * - tenant_last_unit
+     - 1-2
+     - Design-review case T1: the channel limit and one tenant's limit bind together with replays
+       on both subchannels. The last units go to one subchannel, no unit is wasted and both
+       subchannels make progress.
+     - withheld flags (one, both, older)
+   * - tenant_split_demand
+     - 1-2
+     - Design-review case T4: a tenant with both activates on subchannel 0 and a headroom of 2
+       passes both in that cycle.
+     - tenant permit 2 with demand 2 and 0
+   * - tenant_rank_limits, tenant_emergency, tenant_credit
+     - 1-2
+     - Tenant limits binding together with the rank limits, the emergency limit and the energy
+       credit. Every leave-out is put down to the throttles that refused it, and each scope keeps
+       its own bound.
+     -
+   * - tenant_starve
+     - 1-2
+     - Tenant 1 at limit 1 with a short STARVE_BOUND: the guard forces the oldest activate within
+       the bound and the forced pass is charged to the tenant.
+     -
+   * - tenant_pwr_step
+     - 1
+     - Design-review case T2: a power-cap step up while one tenant replays at its limit. Every
+       estimation period within 3 % of the new limit within 64,000 cycles, overshoot under 5 %.
+     -
+   * - stats_tenant
+     - 1-2
+     - TENANT_WITHHELD, TENANT_SUM and TENANT_AT_LIMIT against the tenant budget, the TENANT_LIMIT
+       cause with its enables clear and set, and event-log code 9.
+     - tenant at its limit
    * - top_delayed
      - all runs
      - Depends on every other ``test_top_*`` target and reads the log of each of their runs by
@@ -545,6 +611,20 @@ top-level runs and checks every bin (see `Coverage`_).
 - cg_exempt: every exempt class passed.
 - cg_reset: commands in flight at reset, reset length, offer in the first cycle after.
 - cg_sched: outcome by position as the scheduler sees it, and offers per command by class.
+- cg_tenant_permit: the permit of a tenant in each subchannel (0, 1, 2) against that tenant's
+  demand in the offer it was given for (0, 1, 2), while the tenant mode is set, with the cross.
+- cg_tenant_flag: the withheld flags of the two subchannels after each update, as the
+  specification sets and clears them from the issue bus: neither, one (either subchannel), both
+  set in the same cycle, and both with either one older.
+- cg_tenant_event: a commit in which a tenant gains a class with the tenant mode set, a tenant
+  reaching its limit (the ``reached`` pulse), a ramped limit rising, and a ramped limit rising
+  for a tenant that gained a class at the latest commit.
+
+The tenant groups sample signals that never reach the ports (``tenant_if.allow``,
+``cand_if.demand_tenant``, ``issue_if.split_out`` and the ramped limits of tq_tenant), so a probe
+module, tq_tenant_cov_probe in dv/cov, is bound into tq_decide and samples them into
+tq_tenant_cov. dv/cov/coverage.mk adds it to the RTL builds of tb_top only, and the netlist build
+leaves it out.
 
 Readings of the specification
 -----------------------------
@@ -840,6 +920,11 @@ simulation with assertions on:
    * - ``tq_formal_props_ref``
      - tq_ref_guard
      - urgent at POSTPONE, ``col_exempt`` equals ``urgent``, urgent stays until a refresh is paid
+   * - ``tq_formal_props_tenant``
+     - tq_decide
+     - for every tenant: the two permits within the headroom, both 2 while unbound, plain passes
+       of a cycle within ``max(0, L(t) - S(t))``, plain passes of the window within the limit
+       behind the latest one (see `Tenant windows`_)
 
 The checkers run in the four-rank build that the testbenches use, with whatever the tests commit.
 The first cycle after reset shows the reset configuration, so the refresh checks start one cycle
@@ -1043,6 +1128,95 @@ Limits
 - Free budget lost when the token is dropped only lowers the sum. The proof does not show that
   the budget is ever given back to the instances, or that a new token ever comes, except in the
   one trace of the reach run.
+
+Tenant windows
+~~~~~~~~~~~~~~
+
+The tenant proof (``make formal_tenant``, also part of ``make formal``) shows the permit rule of
+the interface specification, section "Tenant activate budgets (tq_tenant)", on the units that
+hold it together: tq_cmd_tap, tq_act_budget, tq_tenant and tq_gate, connected as in tq_decide.
+The harness ``tq_formal_tenant`` drives the scheduler offers at the tap, request classes
+included, every permit of the other throttles and guards (``first_slot``, the read and write
+credits, the energy credit, ``col_exempt``, ``act_block`` and the emergency level) and the
+ramped rank, subchannel and channel limits of the loop, all freely. It is built with two ranks
+per subchannel and four tenants (``-D TQ_TENANTS=4``, as in the reduced layout build), and proves
+the property for tenant 1. Every tenant's slice of tq_tenant is generated from the same code.
+
+The active registers come from ``tq_formal_cfg`` as in the other proofs, and the harness commits
+the budget fields with the same pulse, so a commit at any bucket end may bring any of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Field
+     - Range assumed
+     - Read by
+   * - MODE
+     - any of the five bits
+     - tq_tenant
+   * - BUCKET_LEN
+     - 4 to 256
+     - tq_tenant (the ceiling ``4W``)
+   * - RAMP.ACT_STEP
+     - 1 to 65535
+     - tq_tenant
+   * - TENANT_MAP
+     - any
+     - tq_cmd_tap, tq_tenant
+   * - TENANT_ACT_LIMIT0 to 3
+     - 1 to 16384, which holds every sanitized value (at most ``4C``)
+     - tq_tenant
+   * - MIN_SHARE, EMER_ACT_LIMIT
+     - any
+     - tq_act_budget
+   * - STARVE_BOUND
+     - 16 to 65535
+     - tq_gate
+
+Bucket ends stay free strobes, independent of BUCKET_LEN, except that no bucket lasts longer
+than 256 cycles (the size of the unit's bucket counts), so every BUCKET_LEN and every change of
+it is covered.
+
+A plain pass is an activate on the issue bus that is neither forced (``forced`` clear on its
+lane) nor under its rank's minimum share (``min_share_ok`` of its rank set in the cycle of the
+decision). ``L(t)`` is the ramped limit of the tenant in force in cycle ``t`` (``limit`` of
+tq_tenant, which includes the restart on a gained class), ``S(t)`` the window sum after cycle
+``t``, which ``tenant_if.sum`` shows in cycle ``t + 1``, and the tenant is bound in cycle ``t``
+unless MODE.TENANT is clear and ``L(t) >= 4W``. The tasks of dv/formal/tenant.sby are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Task
+     - Method
+     - Property
+   * - ``step``
+     - k-induction, depth 1
+     - For every cycle ``t`` in which the tenant is bound, ``allow[0][u] + allow[1][u] <=
+       min(4, max(0, L(t) - S(t)))`` in cycle ``t + 1``, and the plain passes of tenant ``u`` in
+       cycle ``t + 1`` are at most ``max(0, L(t) - S(t))``. In a cycle after one in which it is
+       unbound, both permits are 2.
+   * - ``window``
+     - bounded, 40 steps, buckets of 1 to 4 cycles
+     - ``tenant_if.sum`` equals the sum of the harness's own bucket counts of the tenant's
+       activates, and the plain passes of the tenant in the window never exceed ``L(t)`` of the
+       cycle ``t`` before its latest plain pass.
+   * - ``reach``
+     - bounded, 16 steps, must fail
+     - Fails once a plain pass takes the window sum exactly to the limit, which shows that the
+       bound of ``step`` is met with equality on a trace from reset, after a commit.
+
+The window property follows from the step property by induction over the cycles. If the latest
+plain pass is in cycle ``t + 1``, the plain passes of the window after it are at most those of
+``S(t)`` plus the plain passes of cycle ``t + 1``, which is at most ``L(t)``, and the count only
+falls until the next plain pass. The ``window`` task checks this on the design itself, but only as
+a bounded check. Its induction needs the fact that the unit's running sum equals the sum of its
+sixteen bucket counts, and with that lemma the induction step did not finish within ten minutes,
+with bitwuzla or yices, and did not converge with ABC's PDR, even for the window of one unit
+alone. The step property needs no such lemma, because it states the headroom with the unit's own
+readout.
 
 Coverage
 --------
