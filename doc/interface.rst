@@ -1196,7 +1196,8 @@ limit. The target is TENANT_ACT_LIMIT\ *t* while MODE.TENANT is set, and the cha
 While MODE.TENANT is clear and ``L_t`` has reached ``4W``, tenant ``t`` is unbound and its permits
 are 2 whatever its window holds, so no tenant budget binds in any other mode.
 
-Reset sets every ``L_t`` to the ceiling of the reset window and every count to 0.
+Reset sets every ``L_t`` and its registered target to the ceiling of the reset window (4096) and
+every count to 0.
 
 Permits
 ~~~~~~~
@@ -1223,11 +1224,12 @@ isolation between tenants holds per bank only as far as the scheduler's own bank
 Readouts and events
 ~~~~~~~~~~~~~~~~~~~
 
-``tenant_if.sum[u]`` is ``S_u(t)``. A tenant is at its limit in cycle ``t`` when MODE.TENANT is set
-and ``S_u(t) >= TENANT_ACT_LIMIT``\ *u* of the active configuration. ``tenant_if.reached[u]`` is a
-one-cycle pulse in cycle ``t + 1`` after a cycle ``t`` in which the tenant is at its limit and was
-not in cycle ``t - 1`` (the cycle before the first with ``rst_n`` high counts as not at its limit).
-The statistics unit turns each pulse into the TENANT_AT_LIMIT flag, the TENANT_LIMIT interrupt
+``tenant_if.sum[u]`` in cycle ``t + 1`` is ``S_u(t)``, the registered window sum, so in the cycle
+of a pulse it is the sum that reached the limit. A tenant is at its limit in cycle ``t`` when
+MODE.TENANT is set and ``S_u(t) >= TENANT_ACT_LIMIT``\ *u* of the active configuration.
+``tenant_if.reached[u]`` is a one-cycle pulse in cycle ``t + 1`` after a cycle ``t`` in which the
+tenant is at its limit and was not in cycle ``t - 1`` (the cycle before the first with ``rst_n``
+high counts as not at its limit). The statistics unit turns each pulse into the TENANT_AT_LIMIT flag, the TENANT_LIMIT interrupt
 cause and an event-log entry (see `Statistics and event log`_).
 
 Timing
@@ -3424,7 +3426,9 @@ Clamp flags
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
-counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2.
+counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2. The parts of one
+row's rule count once: a TENANT_ACT_LIMIT cut to ``4C`` and then to CHAN_ACT_LIMIT adds 1, as does
+a RANK_ACT_LIMIT cut to C and then to its subchannel limit.
 
 Interrupts
 ~~~~~~~~~~
@@ -3499,7 +3503,8 @@ Counters
      - every cycle in which rank ``r`` of subchannel ``s`` had a candidate of kind ``k`` with outcome
        ``THROTTLE``, with ``i = 8k + 4s + r`` (kind 0 activate, 1 read, 2 write)
    * - TENANT_WITHHELD\ *u*
-     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set, so up to four in one cycle
+     - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set. Every candidate of both
+       subchannels can be such an activate, one to each rank, so up to eight in one cycle
    * - PT_REJECT\ *j*, TT_REJECT\ *j*
      - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
        time-out, as the telemetry unit reports them
