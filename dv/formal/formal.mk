@@ -46,7 +46,8 @@ formal_pool:
 	@status=0; $(formal_pool_runs); exit $$status
 
 # The tenant reach run is a bounded check that must fail its one assertion, like the pool's
-formal_tenant_runs = $(call formal_run,tenant,dv/formal/tenant.sby prove) || status=1; \
+formal_tenant_runs = $(call formal_run,tenant_step,dv/formal/tenant.sby step) || status=1; \
+	$(call formal_run,tenant_window,dv/formal/tenant.sby window) || status=1; \
 	{ rm -rf $(FORMAL_BUILD)/tenant_reach; \
 	  scripts/run_test.sh $(TEST_LOGS) formal_tenant_reach \
 	    $(SBY) -f -d $(FORMAL_BUILD)/tenant_reach dv/formal/tenant.sby reach; } || status=1

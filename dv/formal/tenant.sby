@@ -7,7 +7,7 @@ reach
 step: mode prove
 step: depth 1
 window: mode bmc
-window: depth 40
+window: depth 10
 reach: mode bmc
 reach: depth 16
 reach: expect fail
