@@ -1199,24 +1199,89 @@ unless MODE.TENANT is clear and ``L(t) >= 4W``. The tasks of dv/formal/tenant.sb
        cycle ``t + 1`` are at most ``max(0, L(t) - S(t))``. In a cycle after one in which it is
        unbound, both permits are 2.
    * - ``window``
-     - bounded, 40 steps, buckets of 1 to 4 cycles
-     - ``tenant_if.sum`` equals the sum of the harness's own bucket counts of the tenant's
-       activates, and the plain passes of the tenant in the window never exceed ``L(t)`` of the
-       cycle ``t`` before its latest plain pass.
+     - bounded, 10 steps, buckets of 1 to 4 cycles
+     - On tq_tenant alone (harness ``tq_formal_tenant_window``), with a free issue bus and the
+       step property assumed: ``tenant_if.sum`` equals the sum of the harness's own bucket counts
+       of the tenant's activates, and the plain passes of the tenant in the window never exceed
+       ``L(t)`` of the cycle ``t`` before its latest plain pass.
    * - ``reach``
-     - bounded, 16 steps, must fail
-     - Fails once a plain pass takes the window sum exactly to the limit, which shows that the
-       bound of ``step`` is met with equality on a trace from reset, after a commit.
+     - bounded, 16 steps, buckets of 1 to 4 cycles, must fail
+     - Fails once a plain pass takes the window sum exactly to the limit, which shows on a trace
+       from reset that the bound of ``step`` is met with equality.
 
-The window property follows from the step property by induction over the cycles. If the latest
-plain pass is in cycle ``t + 1``, the plain passes of the window after it are at most those of
-``S(t)`` plus the plain passes of cycle ``t + 1``, which is at most ``L(t)``, and the count only
-falls until the next plain pass. The ``window`` task checks this on the design itself, but only as
-a bounded check. Its induction needs the fact that the unit's running sum equals the sum of its
-sixteen bucket counts, and with that lemma the induction step did not finish within ten minutes,
-with bitwuzla or yices, and did not converge with ABC's PDR, even for the window of one unit
-alone. The step property needs no such lemma, because it states the headroom with the unit's own
-readout.
+Over a window the step property gives the bound of the specification: the plain passes of a
+tenant in the window never exceed the limit behind the permits of its latest plain pass. If that
+pass is in cycle ``t + 1``, the plain passes of the window after it are at most the plain part of
+``S(t)`` plus those of cycle ``t + 1``, so at most ``L(t)``, and the count only falls until the
+next plain pass. The ``window`` task checks this, together with the window sum readout, on the
+unit itself, but only as a bounded check. Its induction needs the fact that the running window
+sum equals the sum of the sixteen bucket counts. With that lemma the induction step did not
+finish in ten minutes with bitwuzla (six with yices), even on tq_act_window alone, and ABC's PDR
+did not converge in five. Each bounded step takes two to three times as long as the one before,
+so we keep 10 steps (68 s in the run below). The unit's windows count from the first cycle,
+but 10 steps hold at most 9 bucket ends, so no bucket with an activate in it drops out within the
+bound. The step property needs no such lemma, because it takes the headroom from the unit's own
+readout, and the window sum itself is checked in simulation by tq_tenant_chk and the unit bench.
+
+Results
+^^^^^^^
+
+Times are the wall-clock seconds that sby reports in one run of ``make formal_tenant`` on the
+shared machine, with a top-level test running beside it. The whole target took about two
+minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Depth
+     - Time (s)
+     - Result
+   * - ``formal_tenant_step``
+     - k-induction
+     - 1
+     - 16
+     - proved
+   * - ``formal_tenant_window``
+     - bounded
+     - 10
+     - 68
+     - passed, bounded
+   * - ``formal_tenant_reach``
+     - bounded, must fail
+     - 16
+     - 42
+     - failed at step 6, as required
+
+Each broken copy below was run with the ``step`` task and failed its induction step. The first
+was also run as a bounded check from reset and failed at step 3: a commit in step 1 gives the
+tenant a class with the tenant mode set, its limit restarts at its window sum (0) in step 2, and
+the permits of step 3 still come from the old limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Broken copy
+     - Failing assertion
+   * - tq_tenant forms the headroom from the ramp register ``limit_q`` and misses the restart on
+       a gained class (the plan's rule before case T3)
+     - the two permits within the headroom, and the plain passes within it
+   * - tq_gate_pick checks the second activate of a tenant against ``allow >= 1``
+     - the plain passes within the headroom
+
+Limits
+^^^^^^
+
+- The proof covers tenant 1 of a four-tenant build with two ranks per subchannel. Every tenant's
+  slice of tq_tenant and every tenant compare of the gate are generated from the same code, but
+  the other tenants and the eight-tenant build are not proved.
+- ``L(t)`` is the unit's own ramped limit. The proof shows that the permits and the passes
+  respect it, not that the ramp follows the specification. The ramp is checked in simulation by
+  tq_tenant_chk, the unit bench test_tenant and the directed top-level tests.
+- The window property is bounded to 10 steps, which never drops a bucket with an activate in it.
+  The checker tq_formal_props_tenant asserts it in every top-level run (see `Simulation`_).
 
 Coverage
 --------
@@ -1381,6 +1446,21 @@ register testbench and are not checked here. Cross bins count like any other bin
    * - cg_sched
      - 77
      - outcomes and replays as the scheduler sees them
+   * - cg_tenant_permit
+     - 26
+     - tenant permit 0, 1, 2 against the tenant's demand 0, 1, 2, per subchannel, with the cross
+   * - cg_tenant_flag
+     - 6
+     - withheld flags of the split: neither, either one, both set in one cycle, either one older
+   * - cg_tenant_event
+     - 4
+     - gained class, tenant at its limit, ramp rising, ramp rising after a gained class
+
+The tenant groups are sampled by the probe bound into tq_decide, described with the cover point
+list near the start of this plan. In our runs of tenant_window (seeds 1 to 4) every bin of
+cg_tenant_permit and cg_tenant_flag and the bin ``at_limit`` were hit. ``gained_class``,
+``ramp_rise`` and ``ramp_after_gain`` are meant for tenant_remap and tenant_mode_clear, which
+commit a class to a new tenant and clear the tenant mode, and were not yet run with the probe.
 
 The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit by few runs.
 In our run these were reset_mid_traffic, ref_reset and ref_watchdog with seed 2 and both seeds of
