@@ -17,6 +17,8 @@ module tq_formal_tenant_window
     input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_share,  // min_share_ok
     input logic   [NUM_SUBCH-1:0][NUM_TENANTS-1:0][    ALLOW_W-1:0] demand_tenant,
     input logic                                                     split_priority,
+    input logic   [NUM_SUBCH-1:0]                                   reserve,
+    input logic   [NUM_SUBCH-1:0][   TENANT_W-1:0]                  reserve_tenant,
 
     // Free timebase and commits
     input logic                                                 bucket_end,
@@ -132,6 +134,8 @@ module tq_formal_tenant_window
     cand_if.demand_tenant    = demand_tenant;
 
     tenant_if.split_priority = split_priority;
+    tenant_if.reserve        = reserve;
+    tenant_if.reserve_tenant = reserve_tenant;
   end
 
   tq_tenant u_tenant (
