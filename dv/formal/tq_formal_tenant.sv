@@ -62,11 +62,9 @@ module tq_formal_tenant
     input logic [    NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] tenant_act_limit
 );
 
-  localparam int unsigned BUCKET_W = $clog2(NUM_BUCKETS);
   localparam int unsigned AGE_W = $clog2(MAX_BUCKET_LEN);
   localparam int unsigned MAX_ADD = NUM_SUBCH * NUM_PASS;  // activates of one tenant per cycle
   localparam int unsigned ADD_W = $clog2(MAX_ADD + 1);
-  localparam int unsigned COUNT_W = $clog2(MAX_ADD * 256 + 1);  // one bucket of the unit
   localparam int unsigned SUM_W = TENANT_SUM_W;
   localparam int unsigned ROOM_W = ACT_LIMIT_W + 1;
 
