@@ -317,6 +317,72 @@ outcome.
        while the DIMM is lost and then the step of the new temperature, and every TEMP_FILT read
        shows the old smoothed value until it shows the new one, with nothing in between.
      -
+   * - tenant_window
+     - 1-4
+     - One tenant far over its tenant budget and the others under theirs. Over every rolling
+       window each tenant's activates, counted on the PHY with the tenant of each offer, stay
+       within its limit plus its minimum-share and forced passes. Seed 2 adds a short
+       STARVE_BOUND and seed 3 a MIN_SHARE of 4, so those terms are not empty. ``gate_top`` runs
+       seed 1 on the netlist.
+     - tenant permit by demand, tenant at its limit
+   * - tenant_isolation
+     - 1-2
+     - Tenants held at their budgets beside tenants under theirs (odd tenants held on odd seeds,
+       even tenants on even seeds). A tenant under its budget is never withheld by a tenant
+       budget, by the reference model's cause of every leave-out.
+     - tenant permit by demand, tenant at its limit
+   * - tenant_path_random
+     - 1-6
+     - path_random with request classes and the tenant mode on, every tenant limit above what the
+       traffic reaches: no command delayed and no tenant withhold.
+     - tenant permit by demand
+   * - tenant_zero_limit
+     - 1-2
+     - A tenant limit written as 0 in the middle of a window becomes 1 and keeps the counts, so the
+       tenant's passes stop within two cycles and resume only as its window drains.
+     - tenant permit 0, tenant at its limit
+   * - tenant_mode_clear
+     - 1-2
+     - A tenant held at its limit, then MODE.TENANT cleared under saturating demand: the window
+       grows by at most RAMP.ACT_STEP per bucket.
+     - ramp rising
+   * - tenant_remap
+     - 1-2
+     - Design-review case T3: a class of a held tenant moved to an idle tenant restarts the idle
+       tenant's limit at its window sum, so the backlog leaves at the ramp and not at full width.
+     - gained class, ramp rising after the gain
+   * - tenant_last_unit
+     - 1-2
+     - Design-review case T1: the channel limit and one tenant's limit bind together with replays
+       on both subchannels. The last units go to one subchannel, no unit is wasted and both
+       subchannels make progress.
+     - withheld flags (one, both, older)
+   * - tenant_split_demand
+     - 1-2
+     - Design-review case T4: a tenant with both activates on subchannel 0 and a headroom of 2
+       passes both in that cycle.
+     - tenant permit 2 with demand 2 and 0
+   * - tenant_rank_limits, tenant_emergency, tenant_credit
+     - 1-2
+     - Tenant limits binding together with the rank limits, the emergency limit and the energy
+       credit. Every leave-out is put down to the throttles that refused it, and each scope keeps
+       its own bound.
+     -
+   * - tenant_starve
+     - 1-2
+     - Tenant 1 at limit 1 with a short STARVE_BOUND: the guard forces the oldest activate within
+       the bound and the forced pass is charged to the tenant.
+     -
+   * - tenant_pwr_step
+     - 1
+     - Design-review case T2: a power-cap step up while one tenant replays at its limit. Every
+       estimation period within 3 % of the new limit within 64,000 cycles, overshoot under 5 %.
+     -
+   * - stats_tenant
+     - 1-2
+     - TENANT_WITHHELD, TENANT_SUM and TENANT_AT_LIMIT against the tenant budget, the TENANT_LIMIT
+       cause with its enables clear and set, and event-log code 9.
+     - tenant at its limit
    * - top_delayed
      - all runs
      - Depends on every other ``test_top_*`` target and reads the log of each of their runs by
@@ -545,6 +611,20 @@ top-level runs and checks every bin (see `Coverage`_).
 - cg_exempt: every exempt class passed.
 - cg_reset: commands in flight at reset, reset length, offer in the first cycle after.
 - cg_sched: outcome by position as the scheduler sees it, and offers per command by class.
+- cg_tenant_permit: the permit of a tenant in each subchannel (0, 1, 2) against that tenant's
+  demand in the offer it was given for (0, 1, 2), while the tenant mode is set, with the cross.
+- cg_tenant_flag: the withheld flags of the two subchannels after each update, as the
+  specification sets and clears them from the issue bus: neither, one (either subchannel), both
+  set in the same cycle, and both with either one older.
+- cg_tenant_event: a commit in which a tenant gains a class with the tenant mode set, a tenant
+  reaching its limit (the ``reached`` pulse), a ramped limit rising, and a ramped limit rising
+  for a tenant that gained a class at the latest commit.
+
+The tenant groups sample signals that never reach the ports (``tenant_if.allow``,
+``cand_if.demand_tenant``, ``issue_if.split_out`` and the ramped limits of tq_tenant), so a probe
+module, tq_tenant_cov_probe in dv/cov, is bound into tq_decide and samples them into
+tq_tenant_cov. dv/cov/coverage.mk adds it to the RTL builds of tb_top only, and the netlist build
+leaves it out.
 
 Readings of the specification
 -----------------------------
@@ -840,6 +920,11 @@ simulation with assertions on:
    * - ``tq_formal_props_ref``
      - tq_ref_guard
      - urgent at POSTPONE, ``col_exempt`` equals ``urgent``, urgent stays until a refresh is paid
+   * - ``tq_formal_props_tenant``
+     - tq_decide
+     - for every tenant: the two permits within the headroom, both 2 while unbound, plain passes
+       of a cycle within ``max(0, L(t) - S(t))``, plain passes of the window within the limit
+       behind the latest one (see `Tenant windows`_)
 
 The checkers run in the four-rank build that the testbenches use, with whatever the tests commit.
 The first cycle after reset shows the reset configuration, so the refresh checks start one cycle
@@ -1046,6 +1131,160 @@ Limits
   the budget is ever given back to the instances, or that a new token ever comes, except in the
   one trace of the reach run.
 
+Tenant windows
+~~~~~~~~~~~~~~
+
+The tenant proof (``make formal_tenant``, also part of ``make formal``) shows the permit rule of
+the interface specification, section "Tenant activate budgets (tq_tenant)", on the units that
+hold it together: tq_cmd_tap, tq_act_budget, tq_tenant and tq_gate, connected as in tq_decide.
+The harness ``tq_formal_tenant`` drives the scheduler offers at the tap, request classes
+included, every permit of the other throttles and guards (``first_slot``, the read and write
+credits, the energy credit, ``col_exempt``, ``act_block`` and the emergency level) and the
+ramped rank, subchannel and channel limits of the loop, all freely. It is built with two ranks
+per subchannel and four tenants (``-D TQ_TENANTS=4``, as in the reduced layout build), and proves
+the property for tenant 1. Every tenant's slice of tq_tenant is generated from the same code.
+
+The active registers come from ``tq_formal_cfg`` as in the other proofs, and the harness commits
+the budget fields with the same pulse, so a commit at any bucket end may bring any of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Field
+     - Range assumed
+     - Read by
+   * - MODE
+     - any of the five bits
+     - tq_tenant
+   * - BUCKET_LEN
+     - 4 to 256
+     - tq_tenant (the ceiling ``4W``)
+   * - RAMP.ACT_STEP
+     - 1 to 65535
+     - tq_tenant
+   * - TENANT_MAP
+     - any
+     - tq_cmd_tap, tq_tenant
+   * - TENANT_ACT_LIMIT0 to 3
+     - 1 to 16384, which holds every sanitized value (at most ``4C``)
+     - tq_tenant
+   * - MIN_SHARE, EMER_ACT_LIMIT
+     - any
+     - tq_act_budget
+   * - STARVE_BOUND
+     - 16 to 65535
+     - tq_gate
+
+Bucket ends stay free strobes, independent of BUCKET_LEN, except that no bucket lasts longer
+than 256 cycles (the size of the unit's bucket counts), so every BUCKET_LEN and every change of
+it is covered.
+
+A plain pass is an activate on the issue bus that is neither forced (``forced`` clear on its
+lane) nor under its rank's minimum share (``min_share_ok`` of its rank set in the cycle of the
+decision). ``L(t)`` is the ramped limit of the tenant in force in cycle ``t`` (``limit`` of
+tq_tenant, which includes the restart on a gained class), ``S(t)`` the window sum after cycle
+``t``, which ``tenant_if.sum`` shows in cycle ``t + 1``, and the tenant is bound in cycle ``t``
+unless MODE.TENANT is clear and ``L(t) >= 4W``. The tasks of dv/formal/tenant.sby are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Task
+     - Method
+     - Property
+   * - ``step``
+     - k-induction, depth 1
+     - For every cycle ``t`` in which the tenant is bound, ``allow[0][u] + allow[1][u] <=
+       min(4, max(0, L(t) - S(t)))`` in cycle ``t + 1``, and the plain passes of tenant ``u`` in
+       cycle ``t + 1`` are at most ``max(0, L(t) - S(t))``. In a cycle after one in which it is
+       unbound, both permits are 2.
+   * - ``window``
+     - bounded, 10 steps, buckets of 1 to 4 cycles
+     - On tq_tenant alone (harness ``tq_formal_tenant_window``), with a free issue bus and the
+       step property assumed: ``tenant_if.sum`` equals the sum of the harness's own bucket counts
+       of the tenant's activates, and the plain passes of the tenant in the window never exceed
+       ``L(t)`` of the cycle ``t`` before its latest plain pass.
+   * - ``reach``
+     - bounded, 16 steps, buckets of 1 to 4 cycles, must fail
+     - Fails once a plain pass takes the window sum exactly to the limit, which shows on a trace
+       from reset that the bound of ``step`` is met with equality.
+
+Over a window the step property gives the bound of the specification: the plain passes of a
+tenant in the window never exceed the limit behind the permits of its latest plain pass. If that
+pass is in cycle ``t + 1``, the plain passes of the window after it are at most the plain part of
+``S(t)`` plus those of cycle ``t + 1``, so at most ``L(t)``, and the count only falls until the
+next plain pass. The ``window`` task checks this, together with the window sum readout, on the
+unit itself, but only as a bounded check. Its induction needs the fact that the running window
+sum equals the sum of the sixteen bucket counts. With that lemma the induction step did not
+finish in ten minutes with bitwuzla (six with yices), even on tq_act_window alone, and ABC's PDR
+did not converge in five. Each bounded step takes two to three times as long as the one before,
+so we keep 10 steps (68 s in the run below). The unit's windows count from the first cycle,
+but 10 steps hold at most 9 bucket ends, so no bucket with an activate in it drops out within the
+bound. The step property needs no such lemma, because it takes the headroom from the unit's own
+readout, and the window sum itself is checked in simulation by tq_tenant_chk and the unit bench.
+
+Results
+^^^^^^^
+
+Times are the wall-clock seconds that sby reports in one run of ``make formal_tenant`` on the
+shared machine, with a top-level test running beside it. The whole target took about two
+minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Depth
+     - Time (s)
+     - Result
+   * - ``formal_tenant_step``
+     - k-induction
+     - 1
+     - 16
+     - proved
+   * - ``formal_tenant_window``
+     - bounded
+     - 10
+     - 68
+     - passed, bounded
+   * - ``formal_tenant_reach``
+     - bounded, must fail
+     - 16
+     - 42
+     - failed at step 6, as required
+
+Each broken copy below was run with the ``step`` task and failed its induction step. The first
+was also run as a bounded check from reset and failed at step 3: a commit in step 1 gives the
+tenant a class with the tenant mode set, its limit restarts at its window sum (0) in step 2, and
+the permits of step 3 still come from the old limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Broken copy
+     - Failing assertion
+   * - tq_tenant forms the headroom from the ramp register ``limit_q`` and misses the restart on
+       a gained class (the plan's rule before case T3)
+     - the two permits within the headroom, and the plain passes within it
+   * - tq_gate_pick checks the second activate of a tenant against ``allow >= 1``
+     - the plain passes within the headroom
+
+Limits
+^^^^^^
+
+- The proof covers tenant 1 of a four-tenant build with two ranks per subchannel. Every tenant's
+  slice of tq_tenant and every tenant compare of the gate are generated from the same code, but
+  the other tenants and the eight-tenant build are not proved.
+- ``L(t)`` is the unit's own ramped limit. The proof shows that the permits and the passes
+  respect it, not that the ramp follows the specification. The ramp is checked in simulation by
+  tq_tenant_chk, the unit bench test_tenant and the directed top-level tests.
+- The window property is bounded to 10 steps, which never drops a bucket with an activate in it.
+  The checker tq_formal_props_tenant asserts it in every top-level run (see `Simulation`_).
+
 Coverage
 --------
 
@@ -1209,6 +1448,21 @@ register testbench and are not checked here. Cross bins count like any other bin
    * - cg_sched
      - 77
      - outcomes and replays as the scheduler sees them
+   * - cg_tenant_permit
+     - 26
+     - tenant permit 0, 1, 2 against the tenant's demand 0, 1, 2, per subchannel, with the cross
+   * - cg_tenant_flag
+     - 6
+     - withheld flags of the split: neither, either one, both set in one cycle, either one older
+   * - cg_tenant_event
+     - 4
+     - gained class, tenant at its limit, ramp rising, ramp rising after a gained class
+
+The tenant groups are sampled by the probe bound into tq_decide, described with the cover point
+list near the start of this plan. In our runs of tenant_window (seeds 1 to 4) every bin of
+cg_tenant_permit and cg_tenant_flag and the bin ``at_limit`` were hit. ``gained_class``,
+``ramp_rise`` and ``ramp_after_gain`` are meant for tenant_remap and tenant_mode_clear, which
+commit a class to a new tenant and clear the tenant mode, and were not yet run with the probe.
 
 The bin ``cg_reset.cp_in_flight.many`` (5 to 8 commands in flight at reset) is hit by few runs.
 In our run these were reset_mid_traffic, ref_reset and ref_watchdog with seed 2 and both seeds of
