@@ -94,6 +94,11 @@ package tq_tenant_test_pkg;
       if (windows == 0) fail($sformatf("%s: no whole window to measure", label));
     endfunction
 
+    // Windows are measured from a whole window after the first activate reaches the PHY
+    task wait_first_act();
+      while (!env.stop && env.dram.count[0][CLS_ACT] + env.dram.count[1][CLS_ACT] == 0) env.wait_cycles(1);
+    endtask
+
     function void tenant_summary();
       $display("MEASURED %s seed=%0d causes rank=%0d subch=%0d chan=%0d tenant=%0d credit=%0d emergency=%0d bandwidth=%0d split_errors=%0d",
                name, seed, env.model.cause_count[0], env.model.cause_count[1], env.model.cause_count[2],
@@ -138,6 +143,7 @@ package tq_tenant_test_pkg;
       fork
         watch_heads();
       join_none
+      wait_first_act();
       first = bucket_now() + NUM_BUCKETS + 1;
       run_for(14000);
       last = bucket_now() - 1;
@@ -191,6 +197,7 @@ package tq_tenant_test_pkg;
       fork
         watch_heads();
       join_none
+      wait_first_act();
       first = bucket_now() + NUM_BUCKETS + 1;
       run_for(12000);
       last = bucket_now() - 1;
