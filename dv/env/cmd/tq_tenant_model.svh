@@ -10,8 +10,11 @@
 //   p.tenant[s][j], p.cause[s][j], p.share[s][j] on every tq_pred: tenant of a candidate, the
 //                                       CAUSE_* bits of the throttles that refused it, and whether
 //                                       its rank was under its minimum share
-// The class mix of the traffic is env.cfg.class_weight[16]; tq_top_test::program_tenants() writes
-// TENANT_MAP, the limits and MODE and hands the sanitized set to the model.
+//   env.model.tenant.head[u], demand[s][u]  headroom and demand behind the permits in force, the
+//                                       reservation of a flagged subchannel included
+// A test sets the class mix with cfg.set_class_mix(weights) before the traffic starts, and
+// tq_top_test::program_tenants(map, limits, mode) writes TENANT_MAP, the limits and MODE in one
+// commit, whose sanitized set the model takes.
 
 // THROTTLES THAT REFUSE A CANDIDATE
 localparam int CAUSE_RANK = 1 << 0;
