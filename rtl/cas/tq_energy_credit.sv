@@ -26,14 +26,9 @@ module tq_energy_credit
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned l = 0; l < NUM_PASS; l++) begin
-        case (issue_if.lane[s][l].cls)
-          CLS_ACT:    lane_weight[s][l] = cfg_if.cfg.ew_act;
-          CLS_RD:     lane_weight[s][l] = cfg_if.cfg.ew_rd;
-          CLS_WR:     lane_weight[s][l] = cfg_if.cfg.ew_wr;
-          CLS_REF_AB: lane_weight[s][l] = cfg_if.cfg.ew_ref_ab;
-          CLS_REF_SB: lane_weight[s][l] = cfg_if.cfg.ew_ref_sb;
-          default:    lane_weight[s][l] = '0;
-        endcase
+        lane_weight[s][l] = command_weight(issue_if.lane[s][l].cls, cfg_if.cfg.ew_act,
+                                           cfg_if.cfg.ew_rd, cfg_if.cfg.ew_wr,
+                                           cfg_if.cfg.ew_ref_ab, cfg_if.cfg.ew_ref_sb);
         if (!issue_if.lane[s][l].valid) lane_weight[s][l] = '0;
       end
     end

@@ -299,11 +299,7 @@ module tq_cap_loop_chk
   logic [EREFILL_W-1:0] peak;
 
   always_comb begin
-    logic [WEIGHT_W-1:0] heaviest;
-    heaviest = cfg.ew_act;
-    if (cfg.ew_rd > heaviest) heaviest = cfg.ew_rd;
-    if (cfg.ew_wr > heaviest) heaviest = cfg.ew_wr;
-    peak = EREFILL_W'(64 * int'(heaviest));
+    peak = EREFILL_W'(64 * int'(heaviest_weight(cfg.ew_act, cfg.ew_rd, cfg.ew_wr)));
     if (peak > REFILL_FULL) peak = REFILL_FULL;
   end
 

@@ -30,14 +30,7 @@ module tq_energy_credit_chk
   localparam longint UNIT = longint'(1) << EFRAC_W;  // 1 pJ
 
   function automatic longint weight_of(input cmd_class_e cls);
-    case (cls)
-      CLS_ACT:    return longint'(ew_act);
-      CLS_RD:     return longint'(ew_rd);
-      CLS_WR:     return longint'(ew_wr);
-      CLS_REF_AB: return longint'(ew_ref_ab);
-      CLS_REF_SB: return longint'(ew_ref_sb);
-      default:    return 0;
-    endcase
+    return longint'(command_weight(cls, ew_act, ew_rd, ew_wr, ew_ref_ab, ew_ref_sb));
   endfunction
 
   // ENERGY OF THE CYCLE'S PASSES

@@ -76,14 +76,8 @@ module tq_energy_sum
       for (int unsigned l = 0; l < NUM_PASS; l++) begin
         lane_weight[s*NUM_PASS+l] = '0;
         if (lane[s][l].valid) begin
-          case (lane[s][l].cls)
-            CLS_ACT:    lane_weight[s*NUM_PASS+l] = ew_act;
-            CLS_RD:     lane_weight[s*NUM_PASS+l] = ew_rd;
-            CLS_WR:     lane_weight[s*NUM_PASS+l] = ew_wr;
-            CLS_REF_AB: lane_weight[s*NUM_PASS+l] = ew_ref_ab;
-            CLS_REF_SB: lane_weight[s*NUM_PASS+l] = ew_ref_sb;
-            default:    ;
-          endcase
+          lane_weight[s*NUM_PASS+l] = command_weight(lane[s][l].cls, ew_act, ew_rd, ew_wr, ew_ref_ab,
+                                                     ew_ref_sb);
         end
       end
     end

@@ -109,12 +109,7 @@ module tq_cap_budget
   logic [EREFILL_W-1:0] peak;
   logic                 in_force_q;
 
-  always_comb begin
-    heaviest = cfg_if.cfg.ew_act;
-    if (cfg_if.cfg.ew_rd > heaviest) heaviest = cfg_if.cfg.ew_rd;
-    if (cfg_if.cfg.ew_wr > heaviest) heaviest = cfg_if.cfg.ew_wr;
-  end
-
+  assign heaviest      = heaviest_weight(cfg_if.cfg.ew_act, cfg_if.cfg.ew_rd, cfg_if.cfg.ew_wr);
   assign heaviest_peak = EREFILL_W'(heaviest) << PEAK_SHIFT;
   assign peak          = (heaviest_peak < REFILL_FULL) ? heaviest_peak : REFILL_FULL;
 
