@@ -1316,9 +1316,10 @@ Interfaces
    * - ``ecredit_if.level``
      - out
      - The credit ``C``, 28 bits signed, 1/16 pJ, a flop. CREDIT_LEVEL reads ``level >>> 4``.
-   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+   * - ``ecredit_if.credit_held``
      - out
-     - Numbers of ``credit_out`` and ``other_out`` bits set in the cycle before, 0 to 8, flops
+     - Number of candidates of the cycle before with ``credit_out`` set and ``other_out`` clear, 0
+       to 8, a flop
 
 The unit reads CREDIT_CFG.DEPTH and the weights from the active registers in the cycle they are
 used. MODE is not read.
@@ -1387,17 +1388,19 @@ The passes of cycle ``t`` are first seen by the permit of cycle ``t + 2``. One p
 gate pass up to four throttled commands, so the credit can fall below zero by up to two cycles of
 the heaviest passes beyond what the exempt and forced passes take.
 
-Withhold counts
-~~~~~~~~~~~~~~~
+Withhold count
+~~~~~~~~~~~~~~
 
-``credit_held`` in cycle ``t + 1`` is the number of ``issue_if.credit_out`` bits set in cycle ``t``
-over both subchannels, and ``other_held`` the same for ``issue_if.other_out``. The power loop sums
-them over each estimation period.
+``credit_held`` in cycle ``t + 1`` is the number of candidates of cycle ``t``, over both
+subchannels, for which ``issue_if.credit_out`` is set and ``issue_if.other_out`` is clear. These are
+the throttle leave-outs that the credit alone made, so more budget would have passed them. A
+candidate that another throttle also refused is not counted. The power loop sums the count over
+each estimation period.
 
 Reset
 ~~~~~
 
-Reset is synchronous. The credit, the lane weight registers and both counts reset to 0. The permit
+Reset is synchronous. The credit, the lane weight registers and the count reset to 0. The permit
 flop resets to 0 too, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves
 out offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in
 the loop, so the permit is 1 from the second cycle until the credit is put in force.
@@ -1424,7 +1427,7 @@ Ranges
    * - ``C``
      - 28 bits signed, 1/16 pJ
      - ``-2^27`` to ``16 D``, at most 16,777,200
-   * - ``credit_held``, ``other_held``
+   * - ``credit_held``
      - 4 bits
      - 0 to 8
 
@@ -1496,10 +1499,9 @@ Interfaces
    * - ``therm_if.emergency``, ``therm_if.step``
      - in
      - Qualified emergency level and the thermal step of each DIMM.
-   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+   * - ``ecredit_if.credit_held``
      - in
-     - Throttle leave-outs of one cycle with the credit closed, and those that another throttle
-       refused, as counted by the credit (0 to 8 each).
+     - Throttle leave-outs of one cycle that the credit alone made (0 to 8).
    * - ``limit_if.*``
      - out
      - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
@@ -1738,19 +1740,18 @@ A flag ``V`` says that ``MP`` may be used:
 ``V`` resets to 0. With the estimator's ``est_valid`` in ``m+11``, the step of a whole period with
 no switch after it finds ``MP`` and ``V = 1`` five cycles before it starts.
 
-Withhold counts
-~~~~~~~~~~~~~~~
+Withhold count
+~~~~~~~~~~~~~~
 
-Over every estimation period the unit adds up the two counts of ``ecredit_if``, in the same
-periods as the mean. With ``CH`` and ``OH`` 24-bit sums that saturate at 2^24 - 1, in cycle ``t``:
+Over every estimation period the unit adds up ``ecredit_if.credit_held``, in the same periods as
+the mean. With ``CH`` a 24-bit sum that saturates at 2^24 - 1, in cycle ``t``:
 
-- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))``, ``WO(t+1)`` the
-  same with ``OH`` and ``other_held``, and ``CH(t+1) = OH(t+1) = 0``;
-- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and the same for ``OH``, and ``WC``
-  and ``WO`` hold.
+- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and
+  ``CH(t+1) = 0``;
+- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and ``WC`` holds.
 
-All four reset to 0. ``WC`` and ``WO`` are the counts of the last completed period. They run in
-every mode and are not cleared by a source switch or a commit.
+Both reset to 0. ``WC`` is the count of the last completed period. It runs in every mode and is
+not cleared by a source switch or a commit.
 
 PI controller
 ~~~~~~~~~~~~~
@@ -1780,7 +1781,7 @@ Step
 The source ``pwr_src``, the measurement ``M`` and the freeze flag ``F`` are sampled in cycle ``s``.
 ``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
 0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
-completed period. ``F`` is 1 when ``WC(s) = 0`` or ``WO(s) > WC(s)``. Then, with ``L`` PWR_LIMIT
+completed period. ``F`` is 1 when ``WC(s) = 0``. Then, with ``L`` PWR_LIMIT
 and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
@@ -1828,17 +1829,23 @@ corrected by ``a_n - u_{n-1}``, so neither the ramp nor the saturation winds it 
 Freeze
 ^^^^^^
 
-The integrator must not rise while the credit is not what holds the power down. ``F`` says so for
-the period that the step's counts come from: the credit withheld nothing in it (``WC = 0``, so the
-traffic stayed below the budget), or other throttles withheld more than the credit (``WO > WC``, a
-tighter limit, the emergency permits or the thermal steps hold the traffic). A frozen step keeps a
-falling integral term and drops a rising one. A lull that fills the credit does not freeze the step
-as long as the credit withheld something elsewhere in the period.
+The integrator must not rise while more budget would pass nothing more. ``F`` says so for the
+period that the step's count comes from: in no throttle leave-out of that period was the credit the
+only throttle that failed (``WC = 0``). Either the traffic stayed below the budget, or every
+candidate the credit held back was also refused by another throttle (a tighter limit, the
+emergency permits or the thermal steps). A frozen step keeps a falling integral term and drops a
+rising one.
 
-A step takes ``WC`` and ``WO`` as they are in its start cycle ``s``, that is the counts of the last
-period that ended before ``s``. A step that a source switch starts therefore uses the counts of the
-last completed period, like the one that ``est_valid`` starts, and the counts are not cleared by
-the switch. A step that starts in a ``period_end`` cycle uses the period before it.
+A single leave-out of the credit alone in the period lets the integrator rise. Another throttle
+that holds part of the traffic, such as a static rank budget or an activate budget far below its
+demand, therefore does not freeze the loop while the credit still holds the rest, however many
+leave-outs it makes. A lull that fills the credit does not freeze the step either, as long as the
+credit alone withheld something elsewhere in the period.
+
+A step takes ``WC`` as it is in its start cycle ``s``, that is the count of the last period that
+ended before ``s``. A step that a source switch starts therefore uses the count of the last
+completed period, like the one that ``est_valid`` starts, and the count is not cleared by the
+switch. A step that starts in a ``period_end`` cycle uses the period before it.
 
 Entry, safe level and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1868,7 +1875,7 @@ level itself enters ``R`` in cycle ``t``, so with a lower SAFE_BUDGET ``loop_if.
 cycle ``t+1`` too.
 
 After reset ``A``, ``U`` and ``AC`` are 0xFFFF000, the refill is 3,276,750, ``in_force`` is 0,
-``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), the withhold counts are 0 and no step is
+``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), ``CH`` and ``WC`` are 0 and no step is
 pending or in progress.
 
 Source switch
@@ -1933,7 +1940,7 @@ Checking against a model
 Every value of the unit is an integer, and a model written from the rules above in integer
 arithmetic matches ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``loop_if.safe``,
 ``loop_if.update`` and ``limit_if`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
-sources, estimates, withhold counts and register values, and it places the refill conversions in
+sources, estimates, withhold count and register values, and it places the refill conversions in
 the cycles in which the controller leaves the multiplier free.
 
 A model in double precision that works in milliwatts (``A / 4096``) also computes every value

@@ -157,7 +157,6 @@ module tq_formal_gate
     ecredit_if.permit       = credit_permit;
     ecredit_if.level        = '0;
     ecredit_if.credit_held  = '0;
-    ecredit_if.other_held   = '0;
   end
 
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;

@@ -82,36 +82,27 @@ module tq_energy_credit
     end
   end
 
-  // WITHHOLD COUNTS FOR THE LOOP
+  // WITHHOLD COUNT FOR THE LOOP
+  // Only leave-outs that no other throttle refused show that more budget would pass more.
   logic [COUNT_W-1:0] credit_count;
-  logic [COUNT_W-1:0] other_count;
   logic [EHELD_W-1:0] credit_held_q;
-  logic [EHELD_W-1:0] other_held_q;
 
   always_comb begin
     credit_count = '0;
-    other_count  = '0;
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned c = 0; c < NUM_CAND; c++) begin
-        credit_count += COUNT_W'(issue_if.credit_out[s][c]);
-        other_count += COUNT_W'(issue_if.other_out[s][c]);
+        credit_count += COUNT_W'(issue_if.credit_out[s][c] && !issue_if.other_out[s][c]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_held_q <= '0;
-      other_held_q  <= '0;
-    end else begin
-      credit_held_q <= credit_count;
-      other_held_q  <= other_count;
-    end
+    if (!rst_n) credit_held_q <= '0;
+    else credit_held_q <= credit_count;
   end
 
   assign ecredit_if.permit      = permit_q;
   assign ecredit_if.level       = credit_q;
   assign ecredit_if.credit_held = credit_held_q;
-  assign ecredit_if.other_held  = other_held_q;
 
 endmodule

@@ -15,6 +15,5 @@ bind tq_energy_credit tq_energy_credit_chk u_energy_credit_chk (
     .refill     (ecredit_if.refill),
     .permit     (ecredit_if.permit),
     .level      (ecredit_if.level),
-    .credit_held(ecredit_if.credit_held),
-    .other_held (ecredit_if.other_held)
+    .credit_held(ecredit_if.credit_held)
 );

@@ -17,8 +17,7 @@ module tq_energy_credit_chk
     input logic        [EREFILL_W-1:0]               refill,
     input logic                                      permit,
     input logic signed [ECREDIT_W-1:0]               level,
-    input logic        [  EHELD_W-1:0]               credit_held,
-    input logic        [  EHELD_W-1:0]               other_held
+    input logic        [  EHELD_W-1:0]               credit_held
 );
 
   // Failures are counted for testbenches that run on past the first one. Saturation counts its
@@ -35,21 +34,16 @@ module tq_energy_credit_chk
 
   // ENERGY OF THE CYCLE'S PASSES
   longint energy;
-  int     credit_count;
-  int     other_count;
+  int     credit_count;  // leave-outs that only the credit refused
 
   always_comb begin
     energy = 0;
     credit_count = 0;
-    other_count = 0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         if (lane[s][l].valid) energy += weight_of(lane[s][l].cls);
       end
-      for (int c = 0; c < NUM_CAND; c++) begin
-        credit_count += int'(credit_out[s][c]);
-        other_count += int'(other_out[s][c]);
-      end
+      for (int c = 0; c < NUM_CAND; c++) credit_count += int'(credit_out[s][c] && !other_out[s][c]);
     end
   end
 
@@ -63,7 +57,6 @@ module tq_energy_credit_chk
   longint cap_q;
   longint level_q;
   int     credit_count_q;
-  int     other_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +73,6 @@ module tq_energy_credit_chk
     cap_q          <= longint'(depth) * UNIT;
     level_q        <= longint'(level);
     credit_count_q <= credit_count;
-    other_count_q  <= other_count;
   end
 
   // EXPECTED VALUES
@@ -104,9 +96,8 @@ module tq_energy_credit_chk
     cap_wrong = live_q && in_force_q && longint'(level) > cap_q;
     permit_wrong = live_q && permit != (!in_force_q || level >= 0);
     saturated = live_q && longint'(level) == SATURATED;
-    counts_wrong       = live_q && (int'(credit_held) != credit_count_q ||
-                                    int'(other_held) != other_count_q);
-    reset_wrong = !live_q && (level != '0 || permit || credit_held != '0 || other_held != '0);
+    counts_wrong = live_q && int'(credit_held) != credit_count_q;
+    reset_wrong = !live_q && (level != '0 || permit || credit_held != '0);
   end
 
   // ASSERTIONS
@@ -151,8 +142,7 @@ module tq_energy_credit_chk
   assert property (@(posedge clk) disable iff (!rst_n) !counts_wrong)
   else begin
     failures++;
-    $error("withhold counts %0d and %0d, expected %0d and %0d", credit_held, other_held,
-           credit_count_q, other_count_q);
+    $error("withhold count %0d, expected %0d", credit_held, credit_count_q);
   end
 
   a_reset :

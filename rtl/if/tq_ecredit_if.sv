@@ -9,17 +9,15 @@ interface tq_ecredit_if;
   // FROM THE CREDIT
   logic                        permit;  // activates, reads and writes may pass on the credit
   logic signed [ECREDIT_W-1:0] level;  // credit after the last update, 1/16 pJ
-  logic        [  EHELD_W-1:0] credit_held;  // throttle leave-outs with the credit closed
-  logic        [  EHELD_W-1:0] other_held;  // throttle leave-outs that another throttle refused
+  logic        [  EHELD_W-1:0] credit_held;  // throttle leave-outs that only the credit refused
 
-  modport loop(output in_force, output refill, input credit_held, input other_held);
+  modport loop(output in_force, output refill, input credit_held);
   modport credit(
       input in_force,
       input refill,
       output permit,
       output level,
-      output credit_held,
-      output other_held
+      output credit_held
   );
   modport gate(input permit);
   modport unit(input in_force, input refill, input level);

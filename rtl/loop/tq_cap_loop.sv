@@ -63,7 +63,6 @@ module tq_cap_loop
       .mean_usable (mean_usable),
       .mean_mw     (mean_mw),
       .credit_held (ecredit_if.credit_held),
-      .other_held  (ecredit_if.other_held),
       .entry       (entry),
       .applied     (applied),
       .applied_next(applied_next),

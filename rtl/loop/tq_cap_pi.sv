@@ -10,8 +10,7 @@ module tq_cap_pi
            tq_energy_if.unit                energy_if,
     input  logic                            mean_usable,
     input  logic             [    MW_W-1:0] mean_mw,
-    input  logic             [ EHELD_W-1:0] credit_held,
-    input  logic             [ EHELD_W-1:0] other_held,
+    input  logic             [ EHELD_W-1:0] credit_held,   // leave-outs only the credit refused
     input  logic                            entry,         // first cycle with the power cap on
     input  logic             [BUDGET_W-1:0] applied,
     input  logic             [BUDGET_W-1:0] applied_next,
@@ -105,33 +104,24 @@ module tq_cap_pi
 
   assign rejoin_track = pool_rejoin || rejoin_q;
 
-  // WITHHOLD COUNTS PER PERIOD
-  // Counted in every mode, and kept across a source switch, so a step always finds the counts
-  // of the last completed period.
+  // WITHHOLD COUNT PER PERIOD
+  // Counted in every mode, and kept across a source switch, so a step always finds the count of
+  // the last completed period.
   logic [HELD_SUM_W-1:0] credit_sum_q;
-  logic [HELD_SUM_W-1:0] other_sum_q;
   logic [HELD_SUM_W-1:0] credit_sum;
-  logic [HELD_SUM_W-1:0] other_sum;
   logic [HELD_SUM_W-1:0] credit_total_q;
-  logic [HELD_SUM_W-1:0] other_total_q;
 
   assign credit_sum = held_add(credit_sum_q, credit_held);
-  assign other_sum  = held_add(other_sum_q, other_held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_sum_q   <= '0;
-      other_sum_q    <= '0;
       credit_total_q <= '0;
-      other_total_q  <= '0;
     end else if (cfg_if.period_end) begin
       credit_sum_q   <= '0;
-      other_sum_q    <= '0;
       credit_total_q <= credit_sum;
-      other_total_q  <= other_sum;
     end else begin
       credit_sum_q <= credit_sum;
-      other_sum_q  <= other_sum;
     end
   end
 
@@ -162,7 +152,7 @@ module tq_cap_pi
     if (start) begin
       measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
       setpoint_next_q <= setpoint_moved;
-      freeze_q        <= credit_total_q == '0 || other_total_q > credit_total_q;
+      freeze_q        <= credit_total_q == '0;
       bound_q         <= credit_total_q != '0;
     end
   end

@@ -126,7 +126,6 @@ module tq_decide
   assign ecredit_out.permit      = ecredit_if.permit;
   assign ecredit_out.level       = ecredit_if.level;
   assign ecredit_out.credit_held = ecredit_if.credit_held;
-  assign ecredit_out.other_held  = ecredit_if.other_held;
 
   // OUTPUTS TO THE OTHER PARTITIONS
   assign cand_out.cand      = cand_if.cand;

@@ -26,8 +26,7 @@ package credit_ref_pkg;
   class credit_ref;
     longint level;  // C, 1/16 pJ
     bit     permit;
-    int     credit_held;
-    int     other_held;
+    int     credit_held;  // leave-outs that only the credit refused
     longint charge               [NUM_SUBCH];  // pJ of the passes of the last cycle
 
     function new();
@@ -38,7 +37,6 @@ package credit_ref_pkg;
       level       = 0;
       permit      = 0;
       credit_held = 0;
-      other_held  = 0;
       foreach (charge[s]) charge[s] = 0;
     endfunction
 
@@ -79,8 +77,7 @@ package credit_ref_pkg;
       level  = next;
 
       foreach (charge[s]) charge[s] = energy(in, s);
-      credit_held = $countones(in.credit_out);
-      other_held  = $countones(in.other_out);
+      credit_held = $countones(in.credit_out & ~in.other_out);
     endfunction
   endclass
 

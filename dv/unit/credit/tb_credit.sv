@@ -99,8 +99,6 @@ module tb_credit;
       mismatch("permit", longint'(model.permit), longint'(ecredit_if.permit));
     if ($isunknown(ecredit_if.credit_held) || int'(ecredit_if.credit_held) != model.credit_held)
       mismatch("credit_held", longint'(model.credit_held), longint'(ecredit_if.credit_held));
-    if ($isunknown(ecredit_if.other_held) || int'(ecredit_if.other_held) != model.other_held)
-      mismatch("other_held", longint'(model.other_held), longint'(ecredit_if.other_held));
   endfunction
 
   function automatic void cover_cycle(const ref stim_t stim);
@@ -148,36 +146,32 @@ module tb_credit;
 
   // DIRECTED: A SHORT SEQUENCE WORKED BY HAND
   // The expected values are written out from the update equation, not taken from the model.
-  function automatic void expect_seen(string tag, longint level, bit permit, int credit_held,
-                                      int other_held);
+  function automatic void expect_seen(string tag, longint level, bit permit, int credit_held);
     directed_checks++;
     if (longint'(ecredit_if.level) != level || ecredit_if.permit != permit ||
-        int'(ecredit_if.credit_held) != credit_held || int'(ecredit_if.other_held) != other_held) begin
+        int'(ecredit_if.credit_held) != credit_held) begin
       directed_errors++;
       if (directed_errors <= REPORT_LIMIT)
         $display(
-            "DIRECTED %s seed=%0d cycle=%0d level %0d permit %0b held %0d %0d, expected %0d %0b %0d %0d",
+            "DIRECTED %s seed=%0d cycle=%0d level %0d permit %0b held %0d, expected %0d %0b %0d",
             tag,
             seed,
             cycle,
             ecredit_if.level,
             ecredit_if.permit,
             ecredit_if.credit_held,
-            ecredit_if.other_held,
             level,
             permit,
-            credit_held,
-            other_held
+            credit_held
         );
     end
   endfunction
 
   task automatic directed_cycle(input stim_t stim, input string tag, input longint level,
-                                input bit permit, input int credit_held = 0,
-                                input int other_held = 0);
+                                input bit permit, input int credit_held = 0);
     drive(stim);
     @(negedge clk);
-    expect_seen(tag, level, permit, credit_held, other_held);
+    expect_seen(tag, level, permit, credit_held);
     compare();
     model.advance(stim);
     @(posedge clk);
@@ -220,10 +214,10 @@ module tb_credit;
     stim.valid[1][1] = 1'b1;
     stim.cls[1][1]   = CLS_PRE_PB;
     stim.credit_out  = 8'b1000_0101;
-    stim.other_out   = 8'b0001_0000;
+    stim.other_out   = 8'b0001_0100;
     directed_cycle(stim, "capped", 16, 1);
     clear_passes(stim);
-    directed_cycle(stim, "charge not yet in", 16, 1, 3, 1);
+    directed_cycle(stim, "charge not yet in", 16, 1, 2);
     directed_cycle(stim, "charged", 16 + 100 - 160, 0);
     directed_cycle(stim, "refilled", 16, 1);
 

@@ -13,8 +13,7 @@ module tb_cap_loop;
     HELD_PLANT,   // the credit withholds while the budget is below the demand
     HELD_NONE,
     HELD_CREDIT,
-    HELD_EQUAL,   // other throttles withhold as much as the credit
-    HELD_OTHER    // other throttles withhold more than the credit
+    HELD_SINGLE   // one leave-out of the credit alone in the middle of each period
   } held_mode_e;
 
   // DUT
@@ -182,7 +181,7 @@ module tb_cap_loop;
       model.clock(cfg, cfg_if.bucket_end, therm_if.emergency, therm_if.step, cfg_if.period_end,
                   telem_if.pwr_src, longint'(telem_if.pwr_raw), telem_if.src_switch,
                   energy_if.est_valid, longint'(energy_if.est_mw), longint'(energy_if.est_cmd_mw),
-                  longint'(ecredit_if.credit_held), longint'(ecredit_if.other_held),
+                  longint'(ecredit_if.credit_held),
                   longint'(pool_if.limit), pool_if.in_use, pool_if.rejoin);
     end
   end
@@ -222,24 +221,10 @@ module tb_cap_loop;
         HELD_PLANT: begin
           ecredit_if.credit_held = (loop_if.in_force && int'(loop_if.budget) < demand_mw &&
                                     $urandom_range(0, 1) == 1) ? 4'($urandom_range(1, 4)) : '0;
-          ecredit_if.other_held = ($urandom_range(0, 15) == 0) ? 4'($urandom_range(1, 8)) : '0;
         end
-        HELD_NONE: begin
-          ecredit_if.credit_held = '0;
-          ecredit_if.other_held  = '0;
-        end
-        HELD_CREDIT: begin
-          ecredit_if.credit_held = 4'd2;
-          ecredit_if.other_held  = 4'd1;
-        end
-        HELD_EQUAL: begin
-          ecredit_if.credit_held = 4'd2;
-          ecredit_if.other_held  = 4'd2;
-        end
-        default: begin
-          ecredit_if.credit_held = 4'd1;
-          ecredit_if.other_held  = 4'd3;
-        end
+        HELD_NONE: ecredit_if.credit_held = '0;
+        HELD_CREDIT: ecredit_if.credit_held = 4'd2;
+        default: ecredit_if.credit_held = 4'(est_count == EST_CYCLES / 2);
       endcase
 
       // The command estimate changes two cycles after the estimate pulse
@@ -419,7 +404,6 @@ module tb_cap_loop;
     energy_if.est_mw = '0;
     energy_if.est_cmd_mw = '0;
     ecredit_if.credit_held = '0;
-    ecredit_if.other_held = '0;
     ecredit_if.permit = 1'b1;
     ecredit_if.level = '0;
     therm_if.emergency = 1'b0;
@@ -597,10 +581,9 @@ module tb_cap_loop;
     est_force = 1'b1;
     est_forced_mw = 16'd19000;
     source = SRC_EST;
-    expect_steps("no credit leave-outs", HELD_NONE, 0);
-    expect_steps("credit leave-outs", HELD_CREDIT, 500);
-    expect_steps("other leave-outs above the credit's", HELD_OTHER, 0);
-    expect_steps("other leave-outs equal to the credit's", HELD_EQUAL, 500);
+    expect_steps("no leave-outs of the credit alone", HELD_NONE, 0);
+    expect_steps("leave-outs of the credit alone", HELD_CREDIT, 500);
+    expect_steps("one leave-out of the credit alone per period", HELD_SINGLE, 500);
     est_forced_mw = 16'd21000;
     expect_steps("falling under the freeze", HELD_NONE, -500);
     est_force = 1'b0;
@@ -658,7 +641,7 @@ module tb_cap_loop;
         5: source = pwr_src_e'($urandom_range(0, 2));
         6: source = SRC_TELEM;
         7: demand_mw = $urandom_range(0, 40000);
-        8: held_mode = held_mode_e'($urandom_range(0, 4));
+        8: held_mode = held_mode_e'($urandom_range(0, 3));
         9: held_mode = HELD_PLANT;
         12: begin
           pool_offset = $urandom_range(0, 16000) - 8000;
@@ -691,7 +674,7 @@ module tb_cap_loop;
     if (model.frozen_rises == 0) fail("the freeze never dropped a rising term");
     if (model.frozen_falls == 0) fail("no falling term was seen under the freeze");
     if (model.free_rises == 0) fail("no rising term was ever kept");
-    if (model.other_freezes == 0) fail("other leave-outs never froze a step");
+    if (model.lone_leave_outs == 0) fail("no step followed a period with a single leave-out");
     if (model.dropped_steps == 0) fail("no step was ever dropped by a source switch");
     if (model.deferred_steps == 0) fail("no pending estimator pulse ever started a step");
     if (model.mean_steps == 0) fail("no telemetry step ever took the period mean");
@@ -707,8 +690,8 @@ module tb_cap_loop;
              updates, model.conv_waits, model.ramp_rises);
     $display("SUMMARY entries=%0d clipped_entries=%0d forced_entries=%0d held_exits=%0d",
              model.entries, model.clipped_entries, model.forced_entries, model.held_exits);
-    $display("SUMMARY frozen_rises=%0d frozen_falls=%0d free_rises=%0d other_freezes=%0d",
-             model.frozen_rises, model.frozen_falls, model.free_rises, model.other_freezes);
+    $display("SUMMARY frozen_rises=%0d frozen_falls=%0d free_rises=%0d lone_leave_outs=%0d",
+             model.frozen_rises, model.frozen_falls, model.free_rises, model.lone_leave_outs);
     $display("SUMMARY dropped_steps=%0d deferred_steps=%0d output_clips=%0d errors=%0d",
              model.dropped_steps, model.deferred_steps, model.output_clips, errors);
     $display("SUMMARY mean_steps=%0d fallback_steps=%0d voided_means=%0d clamped_means=%0d",

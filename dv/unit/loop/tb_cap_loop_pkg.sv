@@ -74,8 +74,8 @@ package tb_cap_loop_pkg;
     bit mean_usable;  // V
 
     // WITHHOLD COUNTS
-    longint credit_sum, other_sum;  // CH, OH
-    longint credit_total, other_total;  // WC, WO
+    longint credit_sum;  // CH
+    longint credit_total;  // WC
 
     // CONTROLLER STATE
     int phase;
@@ -111,7 +111,7 @@ package tb_cap_loop_pkg;
     int unsigned frozen_rises;  // rising integral term dropped by the freeze
     int unsigned frozen_falls;  // falling integral term kept under the freeze
     int unsigned free_rises;  // rising integral term kept
-    int unsigned other_freezes;  // freeze because other throttles withheld more
+    int unsigned lone_leave_outs;  // step after a period with one leave-out of the credit alone
     int unsigned dropped_steps;  // step in progress dropped by a source switch
     int unsigned deferred_steps;  // step started from a pending estimator pulse
     int unsigned mean_steps;  // telemetry step on the period mean
@@ -145,9 +145,7 @@ package tb_cap_loop_pkg;
       mean_mw = 0;
       mean_usable = 0;
       credit_sum = 0;
-      other_sum = 0;
       credit_total = 0;
-      other_total = 0;
       phase = 0;
       pending = 0;
       step_source = SRC_NONE;
@@ -194,7 +192,7 @@ package tb_cap_loop_pkg;
     function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
                         bit period_end, pwr_src_e src, longint pwr_raw, bit src_switch,
                         bit est_valid, longint est_mw, longint est_cmd_mw, longint credit_held,
-                        longint other_held, longint pool_limit, bit pool_in_use,
+                        longint pool_limit, bit pool_in_use,
                         bit pool_rejoin);
       bit power_on, no_source, entry, start, finish, pi_issue, mean_issue, conv_issue;
       bit in_force_next;
@@ -380,9 +378,9 @@ package tb_cap_loop_pkg;
         step = longint'(cfg.setpoint_step);
         step_source = src;
         measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
-        freeze = credit_total == 0 || other_total > credit_total;
+        freeze = credit_total == 0;
         bound = credit_total != 0;
-        if (credit_total != 0 && other_total > credit_total) other_freezes++;
+        if (credit_total == 1) lone_leave_outs++;
         sp = setpoint;
         if (sp < goal) sp = min2(goal, sp + step);
         else if (sp > goal && pool_in_use) sp = goal;
@@ -458,12 +456,9 @@ package tb_cap_loop_pkg;
       // WITHHOLD COUNTS
       if (period_end) begin
         credit_total = min2(HELD_MAX, credit_sum + credit_held);
-        other_total = min2(HELD_MAX, other_sum + other_held);
         credit_sum = 0;
-        other_sum = 0;
       end else begin
         credit_sum = min2(HELD_MAX, credit_sum + credit_held);
-        other_sum  = min2(HELD_MAX, other_sum + other_held);
       end
 
       // REGISTER UPDATES

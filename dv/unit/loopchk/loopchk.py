@@ -19,7 +19,7 @@ THERM_STEPS = 4
 
 # Model variants that must make the check fail
 VARIANTS = {
-    "freeze_ge": "freeze when WO >= WC instead of WO > WC",
+    "freeze_lone": "freeze when WC is at most 1 instead of 0",
     "freeze_none": "no freeze",
     "freeze_both": "freeze drops a falling integral term as well",
     "freeze_running": "freeze on the counts of the running period",
@@ -118,14 +118,14 @@ class Model:
         self.in_force = 0
         self.safe = 0
         self.mode2_last = 0
-        self.credit_sum = self.other_sum = 0  # CH, OH
-        self.credit_count = self.other_count = 0  # WC, WO
+        self.credit_sum = 0  # CH
+        self.credit_count = 0  # WC
         self.pending = False
         self.step = None
         self.mean = PeriodMean()
         self.expected_updates = {}
         self.stats = dict(entries=0, entries_on_estimate=0, entries_on_applied=0, entries_clipped=0,
-                          frozen_rises=0, frozen_falls=0, unfrozen_rises=0, equal_counts=0,
+                          frozen_rises=0, frozen_falls=0, unfrozen_rises=0, lone_counts=0,
                           conversions=0, deferred=0, clipped_low=0, clipped_high=0, inverted_limits=0,
                           dropped_by_switch=0, dropped_by_exit=0, ramp_cycles=0, force_after_exit=0,
                           force_left_at_full_scale=0)
@@ -142,10 +142,10 @@ class Model:
         if self.variant == "freeze_none":
             return False
         if self.variant == "freeze_running":
-            return self.credit_sum == 0 or self.other_sum > self.credit_sum
-        if self.variant == "freeze_ge":
-            return self.credit_count == 0 or self.other_count >= self.credit_count
-        return self.credit_count == 0 or self.other_count > self.credit_count
+            return self.credit_sum == 0
+        if self.variant == "freeze_lone":
+            return self.credit_count <= 1
+        return self.credit_count == 0
 
     def start_step(self, t, c, i):
         src = c["src"][i]
@@ -159,8 +159,8 @@ class Model:
             sp1 = max(limit, self.setpoint - rise)
         else:
             sp1 = self.setpoint
-        if self.credit_count == self.other_count and self.credit_count > 0:
-            self.stats["equal_counts"] += 1
+        if self.credit_count == 1:
+            self.stats["lone_counts"] += 1
         self.step = Step(t, src, measured, sp1, self.frozen(), use_mean)
 
     def cycle(self, t, c, i):
@@ -303,11 +303,9 @@ class Model:
         # WITHHOLD COUNTS
         if c["period_end"][i]:
             self.credit_count = min(COUNT_MAX, self.credit_sum + c["credit_held"][i])
-            self.other_count = min(COUNT_MAX, self.other_sum + c["other_held"][i])
-            self.credit_sum = self.other_sum = 0
+            self.credit_sum = 0
         else:
             self.credit_sum = min(COUNT_MAX, self.credit_sum + c["credit_held"][i])
-            self.other_sum = min(COUNT_MAX, self.other_sum + c["other_held"][i])
 
         self.mean.clock(t, c["pwr_raw"][i], c["period_end"][i], switch, c["est_recip"][i])
         return outputs
@@ -505,7 +503,7 @@ def main():
         (stats["frozen_rises"] >= 3, "fewer than 3 steps had a rise dropped by the freeze"),
         (stats["frozen_falls"] >= 1, "no frozen step kept a falling integral term"),
         (stats["unfrozen_rises"] >= 3, "fewer than 3 steps rose unfrozen"),
-        (stats["equal_counts"] >= 1, "no step saw equal nonzero withhold counts"),
+        (stats["lone_counts"] >= 1, "no step saw a period with a single leave-out of the credit alone"),
         (stats["entries"] >= 3, "fewer than 3 entries"),
         (stats["force_after_exit"] >= 1, "the credit never stayed in force after an exit"),
         (stats["force_left_at_full_scale"] >= 1, "the credit never left force at the full-scale refill"),

@@ -136,13 +136,11 @@ module tb_loopchk;
 
   // WITHHOLD COUNTS, A PATTERN PER PERIOD
   typedef enum int {
-    HELD_BIND,  // the credit withholds, others now and then
-    HELD_NONE,  // no credit withhold in the period
-    HELD_OTHERS,  // others withhold more than the credit
-    HELD_EQUAL,  // both counts equal in every cycle
-    HELD_ONE_MORE,  // others withhold exactly one more over the period
-    HELD_QUIET,  // nothing withheld
-    HELD_FULL,  // eight of each in every cycle
+    HELD_BIND,  // the credit alone withholds in many cycles
+    HELD_NONE,  // no leave-out of the credit alone in the period
+    HELD_SPARSE,  // a few single leave-outs, so some periods count none and some one or two
+    HELD_SINGLE,  // exactly one leave-out in the middle of the period
+    HELD_FULL,  // eight in every cycle
     NUM_HELD
   } held_e;
   held_e held_kind;
@@ -237,7 +235,6 @@ module tb_loopchk;
     ecredit_if.permit = 1'b0;
     ecredit_if.level = '0;
     ecredit_if.credit_held = '0;
-    ecredit_if.other_held = '0;
 
     fd = $fopen(log_path, "w");
     if (fd == 0) $fatal(1, "FAIL loopchk: cannot write %s", log_path);
@@ -264,40 +261,21 @@ module tb_loopchk;
   // One cycle of leave-out counts, 0 to 8 each
   task automatic drive_held(longint c);
     logic [EHELD_W-1:0] credit_count = '0;
-    logic [EHELD_W-1:0] other_count = '0;
     bit busy = $urandom_range(255) < held_rate;
     case (held_kind)
-      HELD_BIND: begin
-        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
-        if ($urandom_range(7) == 0) other_count = EHELD_W'($urandom_range(8));
-      end
-      HELD_NONE: if (busy) other_count = EHELD_W'($urandom_range(8));
-      HELD_OTHERS: begin
-        if (busy) other_count = EHELD_W'($urandom_range(8, 2));
-        if (busy && $urandom_range(3) == 0) credit_count = EHELD_W'($urandom_range(1));
-      end
-      HELD_EQUAL: begin
-        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
-        other_count = credit_count;
-      end
-      HELD_ONE_MORE: begin
-        if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
-        other_count = credit_count;
-        // the extra leave-out goes in the middle of the period
+      HELD_BIND:   if (busy) credit_count = EHELD_W'($urandom_range(8, 1));
+      HELD_SPARSE: if (busy && $urandom_range(63) == 0) credit_count = 4'd1;
+      HELD_SINGLE: begin
+        // the one leave-out goes in the middle of the period
         if (held_extra && c % period == period / 2) begin
-          if (credit_count == 4'd8) credit_count = 4'd7;
-          other_count = credit_count + 1'b1;
-          held_extra  = 1'b0;
+          credit_count = 4'd1;
+          held_extra   = 1'b0;
         end
       end
-      HELD_FULL: begin
-        credit_count = 4'd8;
-        other_count  = 4'd8;
-      end
-      default:   ;
+      HELD_FULL:   credit_count = 4'd8;
+      default:     ;
     endcase
     ecredit_if.credit_held <= credit_count;
-    ecredit_if.other_held  <= other_count;
   endtask
 
   task automatic drive(longint c);
@@ -580,7 +558,7 @@ module tb_loopchk;
     $fwrite(fd, "cycle,commit,mode,bucket_len,src,src_switch,est_valid,period_end,bucket_end,");
     $fwrite(fd, "pwr_raw,pwr_mw,est_mw,est_cmd_mw,est_recip,limit,sp_step,kp,ki,");
     $fwrite(fd, "budget_min,budget_max,safe_budget,budget_step,depth,ew_act,ew_rd,ew_wr,");
-    $fwrite(fd, "credit_held,other_held,emergency,");
+    $fwrite(fd, "credit_held,emergency,");
     for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "step%0d,", d);
     for (int i = 0; i < NUM_SUBCH * NUM_RANKS; i++) $fwrite(fd, "cfg_rank%0d,", i);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "cfg_subch%0d,", s);
@@ -604,7 +582,7 @@ module tb_loopchk;
             energy_if.est_cmd_mw, k.est_recip, k.pwr_limit, k.setpoint_step, k.kp, k.ki);
     $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,", k.budget_min, k.budget_max, k.safe_budget, k.budget_step,
             k.credit_depth, k.ew_act, k.ew_rd, k.ew_wr);
-    $fwrite(fd, "%0d,%0d,%0d,", ecredit_if.credit_held, ecredit_if.other_held, therm_if.emergency);
+    $fwrite(fd, "%0d,%0d,", ecredit_if.credit_held, therm_if.emergency);
     for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "%0d,", therm_if.step[d]);
     for (int s = 0; s < NUM_SUBCH; s++) for (int r = 0; r < NUM_RANKS; r++) $fwrite(fd, "%0d,", k.rank_act_limit[s][r]);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,", k.subch_act_limit[s]);
