@@ -95,8 +95,23 @@ one signed credit with 8 fraction bits and its permits for 0, 1 and 2 charges.
 ``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
 four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
 the next cycle the credit adds the refill from the loop less the four weights, and the same sum
-less the depth is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
+less the cap is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
 reaches the permit two cycles later, which the overrun bound of the specification counts.
+
+The cap is the larger of the depth and 256 cycles of the refill, a compare on the refill flop shifted
+by eight. With a cap of DEPTH alone (16,384 pJ, three cycles of the budget in the power-cap
+tests) the credit dropped 85 to 217 mW of refill per estimation period in the activate-heavy run,
+while the scheduler's requests went to one or two ranks, and the period's power swung by that much
+from one period to the next. The loop answers such a swing a period late and doubles it. The
+background (384.0 mW in every period), the activate share of the command energy (0.584 to 0.594)
+and the telemetry mean (within 14 mW of the model) did not move. A NumPy model of the loop on a
+scheduler of the same kind (``dv/unit/loopchk/loop_plant.py``) weighed the cap against a shorter
+estimation period, a lower integral gain and the background fed forward. Over 12 runs each, the
+spread of the period means after a step was 2.73 % of the limit with the old cap, 2.28 % with a
+period of 2048 cycles and 3.33 % with half the gains, and the background fed forward changed
+nothing because the background did not move. A cap of 256 cycles of the refill gave 1.48 %, as
+good as a fixed 1,048,575 pJ at that budget (1.50 %), and it keeps the carried energy the same
+share of every budget.
 
 Power loop and limit combiner
 -----------------------------

@@ -503,8 +503,9 @@ and its count includes the passes of cycles ``a`` to ``b``.
      E \le D + \frac{1}{16} \sum_{t=a}^{b-1} \mathrm{refill}(t) + 8 W + E_U + E_F + E_M + E_X
 
   in pJ. The energy of a pass is the weight of its class (see `Energy credit
-  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is CREDIT_CFG.DEPTH in force
-  in cycle ``a - 1``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
+  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is the cap ``K(a - 1)`` of the
+  credit in pJ, the larger of CREDIT_CFG.DEPTH in force in cycle ``a - 1`` and 16 times
+  ``refill(a - 1)``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
   of tq_cap_loop), ``W`` is the largest of EW_CMD0.ACT, EW_CMD0.RD and EW_CMD1.WR in force from
   ``a`` to ``b``, and ``E_U``, ``E_F``, ``E_M`` and ``E_X`` are the energies of the passes of each
   class in the interval, all four subchannel lanes together.
@@ -1354,21 +1355,33 @@ energy of the passes of cycle ``t``. Every pass counts, exempt, forced, urgent a
 passes included, and no charge is ever dropped.
 
 The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
-``in_force``, all as they are in cycle ``t``:
+``in_force``, all as they are in cycle ``t``. Its cap ``K`` is the larger of the depth and 256
+cycles of the refill, in 1/16 pJ:
+
+.. math::
+
+   K(t) = \max\left(16 D,\ \min\left(2^{27} - 1,\ 256\,\mathrm{refill}(t)\right)\right)
 
 .. math::
 
    C(t+1) = \begin{cases}
      0 & \text{if } \mathrm{in\_force}(t) = 0 \\
-     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
+     \min\left(K(t),\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
        & \text{otherwise}
    \end{cases}
 
 The charge of the passes of cycle ``t`` thus enters the credit at the end of cycle ``t + 1``. A debt
-is kept in full. A lowered depth brings the credit down to the new cap in the first update that
-sees it, and a raised depth lets it fill at the refill, with nothing added at once. While the
-credit is not in force it is held at zero, so the first update after ``in_force`` rises starts from
-zero.
+is kept in full. A lower cap, from a lowered depth or a lowered refill, brings the credit down to
+it in the first update that sees it, and a higher cap lets it fill at the refill, with nothing
+added at once. While the credit is not in force it is held at zero, so the first update after
+``in_force`` rises starts from zero.
+
+The credit banks up to 256 cycles of its refill because traffic under a power cap falls below the
+budget for stretches of a few hundred cycles (a scheduler whose requests go to one or two ranks, a
+lull). With a cap of a few cycles of refill the credit dropped that refill, and the command energy
+of an estimation period fell short of the budget by an amount that changed from period to period
+(see `Gain rule`_). A bank of 256 cycles spends that refill later in the period. It is a fixed
+number of cycles, so the burst it allows is the same share of the budget at every budget.
 
 The lower limit ``-2^27`` (a debt of 8,388,608 pJ) is a saturation value, not a floor the bound of
 `Passes beyond the caps`_ relies on. It is reached only when exempt, forced, urgent and
@@ -1426,13 +1439,14 @@ Ranges
      - 0 to 4,194,303
    * - ``C``
      - 28 bits signed, 1/16 pJ
-     - ``-2^27`` to ``16 D``, at most 16,777,200
+     - ``-2^27`` to ``K``, at most ``2^27 - 1``
    * - ``credit_held``
      - 4 bits
      - 0 to 8
 
 The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 Q(t)`` never wraps before it is
-limited.
+limited. ``256 refill(t)`` is formed in 30 unsigned bits and limited before the compare with
+``16 D``.
 
 Timing
 ~~~~~~
@@ -1440,9 +1454,10 @@ Timing
 Only the weight select of each lane follows the issue bus before the lane weight flops, so the
 energy credit adds no adder to the decision-to-permit loop. The four weights are added in the next
 cycle, where they start from flops and the refill arrives later from the loop partition. The update
-reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The sum and
-the same sum less the cap are formed side by side, so the cap compare needs no second carry chain
-after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
+reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The cap is
+one compare and a multiplexer on the refill flop and the depth register, ahead of the update. The
+sum and the same sum less the cap are formed side by side, so the cap compare needs no second
+carry chain after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
 covers.
 
 Power loop and limit combiner (tq_cap_loop)
@@ -1910,8 +1925,9 @@ loop gains per period are
    k_I = \frac{K_I}{4096},\qquad k_P = \frac{K_P}{4096}
 
 A step measures the period that ended 11 cycles earlier, and its budget reaches
-``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to DEPTH of
-stored energy beyond the new budget, which is small against the energy of a period. With ``N``
+``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to its cap of
+stored energy beyond the new budget, at most 256 cycles of the refill or DEPTH, which is small
+against the energy of a period. With ``N``
 the estimation period, a share ``a = 1 - 22 / N`` of the next period runs at the new budget, and the
 error of the period means follows
 
@@ -1923,6 +1939,17 @@ error of the period means follows
 With ``a`` near 1 and ``k_P = 0`` the error falls by ``1 - k_I`` per period, without overshoot up to
 ``k_I = 1``. The proportional term only adds a root near ``-k_P``, so it rings and does not speed
 anything up. Noise in the period mean reaches the power scaled by about ``sqrt(k_I / (2 - k_I))``.
+
+The loop cannot correct a disturbance that changes from one period to the next. It answers the
+shortfall of a period in the next one, where the shortfall may be gone, so an uncorrelated
+disturbance ``d_n`` of the period means leaves an error of
+``d_n - k_I \sum_{j \ge 1} (1 - k_I)^{j-1} d_{n-j}``, whose spread is ``sqrt(2 / (2 - k_I))``
+times that of ``d``. The largest such disturbance was the refill that the credit dropped at its cap
+while the traffic stayed below the budget for part of a period. The cap of 256 cycles of the
+refill keeps that energy in the credit and spends it later in the period (see `Credit`_), so the
+period's command energy stays at the budget. What the credit holds at a period end moves to the
+next period, at most 256 / ``N`` of the budget.
+
 We set the gains as follows, for every traffic mix:
 
 - ``N`` is at least five times the loop delay (about 110 cycles) and a whole number of windows;

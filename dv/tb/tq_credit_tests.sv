@@ -38,11 +38,12 @@ package tq_credit_test_pkg;
   class tq_energy_terms;
     longint a, b;
     longint energy, urgent, share, exempt, refill;
+    longint cap;  // the credit's cap before decision a, 1/16 pJ: D of the bound times 16
     bit in_force;
 
     function string image();
-      return $sformatf("decisions %0d..%0d: E=%0d pJ, refills/16=%0.1f, E_U=%0d, E_M=%0d, E_X=%0d", a, b,
-                       energy, real'(refill) / 16.0, urgent, share, exempt);
+      return $sformatf("decisions %0d..%0d: E=%0d pJ, refills/16=%0.1f, E_U=%0d, E_M=%0d, E_X=%0d, D=%0.1f pJ", a, b,
+                       energy, real'(refill) / 16.0, urgent, share, exempt, real'(cap) / 16.0);
     endfunction
   endclass
 
@@ -88,6 +89,7 @@ package tq_credit_test_pkg;
 
     // BOUND OVER EVERY INTERVAL
     longint prefix, min_prefix, min_at;
+    longint min_key;  // least prefix plus 16 D of an interval start
     longint worst_excess = -(64'sd1 <<< 60), worst_a = -1, worst_b = -1;
     longint most_over = -(64'sd1 <<< 60), most_over_a = -1, most_over_b = -1;
     longint intervals_open;          // decisions ending an interval with the credit in force
@@ -208,6 +210,7 @@ package tq_credit_test_pkg;
         permit.push_back(PERMIT_OPEN);
         prefix = 0;
         min_prefix = 0;
+        min_key = 0;
         min_at = c;
       end
       if (env.low.exists(c)) begin
@@ -243,15 +246,15 @@ package tq_credit_test_pkg;
 
       // CREDIT AND PERMIT OF CYCLE c + 1
       begin
-        longint cap = 16 * longint'(depth);
+        longint cap_lo = cap_of(rl), cap_hi = cap_of(rh);
         longint nl, nh;
         bit il = in_lo[i], ih = in_hi[i];
         if (!ih) begin
           nl = 0;
           nh = 0;
         end else begin
-          nl = min2(cap, max2(CREDIT_FLOOR, c_lo[i] + rl - 16 * q));
-          nh = min2(cap, max2(CREDIT_FLOOR, c_hi[i] + rh - 16 * q));
+          nl = min2(cap_lo, max2(CREDIT_FLOOR, c_lo[i] + rl - 16 * q));
+          nh = min2(cap_hi, max2(CREDIT_FLOOR, c_hi[i] + rh - 16 * q));
           if (!il) begin
             nl = min2(nl, 0);
             nh = max2(nh, 0);
@@ -353,22 +356,40 @@ package tq_credit_test_pkg;
       end
     endfunction
 
-    // Intervals a..b that end with decision b, with every cycle from a to b - 1 in force
+    // The cap of the credit for a refill, 1/16 pJ: the depth or 256 cycles of the refill
+    function longint cap_of(longint refill);
+      longint bank = min2(256 * refill, -CREDIT_FLOOR - 1);
+      return max2(16 * longint'(depth), bank);
+    endfunction
+
+    // 16 D for an interval that starts with decision a, from the largest refill of the cycle before
+    function longint cap_before(longint a);
+      int j = ix(a);
+      return cap_of(j == 0 ? r_hi[0] : r_hi[j-1]);
+    endfunction
+
+    // Intervals a..b that end with decision b, with every cycle from a to b - 1 in force. D depends
+    // on the start, so the least prefix is kept with the start's D added.
     function void bound(longint b);
       int j = ix(b);
       longint w = weight_max();
       longint y = 16 * (e_all[j] - e_urgent[j] - e_share[j] - e_exempt[j]) - r_hi[j];
+      longint key = prefix + cap_before(b);
       longint over, excess;
       if (j == 0 || !in_lo[j-1]) begin
         min_prefix = prefix;
         min_at = b;
-      end else if (prefix < min_prefix) begin
-        min_prefix = prefix;
-        min_at = b;
+        min_key = key;
+      end else begin
+        if (prefix < min_prefix) begin
+          min_prefix = prefix;
+          min_at = b;
+        end
+        if (key < min_key) min_key = key;
       end
       prefix += y;
       over = prefix - min_prefix + r_hi[j];
-      excess = over - 16 * (longint'(depth) + 8 * w);
+      excess = prefix + r_hi[j] - min_key - 16 * 8 * w;
       if (j > 0 && in_lo[j-1]) intervals_open++;
       if (over > most_over) begin
         most_over = over;
@@ -387,6 +408,7 @@ package tq_credit_test_pkg;
       tq_energy_terms t = new();
       t.a = a;
       t.b = b;
+      t.cap = cap_before(a);
       t.in_force = 1'b1;
       for (longint d = a; d <= b; d++) begin
         int j = ix(d);
@@ -405,7 +427,7 @@ package tq_credit_test_pkg;
     // Bound of decisions a..b against the specification, with forced passes at most forced
     function bit holds(tq_energy_terms t, longint forced, output longint margin);
       longint w = weight_max();
-      longint rhs = 16 * (longint'(depth) + 8 * w + t.urgent + t.share + t.exempt + forced * w) + t.refill;
+      longint rhs = t.cap + 16 * (8 * w + t.urgent + t.share + t.exempt + forced * w) + t.refill;
       margin = rhs - 16 * t.energy;
       return margin >= 0;
     endfunction
@@ -682,15 +704,15 @@ package tq_credit_test_pkg;
       end
       t = mon.terms(mon.worst_a, mon.worst_b);
       void'(mon.holds(t, forced, margin));
-      $display("MEASURED %s energy_bound intervals_in_force=%0d worst %s, D=%0d pJ, 8W=%0d pJ, E_F<=%0d pJ, margin=%0.1f pJ",
+      $display("MEASURED %s energy_bound intervals_in_force=%0d worst %s, DEPTH=%0d pJ, 8W=%0d pJ, E_F<=%0d pJ, margin=%0.1f pJ",
                name, mon.intervals_open, t.image(), mon.depth, 8 * w, forced * w, real'(margin) / 16.0);
       t = mon.terms(mon.most_over_a, mon.most_over_b);
-      $display("MEASURED %s largest_overrun=%0.1f pJ (E - refills/16 - E_U - E_M - E_X) over %s, D + 8W = %0d pJ",
-               name, real'(mon.most_over) / 16.0, t.image(), mon.depth + 8 * w);
+      $display("MEASURED %s largest_overrun=%0.1f pJ (E - refills/16 - E_U - E_M - E_X) over %s, D + 8W = %0.1f pJ",
+               name, real'(mon.most_over) / 16.0, t.image(), real'(t.cap) / 16.0 + 8 * w);
       if (mon.worst_excess > 16 * forced * w) begin
         t = mon.terms(mon.worst_a, mon.worst_b);
-        fail($sformatf("energy above the bound by %0.1f pJ over %s, D=%0d, 8W=%0d, E_F<=%0d",
-                       real'(mon.worst_excess - 16 * forced * w) / 16.0, t.image(), mon.depth, 8 * w, forced * w));
+        fail($sformatf("energy above the bound by %0.1f pJ over %s, 8W=%0d, E_F<=%0d",
+                       real'(mon.worst_excess - 16 * forced * w) / 16.0, t.image(), 8 * w, forced * w));
       end
       $display("MEASURED %s permit decisions closed=%0d open=%0d unknown=%0d throttled_passes_with_permit_0=%0d",
                name, mon.n_decisions[PERMIT_CLOSED], mon.n_decisions[PERMIT_OPEN], mon.n_decisions[PERMIT_UNKNOWN],
@@ -750,7 +772,7 @@ package tq_credit_test_pkg;
     endfunction
 
     virtual task body();
-      longint at, entry0, exit0, entry1, raise, released_at, exit1, full_seen = -1;
+      longint at, entry0, exit0, entry1, raise, released_at, exit1, full_seen = -1, full;
       longint lvl, closed;
       bit [31:0] forced_end, throttled_end;
       longint phase_start;
@@ -803,12 +825,14 @@ package tq_credit_test_pkg;
       // emergency until the credit reads full, then released
       pwr.emer.drive(1'b1);
       raise = pwr.emer.edge_cycle;
+      // the budget is pinned, so the cap is known: the depth or 256 cycles of the refill
+      full = mon.cap_of(refill_of(longint'(budget) << 12)) / 16;
       for (int k = 0; k < 200 && full_seen < 0; k++) begin
         check_level(lvl);
-        if (lvl == longint'(mon.depth)) full_seen = now();
+        if (lvl == full) full_seen = now();
         else wait_cycles(20);
       end
-      if (full_seen < 0) fail($sformatf("the credit never read full (%0d pJ) under the emergency", mon.depth));
+      if (full_seen < 0) fail($sformatf("the credit never read full (%0d pJ) under the emergency", full));
       wait_cycles(200);
       check_level(lvl);
       pwr.emer.drive(1'b0);
@@ -850,7 +874,7 @@ package tq_credit_test_pkg;
                        now_count - throttled_start, now() - from));
     endtask
 
-    // The burst after the release must use the depth, or the depth term was never exercised. Every
+    // The burst after the release must use the cap, or the D term was never exercised. Every
     // interval within 400 decisions of the pin edge is searched.
     function void report_burst(longint released_at);
       longint best = -(64'sd1 <<< 60), best_a = -1, best_b = -1;
@@ -871,11 +895,11 @@ package tq_credit_test_pkg;
           best_b = b;
         end
       end
-      $display("MEASURED %s release_burst overrun=%0.1f pJ over decisions %0d..%0d after the pin edge in %0d (D=%0d pJ, 8W=%0d pJ)",
-               name, real'(best) / 16.0, best_a, best_b, released_at, mon.depth, 8 * w);
-      if (best < 8 * longint'(mon.depth))
-        fail($sformatf("the burst after the emergency release overran the refills by %0.1f pJ only, under half the depth of %0d pJ",
-                       real'(best) / 16.0, mon.depth));
+      $display("MEASURED %s release_burst overrun=%0.1f pJ over decisions %0d..%0d after the pin edge in %0d (D=%0.1f pJ, 8W=%0d pJ)",
+               name, real'(best) / 16.0, best_a, best_b, released_at, real'(mon.cap_before(released_at)) / 16.0, 8 * w);
+      if (2 * best < mon.cap_before(released_at))
+        fail($sformatf("the burst after the emergency release overran the refills by %0.1f pJ only, under half the cap of %0.1f pJ",
+                       real'(best) / 16.0, real'(mon.cap_before(released_at)) / 16.0));
     endfunction
   endclass
 

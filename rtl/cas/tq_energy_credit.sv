@@ -14,6 +14,9 @@ module tq_energy_credit
   localparam int unsigned COUNT_W = $clog2(NUM_SUBCH * NUM_CAND + 1);
 
   localparam logic signed [SUM_W-1:0] FLOOR = -(SUM_W'(1) << (ECREDIT_W - 1));
+  localparam int unsigned BANK_SHIFT = 8;  // the credit banks 256 cycles of its refill
+  localparam int unsigned STORE_W = EREFILL_W + BANK_SHIFT;
+  localparam logic [STORE_W-1:0] STORE_MAX = (STORE_W'(1) << (ECREDIT_W - 1)) - 1;
 
   // CHARGES, ONE CYCLE LATE
   // The weights are those of the energy estimator's command part. Only the weight select of each
@@ -46,20 +49,32 @@ module tq_energy_credit
     end
   end
 
+  // CAP
+  // The cap is the larger of the depth and 256 cycles of the refill. Traffic that falls below the
+  // budget for part of a period then banks the refill and spends it later in the period, where a
+  // cap of a few cycles dropped it and the period fell short by a varying amount.
+  logic        [   STORE_W-1:0] bank;
+  logic signed [    SUM_W-1:0] refill;
+  logic signed [    SUM_W-1:0] depth_cap;
+  logic signed [    SUM_W-1:0] bank_cap;
+  logic signed [    SUM_W-1:0] cap;
+
+  assign bank      = {ecredit_if.refill, BANK_SHIFT'(0)};
+  assign refill    = SUM_W'(ecredit_if.refill);
+  assign depth_cap = SUM_W'({cfg_if.cfg.credit_depth, {EFRAC_W{1'b0}}});
+  assign bank_cap  = (bank > STORE_MAX) ? STORE_MAX : bank;
+  assign cap       = (bank_cap > depth_cap) ? bank_cap : depth_cap;
+
   // UPDATE
   // The update and the same sum less the cap are formed side by side, so the cap needs no second
   // carry chain after the first.
   logic signed [ECREDIT_W-1:0] credit_q;
-  logic signed [    SUM_W-1:0] refill;
   logic signed [    SUM_W-1:0] charge;
-  logic signed [    SUM_W-1:0] cap;
   logic signed [    SUM_W-1:0] next_sum;
   logic signed [    SUM_W-1:0] over_cap;
   logic signed [ECREDIT_W-1:0] credit_next;
 
-  assign refill   = SUM_W'(ecredit_if.refill);
   assign charge   = SUM_W'({charge_pj, {EFRAC_W{1'b0}}});
-  assign cap      = SUM_W'({cfg_if.cfg.credit_depth, {EFRAC_W{1'b0}}});
   assign next_sum = SUM_W'(credit_q) + refill - charge;
   assign over_cap = SUM_W'(credit_q) + refill - charge - cap;
 

@@ -28,6 +28,14 @@ module tq_energy_credit_chk
   localparam longint SATURATED = -(longint'(1) << (ECREDIT_W - 1));
   localparam longint UNIT = longint'(1) << EFRAC_W;  // 1 pJ
 
+  // The larger of the depth and 256 cycles of the refill, below the credit's top value
+  function automatic longint cap_of(input longint depth_pj, input longint refill_value);
+    longint bank;
+    bank = refill_value * 256;
+    if (bank > -SATURATED - 1) bank = -SATURATED - 1;
+    return bank > depth_pj * UNIT ? bank : depth_pj * UNIT;
+  endfunction
+
   function automatic longint weight_of(input cmd_class_e cls);
     return longint'(command_weight(cls, ew_act, ew_rd, ew_wr, ew_ref_ab, ew_ref_sb));
   endfunction
@@ -70,7 +78,7 @@ module tq_energy_credit_chk
     end
     in_force_q     <= in_force;
     refill_q       <= longint'(refill);
-    cap_q          <= longint'(depth) * UNIT;
+    cap_q          <= cap_of(longint'(depth), longint'(refill));
     level_q        <= longint'(level);
     credit_count_q <= credit_count;
   end

@@ -51,6 +51,13 @@ package credit_ref_pkg;
       endcase
     endfunction
 
+    // The larger of the depth and 256 cycles of the refill, at most the credit's top value
+    static function longint cap(const ref stim_t in);
+      longint bank = in.refill * 256;
+      if (bank > -SATURATED - 1) bank = -SATURATED - 1;
+      return bank > 16 * in.depth ? bank : 16 * in.depth;
+    endfunction
+
     // Energy of the passes of one subchannel in this cycle, pJ
     static function longint energy(const ref stim_t in, input int s);
       longint sum;
@@ -71,7 +78,7 @@ package credit_ref_pkg;
       else begin
         next = level + in.refill - 16 * (charge[0] + charge[1]);
         if (next < SATURATED) next = SATURATED;
-        if (next > 16 * in.depth) next = 16 * in.depth;
+        if (next > cap(in)) next = cap(in);
       end
       permit = !in.in_force || next >= 0;
       level  = next;

@@ -51,6 +51,7 @@ module tb_credit;
 
   // Cycles seen in each state of interest
   int unsigned     at_cap_hits;
+  int unsigned     bank_hits;  // the credit at a cap that the refill set above the depth
   int unsigned     below_zero_hits;
   int unsigned     saturated_hits;
   int unsigned     closed_hits;
@@ -107,7 +108,10 @@ module tb_credit;
     energy = credit_ref::energy(stim, 0) + credit_ref::energy(stim, 1);
     if (model.level == SATURATED) saturated_hits++;
     if (model.level < 0) below_zero_hits++;
-    if (model.level > 0 && model.level == 16 * stim.depth) at_cap_hits++;
+    if (model.level > 0 && model.level == credit_ref::cap(stim)) begin
+      at_cap_hits++;
+      if (model.level > 16 * stim.depth) bank_hits++;
+    end
     if (!model.permit) closed_hits++;
     if (energy == 4 * WEIGHT_MAX) heavy_hits++;
     if ($countones(
@@ -117,7 +121,7 @@ module tb_credit;
         ) == NUM_SUBCH * NUM_CAND)
       full_held_hits++;
     if (!last_in_force && stim.in_force) rise_hits++;
-    if (stim.in_force && model.level > 16 * stim.depth) cut_hits++;
+    if (stim.in_force && model.level > credit_ref::cap(stim)) cut_hits++;
   endfunction
 
   // One cycle: drive after the rising edge, compare in the middle, advance the model at the edge
@@ -193,7 +197,7 @@ module tb_credit;
     stim.in_force = 1'b0;
     stim.refill = 0;
     stim.depth = 1;
-    stim.ew_act = 10;
+    stim.ew_act = 20;
     stim.ew_rd = 3;
     stim.ew_wr = 5;
     stim.ew_ref_ab = 7;
@@ -208,18 +212,19 @@ module tb_credit;
     stim.refill   = 100;
     directed_cycle(stim, "not in force", 0, 1);
 
-    // Refill 100 against a cap of 16, then an activate that enters one cycle late
+    // Refill 100 against a depth of 16 and a bank of 25,600, then an activate that enters one
+    // cycle late
     stim.valid[0][0] = 1'b1;
     stim.cls[0][0]   = CLS_ACT;
     stim.valid[1][1] = 1'b1;
     stim.cls[1][1]   = CLS_PRE_PB;
     stim.credit_out  = 8'b1000_0101;
     stim.other_out   = 8'b0001_0100;
-    directed_cycle(stim, "capped", 16, 1);
+    directed_cycle(stim, "banking", 100, 1);
     clear_passes(stim);
-    directed_cycle(stim, "charge not yet in", 16, 1, 2);
-    directed_cycle(stim, "charged", 16 + 100 - 160, 0);
-    directed_cycle(stim, "refilled", 16, 1);
+    directed_cycle(stim, "charge not yet in", 200, 1, 2);
+    directed_cycle(stim, "charged", 200 + 100 - 320, 0);
+    directed_cycle(stim, "refilled", 80, 1);
 
     // Two subchannels of weighted passes, refresh included, and the valid mask
     stim.valid = 4'b1111;
@@ -228,23 +233,26 @@ module tb_credit;
     stim.cls[1][0] = CLS_REF_AB;
     stim.cls[1][1] = CLS_REF_SB;
     stim.depth = 100;
-    directed_cycle(stim, "four lanes", 16, 1);
+    directed_cycle(stim, "four lanes", 180, 1);
     clear_passes(stim);
     stim.refill = 1;
     stim.cls[0][0] = CLS_REF_AB;
-    directed_cycle(stim, "charge of four lanes pending", 16 + 100, 1);
-    directed_cycle(stim, "four lanes charged", 116 + 1 - 16 * (3 + 5 + 7 + 2), 0);
+    directed_cycle(stim, "charge of four lanes pending", 280, 1);
+    directed_cycle(stim, "four lanes charged", 280 + 1 - 16 * (3 + 5 + 7 + 2), 1);
 
-    // The cap, a lowered depth that cuts the credit in the next update, and leaving force
+    // A large refill raises the cap, a small one brings the credit down to the depth of 1600, a
+    // lowered depth leaves the bank of 1024 as the cap, and leaving force
     stim.refill = 2000;
-    directed_cycle(stim, "refill", -155 + 1, 0);
-    stim.depth = 50;
-    directed_cycle(stim, "at the cap", 1600, 1);
+    directed_cycle(stim, "under the depth", 10, 1);
+    stim.refill = 4;
+    directed_cycle(stim, "above the depth under the bank", 2010, 1);
+    directed_cycle(stim, "cut to the depth", 1600, 1);
+    stim.depth = 1;
+    directed_cycle(stim, "at the depth", 1600, 1);
     stim.in_force = 1'b0;
-    directed_cycle(stim, "cut to the new cap", 800, 1);
+    directed_cycle(stim, "cut to the bank", 1024, 1);
     stim.in_force = 1'b1;
     stim.refill = 0;
-    stim.depth = 1;
     directed_cycle(stim, "left force", 0, 1);
     directed_cycle(stim, "in force at zero", 0, 1);
   endtask
@@ -393,7 +401,7 @@ module tb_credit;
   function automatic int unsigned missing_coverage();
     int unsigned missing;
     missing = 0;
-    if (at_cap_hits == 0 || below_zero_hits == 0 || saturated_hits == 0 || closed_hits == 0 ||
+    if (at_cap_hits == 0 || bank_hits == 0 || below_zero_hits == 0 || saturated_hits == 0 || closed_hits == 0 ||
         rise_hits == 0 || cut_hits == 0 || full_held_hits == 0 || heavy_hits == 0) begin
       $display(
           "COVERAGE seed=%0d cap %0d below %0d saturated %0d closed %0d rise %0d cut %0d held %0d heavy %0d",
@@ -419,6 +427,7 @@ module tb_credit;
     directed_errors = 0;
     saturated_expected = 0;
     at_cap_hits = 0;
+    bank_hits = 0;
     below_zero_hits = 0;
     saturated_hits = 0;
     closed_hits = 0;
