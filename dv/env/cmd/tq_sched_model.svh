@@ -248,6 +248,11 @@ class tq_sched;
   int guard_rfmsb = 0;         // percent of requested refresh management sent as same-bank
   int refsb_next[NUM_RANKS];
 
+  // Planned maintenance of the rank that plan_rank works on, counted once at its start
+  int ref_planned[BANKS_PER_BG];
+  bit ref_in_plan;
+  bit rfm_in_plan;
+
   // statistics
   longint n_offered, n_accepted, n_left, n_replayed, n_rule5;
   longint n_urgent_ref, n_pullin_ref, n_hint_rfm, n_hint_pd, n_given_back, n_ref_refused;
@@ -306,8 +311,7 @@ class tq_sched;
   endfunction
 
   function bit has_rfm(int r);
-    foreach (plan[i]) if (plan[i].rank == r && plan[i].cls inside {CLS_RFM_AB, CLS_RFM_SB}) return 1;
-    return 0;
+    return rfm_in_plan;
   endfunction
 
   function bit raa_blocked(tq_cmd x);
@@ -401,8 +405,7 @@ class tq_sched;
   endfunction
 
   function bit has_refresh(int r);
-    foreach (plan[i]) if (plan[i].rank == r && plan[i].cls inside {CLS_REF_AB, CLS_REF_SB}) return 1;
-    return 0;
+    return ref_in_plan;
   endfunction
 
   function int queued_rank(int r);
@@ -411,16 +414,27 @@ class tq_sched;
     return n;
   endfunction
 
-  function int planned_refresh(int r, int a);
-    int n = 0;
-    foreach (plan[i])
-      if (plan[i].rank == r && (plan[i].op == OP_REFAB || (plan[i].op == OP_REFSB && plan[i].ba == a))) n++;
-    return n;
+  // One pass over the plan for the refreshes and refresh management of rank r. plan_rank reads
+  // the counts only before it adds a command, and rule 5 gives back activates alone, so they hold
+  // for the whole call. This pass replaced scans of the plan in every query, which took a sixth of
+  // the run time of a throttled run.
+  function void count_planned(int r);
+    foreach (ref_planned[a]) ref_planned[a] = 0;
+    ref_in_plan = 1'b0;
+    rfm_in_plan = 1'b0;
+    foreach (plan[i]) begin
+      tq_cmd c = plan[i];
+      if (c.rank != r) continue;
+      if (c.cls inside {CLS_REF_AB, CLS_REF_SB}) ref_in_plan = 1'b1;
+      if (c.cls inside {CLS_RFM_AB, CLS_RFM_SB}) rfm_in_plan = 1'b1;
+      if (c.op == OP_REFAB) foreach (ref_planned[a]) ref_planned[a]++;
+      else if (c.op == OP_REFSB) ref_planned[c.ba]++;
+    end
   endfunction
 
   // Debt including boundaries not yet settled and refreshes not yet accepted
   function int owed(int r, int a, longint cycle);
-    int d = debt[r][a] - planned_refresh(r, a);
+    int d = debt[r][a] - ref_planned[a];
     for (longint b = next_ref[r]; b <= cycle; b += ref_interval(r)) d++;
     return d;
   endfunction
@@ -440,19 +454,23 @@ class tq_sched;
 
   function void plan_rank(int r, longint cycle);
     int worst;
-    int d = owed_max(r, cycle, worst);
-    bit urgent = d >= cfg.sched_postpone - (cfg.ref_lazy ? 0 : 1);
-    bit idle = queued_rank(r) == 0 && planned_rank(r) == 0;
-    bit parking = park && !traffic_on;
-    bit heed = !ignore_guard && cycle >= release_cycle + guard_delay;
-    bit g_urgent = heed && hint_urgent(r);
-    bit g_pullin = heed && follow_pullin && hint_pullin(r);
-    bit g_rfm = heed && hint_rfm(r);
-    bit room = ref_room(r, cycle);
+    int d;
+    bit urgent, idle, parking, heed, g_urgent, g_pullin, g_rfm, room;
     drain_e drain = DR_NONE;
     bit all = 1'b1;
     int ba = 0;
     logic [NUM_BANKS-1:0] scope = '1;
+
+    count_planned(r);
+    d = owed_max(r, cycle, worst);
+    urgent = d >= cfg.sched_postpone - (cfg.ref_lazy ? 0 : 1);
+    idle = queued_rank(r) == 0 && planned_rank(r) == 0;
+    parking = park && !traffic_on;
+    heed = !ignore_guard && cycle >= release_cycle + guard_delay;
+    g_urgent = heed && hint_urgent(r);
+    g_pullin = heed && follow_pullin && hint_pullin(r);
+    g_rfm = heed && hint_rfm(r);
+    room = ref_room(r, cycle);
 
     // power states
     if (plan_st.pstate[r] == PS_SR) begin
