@@ -76,8 +76,8 @@ module tq_energy_sum
       for (int unsigned l = 0; l < NUM_PASS; l++) begin
         lane_weight[s*NUM_PASS+l] = '0;
         if (lane[s][l].valid) begin
-          lane_weight[s*NUM_PASS+l] = command_weight(lane[s][l].cls, ew_act, ew_rd, ew_wr, ew_ref_ab,
-                                                     ew_ref_sb);
+          lane_weight[s*NUM_PASS+l] =
+              command_weight(lane[s][l].cls, ew_act, ew_rd, ew_wr, ew_ref_ab, ew_ref_sb);
         end
       end
     end
