@@ -652,19 +652,6 @@ class tq_sched;
   endfunction
 
   // SELECTION
-  // Rules 2 to 4: nothing older on an overlapping scope waits, and a left-out command waits
-  // until every overlapping command in flight has responded.
-  function bit order_ok(int idx);
-    tq_cmd x = plan[idx];
-    for (int i = 0; i < idx; i++) begin
-      if (!plan[i].overlaps(x)) continue;
-      if (plan[i].state != ST_FLIGHT || cfg.no_overlap) return 0;
-    end
-    if (x.state == ST_LEFT)
-      foreach (plan[i]) if (plan[i].state == ST_FLIGHT && plan[i].overlaps(x)) return 0;
-    return 1;
-  endfunction
-
   function void build_time_state(longint cycle);
     tq_cmd fl[$];
     time_st.copy_from(done_st);
@@ -711,6 +698,8 @@ class tq_sched;
     bit col = 1'b0;
     bit [NUM_RANKS-1:0] act = '0;
     int want;
+    logic [NUM_BANKS-1:0] waiting[NUM_RANKS];  // scopes of earlier commands not in flight
+    logic [NUM_BANKS-1:0] flying[NUM_RANKS];  // scopes of commands in flight
 
     if (!enabled) return;
     new_requests(cycle);
@@ -722,14 +711,26 @@ class tq_sched;
     else if ($urandom_range(99) < cfg.p_full) want = cfg.density;
     else want = $urandom_range(cfg.density, 1);
 
+    // Rules 2 to 4: nothing older on an overlapping scope waits, and a left-out command waits
+    // until every overlapping command in flight has responded. The scopes are gathered per rank in
+    // the same pass over the plan, because no state changes until the picks are offered. A check
+    // of every earlier command for each candidate took an eighth of a throttled run.
+    foreach (flying[r]) begin
+      waiting[r] = '0;
+      flying[r]  = '0;
+    end
+    foreach (plan[i]) if (plan[i].state == ST_FLIGHT) flying[plan[i].rank] |= plan[i].scope;
     for (int i = 0; i < plan.size() && pick.size() < want; i++) begin
       tq_cmd x = plan[i];
       bit clash = 1'b0;
+      bit out_of_order = (x.scope & waiting[x.rank]) != '0 ||
+          (x.state == ST_LEFT && (x.scope & flying[x.rank]) != '0);
       int slot;
+      if (x.state != ST_FLIGHT || cfg.no_overlap) waiting[x.rank] |= x.scope;
       if (!(x.state inside {ST_NEW, ST_LEFT})) continue;
       if (raa_aware && !ignore_guard && raa_blocked(x)) continue;
       foreach (pick[k]) if (pick[k].overlaps(x)) clash = 1'b1;
-      if (clash || !order_ok(i)) continue;
+      if (clash || out_of_order) continue;
       slot = place(x, cycle, ca, col, act);
       if (slot < 0) continue;
       x.slot = slot;
