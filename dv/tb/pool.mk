@@ -1,8 +1,8 @@
 # SEEDS OF THE BUDGET POOLING TESTS
 # pool_loss drops the token with the block capped and borrowing, on the hop just after the block on
 # seed 1 and on another hop on seed 2, and with the block idle and lending just after it on seed 3.
-TOP_SEEDS_pool_borrow := 1 2
-TOP_SEEDS_pool_recall := 1 2
+TOP_SEEDS_pool_borrow := 1 2 3
+TOP_SEEDS_pool_recall := 1 2 3
 TOP_SEEDS_pool_loss   := 1 2 3
 TOP_SEEDS_pool_lend   := 1 2
 TOP_SEEDS_pool_regs   := 1 2

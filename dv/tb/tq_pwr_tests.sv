@@ -279,6 +279,7 @@ package tq_pwr_test_pkg;
     longint block_held[$];
     int block_budget[$];
     int block_fallbacks[$];
+    string block_notes[$];  // credit at its depth, background, mix and loop steps of each block
     bit main_apb, lull_apb;  // a second thread may read registers, so the two take turns
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
@@ -392,20 +393,88 @@ package tq_pwr_test_pkg;
       at = env.commit_cycle + 1;
     endtask
 
+    // COUNTS AT A BLOCK EDGE
+    typedef struct {
+      longint cycle;
+      longint force_cycles;
+      longint depth_cycles;
+      longint refill;
+      longint lost;
+      real bg_pj;
+      longint cmds[4];
+      longint credit_out;
+      longint credit_only;
+      longint other_out;
+      int steps;
+    } snap_t;
+
+    snap_t block_edges[$];  // counts at the start of the step and at the end of every block
+
+    function snap_t snapshot();
+      snap_t n;
+      n.cycle = now();
+      n.force_cycles = probe_force_cycles;
+      n.depth_cycles = probe_depth_cycles;
+      n.refill = probe_refill;
+      n.lost = probe_lost;
+      n.bg_pj = pwr.dram.bg_pj;
+      n.cmds[0] = pwr.dram.cmds[int'(CLS_ACT)];
+      n.cmds[1] = pwr.dram.cmds[int'(CLS_RD)];
+      n.cmds[2] = pwr.dram.cmds[int'(CLS_WR)];
+      n.cmds[3] = pwr.dram.cmds[int'(CLS_REF_AB)] + pwr.dram.cmds[int'(CLS_REF_SB)];
+      n.credit_out = probe_credit_out;
+      n.credit_only = probe_credit_only;
+      n.other_out = probe_other_out;
+      n.steps = probe_steps.size();
+      return n;
+    endfunction
+
+    // What moved between two edges: cycles with the credit capped at its depth and the refill that
+    // the cap dropped, the refill itself, background power, the activate share of the energy of
+    // activates, reads and writes, the mean of the good telemetry samples, and every loop step
+    function string block_note(snap_t a, snap_t b);
+      real cycles = real'(b.cycle - a.cycle);
+      real to_mw = MW_PER_PJ_CYCLE / 16.0 / cycles;
+      real act = real'(b.cmds[0] - a.cmds[0]) * pwr.dram.e_act;
+      real rd = real'(b.cmds[1] - a.cmds[1]) * pwr.dram.e_rd;
+      real wr = real'(b.cmds[2] - a.cmds[2]) * pwr.dram.e_wr;
+      string note = $sformatf(
+          "in_force_cycles=%0d at_depth_cycles=%0d refill_mw=%0.1f lost_at_depth_mw=%0.1f bg_mw=%0.1f act_energy_share=%0.3f refreshes=%0d telemetry_mean=%0.1f credit_out=%0d credit_only=%0d other_out=%0d steps:",
+          b.force_cycles - a.force_cycles, b.depth_cycles - a.depth_cycles, real'(b.refill - a.refill) * to_mw,
+          real'(b.lost - a.lost) * to_mw, (b.bg_pj - a.bg_pj) / cycles * MW_PER_PJ_CYCLE,
+          act + rd + wr > 0.0 ? act / (act + rd + wr) : 0.0, b.cmds[3] - a.cmds[3],
+          pwr.telem.mean_sent(a.cycle, b.cycle), b.credit_out - a.credit_out, b.credit_only - a.credit_only,
+          b.other_out - a.other_out);
+      for (int i = a.steps; i < b.steps; i++)
+        note = {note, $sformatf(" [M=%0d SP=%0d F=%0d U=%0d est=%0d cmd=%0d]", probe_steps[i].measured,
+                                probe_steps[i].setpoint, probe_steps[i].freeze, probe_steps[i].budget,
+                                probe_steps[i].est_mw, probe_steps[i].est_cmd_mw)};
+      return note;
+    endfunction
+
     // The settling time and the tail of a step from cycle t0, block by block
     task follow_step(longint t0);
       int blocks = (settle_limit + tail) / period;
       longint mark = env.model.credit_left_total();
       bit [31:0] fallbacks, last_fallbacks;
+      snap_t edge_mark = snapshot();
       block_held.delete();
       block_budget.delete();
       block_fallbacks.delete();
+      block_notes.delete();
+      block_edges.delete();
+      block_edges.push_back(edge_mark);
       take_apb();
       reg_read(REG_FALLBACK_EVENTS, last_fallbacks);
       main_apb = 1'b0;
       for (int k = 0; k < blocks; k++) begin
         bit [31:0] budget;
+        snap_t block_end;
         while (now() < t0 + (k + 1) * period) wait_cycles(1);
+        block_end = snapshot();
+        block_edges.push_back(block_end);
+        block_notes.push_back(block_note(edge_mark, block_end));
+        edge_mark = block_end;
         block_held.push_back(env.model.credit_left_total() - mark);
         mark = env.model.credit_left_total();
         take_apb();
@@ -549,10 +618,12 @@ package tq_pwr_test_pkg;
         real x = dir * (avg[k] - limit) / limit;
         if (x > over) over = x;
       end
-      for (int k = 0; k < blocks; k++)
+      for (int k = 0; k < blocks; k++) begin
         $display("INFO %s %s block %0d from cycle %0d mean=%0.1f mW limit=%0d credit_leave_outs=%0d loop_budget_at_end=%0d fallbacks=%0d",
                  name, label, k, t0 + k * period, avg[k], limit, k < block_held.size() ? block_held[k] : -1,
                  k < block_budget.size() ? block_budget[k] : -1, k < block_fallbacks.size() ? block_fallbacks[k] : -1);
+        if (k < block_notes.size()) $display("INFO %s %s block %0d %s", name, label, k, block_notes[k]);
+      end
 
       step_run[index] = 1'b1;
       step_limit[index] = limit;
@@ -574,7 +645,7 @@ package tq_pwr_test_pkg;
   endclass
 
   // POWER CAP WITH A LULL IN EVERY PERIOD
-  // No offers for a stretch of every estimation period, so the credit fills to its depth and sits
+  // No offers for a stretch of every estimation period, so the credit fills to its cap and sits
   // there, while it still withholds commands in the rest of the period. A step up must settle as
   // without the lull. A loop that froze its integrator whenever the credit reached its depth would
   // stay near the lower limit.
@@ -600,7 +671,7 @@ package tq_pwr_test_pkg;
       longint held_mark = env.model.credit_left_total();
       while (lull_on) begin
         bit at_depth = 1'b0;
-        longint end_at;
+        longint end_at, last_level = -1;
         while (lull_on && now() < next_at) wait_cycles(1);
         if (!lull_on) break;
         held_per_gap.push_back(env.model.credit_left_total() - held_mark);
@@ -614,7 +685,9 @@ package tq_pwr_test_pkg;
             reg_read(REG_CREDIT_LEVEL, level);
             lull_apb = 1'b0;
             level_reads++;
-            if (int'(level) == credit_depth) at_depth = 1'b1;
+            // With nothing passing, a credit that reads the same twice is held at its cap
+            if (longint'(level) == last_level && int'(level) >= credit_depth) at_depth = 1'b1;
+            last_level = longint'(level);
           end
           wait_cycles(32);
         end
@@ -661,12 +734,81 @@ package tq_pwr_test_pkg;
       // the credit must withhold something between every two lulls, or the rule freezes the step
       for (int i = first_gap; i < held_per_gap.size(); i++)
         if (fewest < 0 || held_per_gap[i] < fewest) fewest = held_per_gap[i];
-      $display("MEASURED pwr_cap_lull lull_cycles=%0d lulls=%0d lulls_with_credit_at_depth=%0d level_reads=%0d fewest_credit_leave_outs_between_lulls_after_step=%0d",
+      $display("MEASURED pwr_cap_lull lull_cycles=%0d lulls=%0d lulls_with_credit_at_cap=%0d level_reads=%0d fewest_credit_leave_outs_between_lulls_after_step=%0d",
                lull_len, lulls, lulls_at_depth, level_reads, fewest);
       if (lulls == 0 || lulls_at_depth * 10 < lulls * 9)
-        fail($sformatf("CREDIT_LEVEL read %0d pJ (the depth) in only %0d of %0d lulls", credit_depth,
-                       lulls_at_depth, lulls));
+        fail($sformatf("CREDIT_LEVEL held at its cap (at least the depth of %0d pJ) in only %0d of %0d lulls",
+                       credit_depth, lulls_at_depth, lulls));
       if (fewest <= 0) fail("the credit withheld nothing between two lulls after the step, so the lull freezes the step");
+      finish_run(p0);
+    endtask
+  endclass
+
+  // POWER CAP UNDER A STATIC RANK BUDGET THAT WITHHOLDS MORE THAN THE CREDIT
+  // Rank 0 of each subchannel may pass only a few activates per window, so its replayed activates
+  // give the rank budget more leave-outs than the credit in periods near the limit, while the
+  // credit binds the other ranks. A loop that froze its integrator whenever other throttles
+  // withheld more than the credit would stall short of the limit after the step up.
+  class test_pwr_cap_rank extends test_pwr_cap;
+    int rank_limit = 4, limited_ranks = 1;
+    int low_pct = 50, high_pct = 90;  // limits as a share of the power above the floor
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    virtual function void configure();
+      mix = "mixed";
+      super.configure();
+      void'($value$plusargs("rank_limit=%d", rank_limit));
+      void'($value$plusargs("limited_ranks=%d", limited_ranks));
+      void'($value$plusargs("low_pct=%d", low_pct));
+      void'($value$plusargs("high_pct=%d", high_pct));
+    endfunction
+
+    virtual task body();
+      longint t2, at;
+      real p0;
+      int l_hi, l_lo, l_up, outweighed = 0, credit_free = 0;
+
+      start_pwr();
+      program_weights();
+      program_loop(20000);
+      for (int s = 0; s < NUM_SUBCH; s++)
+        for (int r = 0; r < limited_ranks && r < NUM_RANKS; r++)
+          reg_write(REG_RANK_ACT_LIMIT0 + 12'(4 * (4 * s + r)), 32'(rank_limit));
+      reg_write(REG_MODE, 32'h1);
+      reg_commit();
+      start_telemetry();
+      traffic(64'd10_000_000);
+      uncapped(p0, l_hi, l_lo, l_up);
+
+      // The step ends close to the uncapped power, where the credit withholds little
+      l_lo = int'(floor_mw() + real'(low_pct) / 100.0 * (p0 - floor_mw()));
+      l_up = int'(floor_mw() + real'(high_pct) / 100.0 * (p0 - floor_mw()));
+      $display("INFO %s rank budget %0d activates per window on %0d ranks of each subchannel, limits %0d and %0d mW",
+               name, rank_limit, limited_ranks, l_lo, l_up);
+      commit_limit(l_lo, at);
+      reg_write(REG_MODE, 32'h5);
+      reg_commit();
+      wait_cycles(12 * period);
+
+      commit_limit(l_up, t2);
+      follow_step(t2);
+
+      // the old freeze rule holds the integrator in a block where the rank budget's leave-outs
+      // outnumber the credit's, and the new one only where the credit alone withheld nothing
+      for (int k = 1; k < block_edges.size(); k++) begin
+        snap_t a = block_edges[k-1], b = block_edges[k];
+        if (b.other_out - a.other_out > b.credit_out - a.credit_out) outweighed++;
+        if (b.credit_only == a.credit_only) credit_free++;
+      end
+      $display("MEASURED pwr_cap_rank rank_limit=%0d blocks=%0d blocks_other_above_credit=%0d blocks_without_credit_only_leave_outs=%0d",
+               rank_limit, block_edges.size() - 1, outweighed, credit_free);
+      if (outweighed * 4 < block_edges.size() - 1)
+        fail($sformatf("the rank budget withheld more than the credit in only %0d of %0d blocks, so the test does not tell the freeze rules apart",
+                       outweighed, block_edges.size() - 1));
+      analyze(1, "up", t2, l_up, 1);
       finish_run(p0);
     endtask
   endclass
@@ -1239,6 +1381,7 @@ package tq_pwr_test_pkg;
     test_pwr_corner_stuck t6;
     test_pwr_pd_hint t7;
     test_pwr_cap_lull t8;
+    test_pwr_cap_rank t9;
     case (name)
       "pwr_emergency": begin t1 = new(name, vif, avif, seed); return t1; end
       "pwr_cap_reads_clean", "pwr_cap_reads_corrupt", "pwr_cap_mixed_clean", "pwr_cap_mixed_corrupt",
@@ -1247,6 +1390,7 @@ package tq_pwr_test_pkg;
         return t2;
       end
       "pwr_cap_lull": begin t8 = new(name, vif, avif, seed); return t8; end
+      "pwr_cap_rank": begin t9 = new(name, vif, avif, seed); return t9; end
       "pwr_fallback": begin t3 = new(name, vif, avif, seed); return t3; end
       "pwr_thermal": begin t4 = new(name, vif, avif, seed); return t4; end
       "pwr_corner_ref": begin t5 = new(name, vif, avif, seed); return t5; end

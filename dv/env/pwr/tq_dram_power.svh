@@ -18,6 +18,7 @@ class tq_dram_power;
   real cum_pj[$];             // energy up to and including each cycle
   real cum_dimm_pj[NUM_DIMMS];
   real cycle_pj;              // energy of the latest cycle
+  real bg_pj;                 // background energy of every cycle so far
   real dimm_cycle_pj[NUM_DIMMS];
 
   // tallies
@@ -110,6 +111,7 @@ class tq_dram_power;
     foreach (ps[s, r]) begin
       int e = bg_energy(ps[s][r]);
       total += e;
+      bg_pj += e;
       dimm_cycle_pj[r / RANKS_PER_DIMM] += e;
       state_cycles[s][r][int'(ps[s][r])]++;
     end
