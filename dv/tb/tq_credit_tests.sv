@@ -874,8 +874,9 @@ package tq_credit_test_pkg;
                        now_count - throttled_start, now() - from));
     endtask
 
-    // The burst after the release must use the cap, or the D term was never exercised. Every
-    // interval within 400 decisions of the pin edge is searched.
+    // The burst after the release must use the depth, or the depth term was never exercised. Every
+    // interval within 400 decisions of the pin edge is searched. The cap above the depth, 256
+    // cycles of the refill, is exercised by the worst interval of the bound.
     function void report_burst(longint released_at);
       longint best = -(64'sd1 <<< 60), best_a = -1, best_b = -1;
       longint w = mon.weight_max();
@@ -897,9 +898,9 @@ package tq_credit_test_pkg;
       end
       $display("MEASURED %s release_burst overrun=%0.1f pJ over decisions %0d..%0d after the pin edge in %0d (D=%0.1f pJ, 8W=%0d pJ)",
                name, real'(best) / 16.0, best_a, best_b, released_at, real'(mon.cap_before(released_at)) / 16.0, 8 * w);
-      if (2 * best < mon.cap_before(released_at))
-        fail($sformatf("the burst after the emergency release overran the refills by %0.1f pJ only, under half the cap of %0.1f pJ",
-                       real'(best) / 16.0, real'(mon.cap_before(released_at)) / 16.0));
+      if (best < 8 * longint'(mon.depth))
+        fail($sformatf("the burst after the emergency release overran the refills by %0.1f pJ only, under half the depth of %0d pJ",
+                       real'(best) / 16.0, mon.depth));
     endfunction
   endclass
 

@@ -745,12 +745,12 @@ package tq_pwr_test_pkg;
   endclass
 
   // POWER CAP UNDER A STATIC RANK BUDGET THAT WITHHOLDS MORE THAN THE CREDIT
-  // Rank 0 of each subchannel may pass only a few activates per window, so its replayed activates
-  // give the rank budget more leave-outs than the credit in periods near the limit, while the
-  // credit binds the other ranks. A loop that froze its integrator whenever other throttles
+  // Ranks 0 and 1 of each subchannel may pass only a few activates per window, so their replayed
+  // activates give the rank budget more leave-outs than the credit in periods near the limit,
+  // while the credit binds the other ranks. A loop that froze its integrator whenever other throttles
   // withheld more than the credit would stall short of the limit after the step up.
   class test_pwr_cap_rank extends test_pwr_cap;
-    int rank_limit = 4, limited_ranks = 1;
+    int rank_limit = 4, limited_ranks = 2;
     int low_pct = 50, high_pct = 90;  // limits as a share of the power above the floor
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
