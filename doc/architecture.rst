@@ -129,6 +129,17 @@ energy. The controller, the period mean and the refill conversion share one ``tq
 stages), and the controller has priority on it. A conversion is issued only when the applied
 budget changes, at most once per loop update plus once per bucket while it ramps.
 
+A source switch starts a step at once on the estimator's last period, which the step at its
+``est_valid`` has usually measured already, and a fallback and its return can fall in the same
+period. Only the first step on a source after each ``est_valid`` adds the integral term, and a
+repeated step renews the proportional term alone. With the integral term on every step, a fallback
+just after a step down in the limit moved the budget twice for one error and the next period read
+14 to 19 % below the limit in the corrupted-telemetry runs. The credit's cap did not cause it. With
+the cap back at DEPTH the same double step was there (1658 to 1226 mW on one estimate of 2316 mW)
+and the period fell 4.99 % short, just inside the target. In the loop model, two switch steps
+after a step with the integral term on each took the worst period 23 % past the limit with the old
+cap and 28 % with the new one, and without the repeated term the switches changed nothing.
+
 We moved the power cap from the ceilings to an energy credit because scaling the physical activate
 and column ceilings by one fraction made the plant's gain depend on the traffic mix. With reads, a
 mix and an activate-heavy stream the slope of power against the fraction differed by a factor of

@@ -1793,10 +1793,12 @@ in progress is also dropped, with no update pulse, in a cycle in which ``MODE2``
 Step
 ^^^^
 
-The source ``pwr_src``, the measurement ``M`` and the freeze flag ``F`` are sampled in cycle ``s``.
+The source ``pwr_src``, the measurement ``M``, the freeze flag ``F`` and the new-period flag ``N``
+are sampled in cycle ``s``.
 ``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
 0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
-completed period. ``F`` is 1 when ``WC(s) = 0``. Then, with ``L`` PWR_LIMIT
+completed period. ``F`` is 1 when ``WC(s) = 0``, and ``N`` is given in `Repeated period`_. Then,
+with ``L`` PWR_LIMIT
 and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
@@ -1815,7 +1817,8 @@ and ``D`` SETPOINT_STEP in cycle ``s``:
    * - ``s+4``
      - ``P = sign(E) * KP * |E|``.
    * - ``s+5``
-     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``F`` is 1 and ``K > 0``.
+     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``N`` is 0, or when ``F`` is 1 and
+       ``K > 0``.
        ``I = A(s+5) - P' + K``.
    * - ``s+6``
      - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``.
@@ -1862,6 +1865,29 @@ ended before ``s``. A step that a source switch starts therefore uses the count 
 completed period, like the one that ``est_valid`` starts, and the count is not cleared by the
 switch. A step that starts in a ``period_end`` cycle uses the period before it.
 
+Repeated period
+^^^^^^^^^^^^^^^
+
+Each period adds its integral term once. A source switch starts a step on ``est_mw``, which the
+step at the last ``est_valid`` has already measured, and a fallback and its return within one
+period start two such steps. With an integral term on each of them a large error, such as the one
+after a step in the limit, moved the budget two or three times over and the next period fell well
+below the limit. A repeated step therefore adds no integral term. It still replaces ``P'`` with the
+proportional term of its own measurement, so the new source is used at once.
+
+The unit keeps a flag ``G``, set while an ``est_valid`` pulse has not yet been taken by a step on a
+source. With ``H(s)`` 1 when ``est_valid(s)`` or ``G(s)`` is 1, or when a step is in progress in
+``s`` and its ``N`` is 1:
+
+- while ``MODE2`` is 0, ``G(t+1) = 1``;
+- when a step starts in ``s``, ``N = H(s)``, and ``G(s+1) = H(s)`` if ``pwr_src`` is ``SRC_NONE``
+  in ``s``, otherwise 0;
+- in every other cycle ``G(t+1) = G(t) or est_valid(t)``.
+
+``G`` resets to 1. A step that a switch drops has added nothing, so it hands its period on to the
+switch step. A step on ``SRC_NONE`` multiplies nothing and leaves the period to the next step on a
+source.
+
 Entry, safe level and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1897,7 +1923,9 @@ Source switch
 ^^^^^^^^^^^^^
 
 A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
-to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The mean
+to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The step
+adds an integral term only when no step on a source has taken the period yet (see `Repeated
+period`_). The mean
 restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
 also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that.
 When the switch step lowers the budget, ``loop_if.budget`` changes in ``s+8``, the conversion is

@@ -146,6 +146,31 @@ module tq_cap_pi
     else if (start) step_source_q <= telem_if.pwr_src;
   end
 
+  // PERIOD NOT YET INTEGRATED
+  // Only the first step on a source after an estimator pulse adds its integral term. A switch step
+  // that follows measures the same period again, and a second integral term on it would move the
+  // budget twice for one error. A dropped step hands its period on to the step that drops it.
+  logic fresh_q;
+  logic step_fresh_q;
+  logic fresh;
+
+  assign fresh = energy_if.est_valid || fresh_q || (phase_q != PH_IDLE && step_fresh_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q      <= 1'b1;
+      step_fresh_q <= 1'b0;
+    end else if (!power_on) begin
+      fresh_q      <= 1'b1;
+      step_fresh_q <= 1'b0;
+    end else if (start) begin
+      fresh_q      <= no_source && fresh;
+      step_fresh_q <= fresh;
+    end else begin
+      fresh_q <= fresh_q || energy_if.est_valid;
+    end
+  end
+
   assign mean_taken = telem_if.pwr_src == SRC_TELEM && mean_usable && !telem_if.src_switch;
 
   always_ff @(posedge clk) begin
@@ -195,7 +220,7 @@ module tq_cap_pi
   assign term = error_neg_q ? -$signed({1'b0, gain_product}) : $signed({1'b0, gain_product});
 
   // A frozen step drops a rising integral term and keeps a falling one.
-  assign integ_step = (freeze_q && !error_neg_q) ? '0 : term;
+  assign integ_step = (!step_fresh_q || (freeze_q && !error_neg_q)) ? '0 : term;
 
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE_KP) prop_q <= term;

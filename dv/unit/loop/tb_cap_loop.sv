@@ -676,6 +676,7 @@ module tb_cap_loop;
     if (model.free_rises == 0) fail("no rising term was ever kept");
     if (model.lone_leave_outs == 0) fail("no step followed a period with a single leave-out");
     if (model.dropped_steps == 0) fail("no step was ever dropped by a source switch");
+    if (model.repeat_terms == 0) fail("no repeated step ever dropped its integral term");
     if (model.deferred_steps == 0) fail("no pending estimator pulse ever started a step");
     if (model.mean_steps == 0) fail("no telemetry step ever took the period mean");
     if (model.fallback_steps == 0) fail("no telemetry step ever fell back to the estimate");
@@ -692,8 +693,8 @@ module tb_cap_loop;
              model.entries, model.clipped_entries, model.forced_entries, model.held_exits);
     $display("SUMMARY frozen_rises=%0d frozen_falls=%0d free_rises=%0d lone_leave_outs=%0d",
              model.frozen_rises, model.frozen_falls, model.free_rises, model.lone_leave_outs);
-    $display("SUMMARY dropped_steps=%0d deferred_steps=%0d output_clips=%0d errors=%0d",
-             model.dropped_steps, model.deferred_steps, model.output_clips, errors);
+    $display("SUMMARY dropped_steps=%0d repeat_terms=%0d deferred_steps=%0d output_clips=%0d errors=%0d",
+             model.dropped_steps, model.repeat_terms, model.deferred_steps, model.output_clips, errors);
     $display("SUMMARY mean_steps=%0d fallback_steps=%0d voided_means=%0d clamped_means=%0d",
              model.mean_steps, model.fallback_steps, model.voided_means, model.clamped_means);
     $display("SUMMARY pool_drops=%0d pool_ramps=%0d rejoin_tracks=%0d measurements=%0d",

@@ -85,6 +85,8 @@ package tb_cap_loop_pkg;
     longint setpoint;
     longint setpoint_next;
     bit freeze;
+    bit fresh;  // an estimator pulse that no step on a source has taken
+    bit step_fresh;  // the step's period not yet integrated
     bit error_neg;
     longint error_mag;
     longint prop;
@@ -113,6 +115,7 @@ package tb_cap_loop_pkg;
     int unsigned free_rises;  // rising integral term kept
     int unsigned lone_leave_outs;  // step after a period with one leave-out of the credit alone
     int unsigned dropped_steps;  // step in progress dropped by a source switch
+    int unsigned repeat_terms;  // integral term dropped, the period already stepped on
     int unsigned deferred_steps;  // step started from a pending estimator pulse
     int unsigned mean_steps;  // telemetry step on the period mean
     int unsigned fallback_steps;  // telemetry step on the estimate, the mean being unusable
@@ -148,6 +151,8 @@ package tb_cap_loop_pkg;
       credit_total = 0;
       phase = 0;
       pending = 0;
+      fresh = 1;
+      step_fresh = 0;
       step_source = SRC_NONE;
       setpoint = 20000;
       out = FULL;
@@ -340,7 +345,11 @@ package tb_cap_loop_pkg;
         real k_real;
         k = error_neg ? -product : product;
         k_real = (error_neg ? -product_real : product_real) / 4096.0;
-        if (freeze && k > 0) begin
+        if (!step_fresh) begin
+          if (k != 0) repeat_terms++;
+          k = 0;
+          k_real = 0.0;
+        end else if (freeze && k > 0) begin
           k = 0;
           k_real = 0.0;
           frozen_rises++;
@@ -372,6 +381,17 @@ package tb_cap_loop_pkg;
       end
       if (!power_on) meas_valid = 0;
       else if (finish && step_source != SRC_NONE) meas_valid = 1;
+      if (!power_on) begin
+        fresh = 1;
+        step_fresh = 0;
+      end else if (start) begin
+        bit f;
+        f = est_valid || fresh || (phase != 0 && step_fresh);
+        fresh = no_source && f;
+        step_fresh = f;
+      end else begin
+        fresh = fresh || est_valid;
+      end
       if (start) begin
         longint sp, goal, step;
         goal = pool_limit;

@@ -31,8 +31,9 @@ def capacity_trace(rng, cycles, per_rank_mw, jitter_mw):
 
 
 class Loop:
-    def __init__(self, args, depth_pj, period, ki, kp, feed_bg=False, depth_cycles=0):
+    def __init__(self, args, depth_pj, period, ki, kp, feed_bg=False, depth_cycles=0, switches=()):
         self.args = args
+        self.switches = switches  # cycles of the source-switch steps
         self.depth = depth_pj
         self.depth_cycles = depth_cycles
         self.period = period
@@ -63,9 +64,22 @@ class Loop:
         held = 0
         last_bg = a.bg_mw
         lost = 0.0
+        measured = limit
         for t in range(cycles):
             if t == step_at:
                 limit = limits[1]
+            # a switch step takes the last period again, with the integral term only if so asked
+            if t in self.switches:
+                if setpoint < limit:
+                    setpoint = min(limit, setpoint + a.setpoint_step)
+                elif setpoint > limit:
+                    setpoint = max(limit, setpoint - a.setpoint_step)
+                error = setpoint - measured
+                p = self.kp * error
+                k = self.ki * error if a.repeat_integral else 0.0
+                u = min(max(applied - prop_last + k + p, a.budget_min), 65535.0)
+                prop_last = p
+                pending = (t + LOOP_DELAY, u)
             # applied budget: falls at once, rises by the ramp
             if pending is not None and t >= pending[0]:
                 output = pending[1]
@@ -151,6 +165,11 @@ def main():
     parser.add_argument("--budget-min", type=float, default=256.0)
     parser.add_argument("--low", type=float, default=1462.0)
     parser.add_argument("--high", type=float, default=2015.0)
+    parser.add_argument("--switches", type=int, nargs="*", default=[],
+                        help="cycles after the first step past the limit change at which a source "
+                        "switch starts a step on the period already measured")
+    parser.add_argument("--repeat-integral", action="store_true",
+                        help="a switch step adds the integral term again")
     parser.add_argument("--candidates", nargs="*", default=None,
                         help="name=depth_pj:period:ki:kp[:bg] entries")
     args = parser.parse_args()
@@ -176,16 +195,19 @@ def main():
     step_at = 12 * block
     cycles = step_at + settle_limit + tail + block
     print(f"model per_rank_mw={args.per_rank_mw} jitter_mw={args.jitter_mw} bg_mw={args.bg_mw} "
-          f"bg_swing_mw={args.bg_swing_mw} limits {args.low:.0f} and {args.high:.0f}, {args.seeds} seeds")
+          f"bg_swing_mw={args.bg_swing_mw} limits {args.low:.0f} and {args.high:.0f}, {args.seeds} seeds, "
+          f"switch steps at {args.switches} with{'' if args.repeat_integral else 'out'} the integral term")
     for name, (depth, period, ki, kp, feed_bg) in candidates.items():
         rows = []
         for direction, limits in ((1, (args.low, args.high)), (-1, (args.high, args.low))):
             for seed in range(args.seeds):
                 rng = np.random.default_rng(1000 * seed + (direction > 0))
+                first = (step_at // period + 1) * period - 1 + LOOP_DELAY
+                switches = {first + k for k in args.switches}
                 if depth.startswith("x"):
-                    loop = Loop(args, 16384.0, period, ki, kp, feed_bg, float(depth[1:]))
+                    loop = Loop(args, 16384.0, period, ki, kp, feed_bg, float(depth[1:]), switches)
                 else:
-                    loop = Loop(args, float(depth), period, ki, kp, feed_bg)
+                    loop = Loop(args, float(depth), period, ki, kp, feed_bg, 0, switches)
                 power, lost = loop.run(rng, limits, step_at, cycles)
                 met, settle, over, worst, swing = judge(power, limits[1], step_at, block, settle_limit,
                                                        tail, direction)

@@ -23,6 +23,7 @@ VARIANTS = {
     "freeze_none": "no freeze",
     "freeze_both": "freeze drops a falling integral term as well",
     "freeze_running": "freeze on the counts of the running period",
+    "integrate_again": "a switch step adds the integral term on a period already stepped on",
     "conversion_eager": "refill conversion issued over the controller's passes",
     "conversion_round": "refill rounded to nearest instead of floor",
     "conversion_scale": "refill of A * 25 / 2^12 instead of 2^11",
@@ -84,8 +85,9 @@ class PeriodMean:
 
 
 class Step:
-    def __init__(self, start, src, measured, setpoint, freeze, on_mean):
+    def __init__(self, start, src, measured, setpoint, freeze, on_mean, fresh):
         self.start = start
+        self.fresh = fresh  # first step on a source since the estimator's pulse
         self.src = src
         self.measured = measured
         self.setpoint = setpoint  # SP1
@@ -121,11 +123,13 @@ class Model:
         self.credit_sum = 0  # CH
         self.credit_count = 0  # WC
         self.pending = False
+        self.fresh = True  # an estimator pulse that no step on a source has taken
         self.step = None
         self.mean = PeriodMean()
         self.expected_updates = {}
         self.stats = dict(entries=0, entries_on_estimate=0, entries_on_applied=0, entries_clipped=0,
                           frozen_rises=0, frozen_falls=0, unfrozen_rises=0, lone_counts=0,
+                          repeat_steps=0, repeat_terms=0, handed_on=0,
                           conversions=0, deferred=0, clipped_low=0, clipped_high=0, inverted_limits=0,
                           dropped_by_switch=0, dropped_by_exit=0, ramp_cycles=0, force_after_exit=0,
                           force_left_at_full_scale=0)
@@ -147,8 +151,15 @@ class Model:
             return self.credit_count <= 1
         return self.credit_count == 0
 
-    def start_step(self, t, c, i):
+    def start_step(self, t, c, i, dropping):
         src = c["src"][i]
+        handed = dropping and self.step.fresh
+        fresh = bool(c["est_valid"][i]) or self.fresh or handed
+        if handed and not (c["est_valid"][i] or self.fresh):
+            self.stats["handed_on"] += 1
+        if not fresh and src != SRC_NONE:
+            self.stats["repeat_steps"] += 1
+        self.fresh = src == SRC_NONE and fresh
         switch = c["src_switch"][i]
         use_mean = src == SRC_TELEM and self.mean.valid and not switch
         measured = self.mean.mean if use_mean else c["est_mw"][i]
@@ -161,7 +172,7 @@ class Model:
             sp1 = self.setpoint
         if self.credit_count == 1:
             self.stats["lone_counts"] += 1
-        self.step = Step(t, src, measured, sp1, self.frozen(), use_mean)
+        self.step = Step(t, src, measured, sp1, self.frozen(), use_mean, fresh)
 
     def cycle(self, t, c, i):
         """Returns the model outputs of cycle t and advances to t+1 on the inputs of cycle t."""
@@ -176,23 +187,25 @@ class Model:
         entry = mode2 and not self.mode2_last
 
         # TRIGGER
+        in_progress = self.step is not None and t <= self.step.start + STEP_CYCLES
         if mode2:
             if switch:
-                if self.step is not None and t <= self.step.start + STEP_CYCLES:
+                if in_progress:
                     self.stats["dropped_by_switch"] += 1
                 self.pending = False
-                self.start_step(t, c, i)
-            elif c["est_valid"][i] or self.pending:
-                if self.step is None or t > self.step.start + STEP_CYCLES:
-                    self.pending = False
-                    self.start_step(t, c, i)
-                else:
-                    self.pending = True
+                self.start_step(t, c, i, in_progress)
+            elif (c["est_valid"][i] or self.pending) and not in_progress:
+                self.pending = False
+                self.start_step(t, c, i, False)
+            else:
+                self.pending = self.pending or bool(c["est_valid"][i])
+                self.fresh = self.fresh or bool(c["est_valid"][i])
         else:
-            if self.step is not None and t <= self.step.start + STEP_CYCLES:
+            if in_progress:
                 self.stats["dropped_by_exit"] += 1
             self.step = None
             self.pending = False
+            self.fresh = True
 
         # STEP PIPELINE
         new_output = None
@@ -213,7 +226,11 @@ class Model:
                     step.prop = sign * step.kp * abs(step.error) / 4096.0
                 if age == 5:
                     term = sign * step.ki * abs(step.error) / 4096.0
-                    if step.freeze and (term > 0 or (self.variant == "freeze_both" and term < 0)):
+                    if not step.fresh and self.variant != "integrate_again":
+                        if term != 0:
+                            self.stats["repeat_terms"] += 1
+                        term = 0.0
+                    elif step.freeze and (term > 0 or (self.variant == "freeze_both" and term < 0)):
                         step.dropped_rise = term > 0
                         self.stats["frozen_rises" if term > 0 else "frozen_falls"] += 1
                         term = 0.0
@@ -508,6 +525,7 @@ def main():
         (stats["force_after_exit"] >= 1, "the credit never stayed in force after an exit"),
         (stats["force_left_at_full_scale"] >= 1, "the credit never left force at the full-scale refill"),
         (stats["dropped_by_switch"] >= 1, "no step was dropped by a source switch"),
+        (stats["repeat_terms"] >= 1, "no switch step dropped the integral term of a period already stepped on"),
         (stats["dropped_by_exit"] >= 1, "no step was dropped by an exit"),
         (stats["deferred"] >= 1, "no refill conversion waited for the controller"),
         (stats["emergency_clamps"] >= 1, "the emergency clamp never cut a limit"),
