@@ -162,8 +162,23 @@ for the last unit of a tenant.
 ``tq_energy_credit`` is the actuator of the power cap. It registers the EW weight of each of the
 four lanes right after the issue bus, so the only logic the decision feeds is a weight select. In
 the next cycle the credit adds the refill from the loop less the four weights, and the same sum
-less the depth is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
+less the cap is formed beside it, so the cap needs no second carry chain after the first. The permit is the sign of the new credit, registered. The charge of a cycle therefore
 reaches the permit two cycles later, which the overrun bound of the specification counts.
+
+The cap is the larger of the depth and 256 cycles of the refill, a compare on the refill flop shifted
+by eight. With a cap of DEPTH alone (16,384 pJ, three cycles of the budget in the power-cap
+tests) the credit dropped 85 to 217 mW of refill per estimation period in the activate-heavy run,
+while the scheduler's requests went to one or two ranks, and the period's power swung by that much
+from one period to the next. The loop answers such a swing a period late and doubles it. The
+background (384.0 mW in every period), the activate share of the command energy (0.584 to 0.594)
+and the telemetry mean (within 14 mW of the model) did not move. A NumPy model of the loop on a
+scheduler of the same kind (``dv/unit/loopchk/loop_plant.py``) weighed the cap against a shorter
+estimation period, a lower integral gain and the background fed forward. Over 12 runs each, the
+spread of the period means after a step was 2.73 % of the limit with the old cap, 2.28 % with a
+period of 2048 cycles and 3.33 % with half the gains, and the background fed forward changed
+nothing because the background did not move. A cap of 256 cycles of the refill gave 1.48 %, as
+good as a fixed 1,048,575 pJ at that budget (1.50 %), and it keeps the carried energy the same
+share of every budget.
 
 Tenant budgets
 --------------
@@ -215,6 +230,17 @@ that holds the credit after the cap is left until the ramped refill reaches the 
 energy. The controller, the period mean and the refill conversion share one ``tq_mult`` (two
 stages), and the controller has priority on it. A conversion is issued only when the applied
 budget changes, at most once per loop update plus once per bucket while it ramps.
+
+A source switch starts a step at once on the estimator's last period, which the step at its
+``est_valid`` has usually measured already, and a fallback and its return can fall in the same
+period. Only the first step on a source after each ``est_valid`` adds the integral term, and a
+repeated step renews the proportional term alone. With the integral term on every step, a fallback
+just after a step down in the limit moved the budget twice for one error and the next period read
+14 to 19 % below the limit in the corrupted-telemetry runs. The credit's cap did not cause it. With
+the cap back at DEPTH the same double step was there (1658 to 1226 mW on one estimate of 2316 mW)
+and the period fell 4.99 % short, just inside the target. In the loop model, two switch steps
+after a step with the integral term on each took the worst period 23 % past the limit with the old
+cap and 28 % with the new one, and without the repeated term the switches changed nothing.
 
 We moved the power cap from the ceilings to an energy credit because scaling the physical activate
 and column ceilings by one fraction made the plant's gain depend on the traffic mix. With reads, a

@@ -518,8 +518,9 @@ and its count includes the passes of cycles ``a`` to ``b``.
      E \le D + \frac{1}{16} \sum_{t=a}^{b-1} \mathrm{refill}(t) + 8 W + E_U + E_F + E_M + E_X
 
   in pJ. The energy of a pass is the weight of its class (see `Energy credit
-  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is CREDIT_CFG.DEPTH in force
-  in cycle ``a - 1``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
+  (tq_energy_credit)`_) in force in the cycle of its decision. ``D`` is the cap ``K(a - 1)`` of the
+  credit in pJ, the larger of CREDIT_CFG.DEPTH in force in cycle ``a - 1`` and 16 times
+  ``refill(a - 1)``, ``refill(t)`` is ``ecredit_if.refill`` in cycle ``t`` (1/16 pJ, from a flop
   of tq_cap_loop), ``W`` is the largest of EW_CMD0.ACT, EW_CMD0.RD and EW_CMD1.WR in force from
   ``a`` to ``b``, and ``E_U``, ``E_F``, ``E_M`` and ``E_X`` are the energies of the passes of each
   class in the interval, all four subchannel lanes together.
@@ -1439,9 +1440,10 @@ Interfaces
    * - ``ecredit_if.level``
      - out
      - The credit ``C``, 28 bits signed, 1/16 pJ, a flop. CREDIT_LEVEL reads ``level >>> 4``.
-   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+   * - ``ecredit_if.credit_held``
      - out
-     - Numbers of ``credit_out`` and ``other_out`` bits set in the cycle before, 0 to 8, flops
+     - Number of candidates of the cycle before with ``credit_out`` set and ``other_out`` clear, 0
+       to 8, a flop
 
 The unit reads CREDIT_CFG.DEPTH and the weights from the active registers in the cycle they are
 used. MODE is not read.
@@ -1476,21 +1478,33 @@ energy of the passes of cycle ``t``. Every pass counts, exempt, forced, urgent a
 passes included, and no charge is ever dropped.
 
 The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
-``in_force``, all as they are in cycle ``t``:
+``in_force``, all as they are in cycle ``t``. Its cap ``K`` is the larger of the depth and 256
+cycles of the refill, in 1/16 pJ:
+
+.. math::
+
+   K(t) = \max\left(16 D,\ \min\left(2^{27} - 1,\ 256\,\mathrm{refill}(t)\right)\right)
 
 .. math::
 
    C(t+1) = \begin{cases}
      0 & \text{if } \mathrm{in\_force}(t) = 0 \\
-     \min\left(16 D,\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
+     \min\left(K(t),\ \max\left(-2^{27},\ C(t) + \mathrm{refill}(t) - 16\,Q(t)\right)\right)
        & \text{otherwise}
    \end{cases}
 
 The charge of the passes of cycle ``t`` thus enters the credit at the end of cycle ``t + 1``. A debt
-is kept in full. A lowered depth brings the credit down to the new cap in the first update that
-sees it, and a raised depth lets it fill at the refill, with nothing added at once. While the
-credit is not in force it is held at zero, so the first update after ``in_force`` rises starts from
-zero.
+is kept in full. A lower cap, from a lowered depth or a lowered refill, brings the credit down to
+it in the first update that sees it, and a higher cap lets it fill at the refill, with nothing
+added at once. While the credit is not in force it is held at zero, so the first update after
+``in_force`` rises starts from zero.
+
+The credit banks up to 256 cycles of its refill because traffic under a power cap falls below the
+budget for stretches of a few hundred cycles (a scheduler whose requests go to one or two ranks, a
+lull). With a cap of a few cycles of refill the credit dropped that refill, and the command energy
+of an estimation period fell short of the budget by an amount that changed from period to period
+(see `Gain rule`_). A bank of 256 cycles spends that refill later in the period. It is a fixed
+number of cycles, so the burst it allows is the same share of the budget at every budget.
 
 The lower limit ``-2^27`` (a debt of 8,388,608 pJ) is a saturation value, not a floor the bound of
 `Passes beyond the caps`_ relies on. It is reached only when exempt, forced, urgent and
@@ -1510,17 +1524,19 @@ The passes of cycle ``t`` are first seen by the permit of cycle ``t + 2``. One p
 gate pass up to four throttled commands, so the credit can fall below zero by up to two cycles of
 the heaviest passes beyond what the exempt and forced passes take.
 
-Withhold counts
-~~~~~~~~~~~~~~~
+Withhold count
+~~~~~~~~~~~~~~
 
-``credit_held`` in cycle ``t + 1`` is the number of ``issue_if.credit_out`` bits set in cycle ``t``
-over both subchannels, and ``other_held`` the same for ``issue_if.other_out``. The power loop sums
-them over each estimation period.
+``credit_held`` in cycle ``t + 1`` is the number of candidates of cycle ``t``, over both
+subchannels, for which ``issue_if.credit_out`` is set and ``issue_if.other_out`` is clear. These are
+the throttle leave-outs that the credit alone made, so more budget would have passed them. A
+candidate that another throttle also refused is not counted. The power loop sums the count over
+each estimation period.
 
 Reset
 ~~~~~
 
-Reset is synchronous. The credit, the lane weight registers and both counts reset to 0. The permit
+Reset is synchronous. The credit, the lane weight registers and the count reset to 0. The permit
 flop resets to 0 too, so the permit reads 0 in the first cycle with ``rst_n`` high. The gate leaves
 out offers 1 to 3 after reset, so this never throttles a command. ``in_force`` also resets to 0 in
 the loop, so the permit is 1 from the second cycle until the credit is put in force.
@@ -1546,13 +1562,14 @@ Ranges
      - 0 to 4,194,303
    * - ``C``
      - 28 bits signed, 1/16 pJ
-     - ``-2^27`` to ``16 D``, at most 16,777,200
-   * - ``credit_held``, ``other_held``
+     - ``-2^27`` to ``K``, at most ``2^27 - 1``
+   * - ``credit_held``
      - 4 bits
      - 0 to 8
 
 The update is formed in 30 signed bits, so ``C(t) + refill(t) - 16 Q(t)`` never wraps before it is
-limited.
+limited. ``256 refill(t)`` is formed in 30 unsigned bits and limited before the compare with
+``16 D``.
 
 Timing
 ~~~~~~
@@ -1560,9 +1577,10 @@ Timing
 Only the weight select of each lane follows the issue bus before the lane weight flops, so the
 energy credit adds no adder to the decision-to-permit loop. The four weights are added in the next
 cycle, where they start from flops and the refill arrives later from the loop partition. The update
-reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The sum and
-the same sum less the cap are formed side by side, so the cap compare needs no second carry chain
-after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
+reads only flops (``C``, the lane weights, the refill, ``in_force`` and the registers). The cap is
+one compare and a multiplexer on the refill flop and the depth register, ahead of the update. The
+sum and the same sum less the cap are formed side by side, so the cap compare needs no second
+carry chain after the first. The price is one cycle of charge delay, which the ``8 W`` term of the bound
 covers.
 
 Power loop and limit combiner (tq_cap_loop)
@@ -1619,10 +1637,9 @@ Interfaces
    * - ``therm_if.emergency``, ``therm_if.step``
      - in
      - Qualified emergency level and the thermal step of each DIMM.
-   * - ``ecredit_if.credit_held``, ``ecredit_if.other_held``
+   * - ``ecredit_if.credit_held``
      - in
-     - Throttle leave-outs of one cycle with the credit closed, and those that another throttle
-       refused, as counted by the credit (0 to 8 each).
+     - Throttle leave-outs of one cycle that the credit alone made (0 to 8).
    * - ``limit_if.*``
      - out
      - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
@@ -1861,19 +1878,18 @@ A flag ``V`` says that ``MP`` may be used:
 ``V`` resets to 0. With the estimator's ``est_valid`` in ``m+11``, the step of a whole period with
 no switch after it finds ``MP`` and ``V = 1`` five cycles before it starts.
 
-Withhold counts
-~~~~~~~~~~~~~~~
+Withhold count
+~~~~~~~~~~~~~~
 
-Over every estimation period the unit adds up the two counts of ``ecredit_if``, in the same
-periods as the mean. With ``CH`` and ``OH`` 24-bit sums that saturate at 2^24 - 1, in cycle ``t``:
+Over every estimation period the unit adds up ``ecredit_if.credit_held``, in the same periods as
+the mean. With ``CH`` a 24-bit sum that saturates at 2^24 - 1, in cycle ``t``:
 
-- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))``, ``WO(t+1)`` the
-  same with ``OH`` and ``other_held``, and ``CH(t+1) = OH(t+1) = 0``;
-- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and the same for ``OH``, and ``WC``
-  and ``WO`` hold.
+- when ``period_end(t)`` is 1, ``WC(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and
+  ``CH(t+1) = 0``;
+- otherwise ``CH(t+1) = min(2^24 - 1, CH(t) + credit_held(t))`` and ``WC`` holds.
 
-All four reset to 0. ``WC`` and ``WO`` are the counts of the last completed period. They run in
-every mode and are not cleared by a source switch or a commit.
+Both reset to 0. ``WC`` is the count of the last completed period. It runs in every mode and is
+not cleared by a source switch or a commit.
 
 PI controller
 ~~~~~~~~~~~~~
@@ -1900,10 +1916,12 @@ in progress is also dropped, with no update pulse, in a cycle in which ``MODE2``
 Step
 ^^^^
 
-The source ``pwr_src``, the measurement ``M`` and the freeze flag ``F`` are sampled in cycle ``s``.
+The source ``pwr_src``, the measurement ``M``, the freeze flag ``F`` and the new-period flag ``N``
+are sampled in cycle ``s``.
 ``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
 0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
-completed period. ``F`` is 1 when ``WC(s) = 0`` or ``WO(s) > WC(s)``. Then, with ``L`` PWR_LIMIT
+completed period. ``F`` is 1 when ``WC(s) = 0``, and ``N`` is given in `Repeated period`_. Then,
+with ``L`` PWR_LIMIT
 and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
@@ -1922,7 +1940,8 @@ and ``D`` SETPOINT_STEP in cycle ``s``:
    * - ``s+4``
      - ``P = sign(E) * KP * |E|``.
    * - ``s+5``
-     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``F`` is 1 and ``K > 0``.
+     - ``K = sign(E) * KI * |E|``, replaced by 0 when ``N`` is 0, or when ``F`` is 1 and
+       ``K > 0``.
        ``I = A(s+5) - P' + K``.
    * - ``s+6``
      - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``.
@@ -1951,17 +1970,46 @@ corrected by ``a_n - u_{n-1}``, so neither the ramp nor the saturation winds it 
 Freeze
 ^^^^^^
 
-The integrator must not rise while the credit is not what holds the power down. ``F`` says so for
-the period that the step's counts come from: the credit withheld nothing in it (``WC = 0``, so the
-traffic stayed below the budget), or other throttles withheld more than the credit (``WO > WC``, a
-tighter limit, the emergency permits or the thermal steps hold the traffic). A frozen step keeps a
-falling integral term and drops a rising one. A lull that fills the credit does not freeze the step
-as long as the credit withheld something elsewhere in the period.
+The integrator must not rise while more budget would pass nothing more. ``F`` says so for the
+period that the step's count comes from: in no throttle leave-out of that period was the credit the
+only throttle that failed (``WC = 0``). Either the traffic stayed below the budget, or every
+candidate the credit held back was also refused by another throttle (a tighter limit, the
+emergency permits or the thermal steps). A frozen step keeps a falling integral term and drops a
+rising one.
 
-A step takes ``WC`` and ``WO`` as they are in its start cycle ``s``, that is the counts of the last
-period that ended before ``s``. A step that a source switch starts therefore uses the counts of the
-last completed period, like the one that ``est_valid`` starts, and the counts are not cleared by
-the switch. A step that starts in a ``period_end`` cycle uses the period before it.
+A single leave-out of the credit alone in the period lets the integrator rise. Another throttle
+that holds part of the traffic, such as a static rank budget or an activate budget far below its
+demand, therefore does not freeze the loop while the credit still holds the rest, however many
+leave-outs it makes. A lull that fills the credit does not freeze the step either, as long as the
+credit alone withheld something elsewhere in the period.
+
+A step takes ``WC`` as it is in its start cycle ``s``, that is the count of the last period that
+ended before ``s``. A step that a source switch starts therefore uses the count of the last
+completed period, like the one that ``est_valid`` starts, and the count is not cleared by the
+switch. A step that starts in a ``period_end`` cycle uses the period before it.
+
+Repeated period
+^^^^^^^^^^^^^^^
+
+Each period adds its integral term once. A source switch starts a step on ``est_mw``, which the
+step at the last ``est_valid`` has already measured, and a fallback and its return within one
+period start two such steps. With an integral term on each of them a large error, such as the one
+after a step in the limit, moved the budget two or three times over and the next period fell well
+below the limit. A repeated step therefore adds no integral term. It still replaces ``P'`` with the
+proportional term of its own measurement, so the new source is used at once.
+
+The unit keeps a flag ``G``, set while an ``est_valid`` pulse has not yet been taken by a step on a
+source. With ``H(s)`` 1 when ``est_valid(s)`` or ``G(s)`` is 1, or when a step is in progress in
+``s`` and its ``N`` is 1:
+
+- while ``MODE2`` is 0, ``G(t+1) = 1``;
+- when a step starts in ``s``, ``N = H(s)``, and ``G(s+1) = H(s)`` if ``pwr_src`` is ``SRC_NONE``
+  in ``s``, otherwise 0;
+- in every other cycle ``G(t+1) = G(t) or est_valid(t)``.
+
+``G`` resets to 1. A step that a switch drops has added nothing, so it hands its period on to the
+switch step. A step on ``SRC_NONE`` multiplies nothing and leaves the period to the next step on a
+source.
 
 Entry, safe level and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1991,14 +2039,16 @@ level itself enters ``R`` in cycle ``t``, so with a lower SAFE_BUDGET ``loop_if.
 cycle ``t+1`` too.
 
 After reset ``A``, ``U`` and ``AC`` are 0xFFFF000, the refill is 3,276,750, ``in_force`` is 0,
-``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), the withhold counts are 0 and no step is
+``P'`` is 0, ``SP`` is 20000 (the reset PWR_LIMIT), ``CH`` and ``WC`` are 0 and no step is
 pending or in progress.
 
 Source switch
 ^^^^^^^^^^^^^
 
 A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
-to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The mean
+to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The step
+adds an integral term only when no step on a source has taken the period yet (see `Repeated
+period`_). The mean
 restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
 also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that.
 When the switch step lowers the budget, ``loop_if.budget`` changes in ``s+8``, the conversion is
@@ -2026,8 +2076,9 @@ loop gains per period are
    k_I = \frac{K_I}{4096},\qquad k_P = \frac{K_P}{4096}
 
 A step measures the period that ended 11 cycles earlier, and its budget reaches
-``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to DEPTH of
-stored energy beyond the new budget, which is small against the energy of a period. With ``N``
+``ecredit_if.refill`` 22 cycles after that period end. The credit can then pass up to its cap of
+stored energy beyond the new budget, at most 256 cycles of the refill or DEPTH, which is small
+against the energy of a period. With ``N``
 the estimation period, a share ``a = 1 - 22 / N`` of the next period runs at the new budget, and the
 error of the period means follows
 
@@ -2039,6 +2090,17 @@ error of the period means follows
 With ``a`` near 1 and ``k_P = 0`` the error falls by ``1 - k_I`` per period, without overshoot up to
 ``k_I = 1``. The proportional term only adds a root near ``-k_P``, so it rings and does not speed
 anything up. Noise in the period mean reaches the power scaled by about ``sqrt(k_I / (2 - k_I))``.
+
+The loop cannot correct a disturbance that changes from one period to the next. It answers the
+shortfall of a period in the next one, where the shortfall may be gone, so an uncorrelated
+disturbance ``d_n`` of the period means leaves an error of
+``d_n - k_I \sum_{j \ge 1} (1 - k_I)^{j-1} d_{n-j}``, whose spread is ``sqrt(2 / (2 - k_I))``
+times that of ``d``. The largest such disturbance was the refill that the credit dropped at its cap
+while the traffic stayed below the budget for part of a period. The cap of 256 cycles of the
+refill keeps that energy in the credit and spends it later in the period (see `Credit`_), so the
+period's command energy stays at the budget. What the credit holds at a period end moves to the
+next period, at most 256 / ``N`` of the budget.
+
 We set the gains as follows, for every traffic mix:
 
 - ``N`` is at least five times the loop delay (about 110 cycles) and a whole number of windows;
@@ -2056,7 +2118,7 @@ Checking against a model
 Every value of the unit is an integer, and a model written from the rules above in integer
 arithmetic matches ``loop_if.budget``, ``ecredit_if.refill``, ``in_force``, ``loop_if.safe``,
 ``loop_if.update`` and ``limit_if`` exactly in every cycle. It is fed the same ``bucket_end``, ``period_end``, MODE,
-sources, estimates, withhold counts and register values, and it places the refill conversions in
+sources, estimates, withhold count and register values, and it places the refill conversions in
 the cycles in which the controller leaves the multiplier free.
 
 A model in double precision that works in milliwatts (``A / 4096``) also computes every value

@@ -161,7 +161,6 @@ module tq_formal_gate
     ecredit_if.permit       = credit_permit;
     ecredit_if.level        = '0;
     ecredit_if.credit_held  = '0;
-    ecredit_if.other_held   = '0;
 
     tenant_if.allow          = tenant_allow;
     tenant_if.sum            = '0;

@@ -10,8 +10,7 @@ module tq_cap_pi
            tq_energy_if.unit                energy_if,
     input  logic                            mean_usable,
     input  logic             [    MW_W-1:0] mean_mw,
-    input  logic             [ EHELD_W-1:0] credit_held,
-    input  logic             [ EHELD_W-1:0] other_held,
+    input  logic             [ EHELD_W-1:0] credit_held,   // leave-outs only the credit refused
     input  logic                            entry,         // first cycle with the power cap on
     input  logic             [BUDGET_W-1:0] applied,
     input  logic             [BUDGET_W-1:0] applied_next,
@@ -105,33 +104,24 @@ module tq_cap_pi
 
   assign rejoin_track = pool_rejoin || rejoin_q;
 
-  // WITHHOLD COUNTS PER PERIOD
-  // Counted in every mode, and kept across a source switch, so a step always finds the counts
-  // of the last completed period.
+  // WITHHOLD COUNT PER PERIOD
+  // Counted in every mode, and kept across a source switch, so a step always finds the count of
+  // the last completed period.
   logic [HELD_SUM_W-1:0] credit_sum_q;
-  logic [HELD_SUM_W-1:0] other_sum_q;
   logic [HELD_SUM_W-1:0] credit_sum;
-  logic [HELD_SUM_W-1:0] other_sum;
   logic [HELD_SUM_W-1:0] credit_total_q;
-  logic [HELD_SUM_W-1:0] other_total_q;
 
   assign credit_sum = held_add(credit_sum_q, credit_held);
-  assign other_sum  = held_add(other_sum_q, other_held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_sum_q   <= '0;
-      other_sum_q    <= '0;
       credit_total_q <= '0;
-      other_total_q  <= '0;
     end else if (cfg_if.period_end) begin
       credit_sum_q   <= '0;
-      other_sum_q    <= '0;
       credit_total_q <= credit_sum;
-      other_total_q  <= other_sum;
     end else begin
       credit_sum_q <= credit_sum;
-      other_sum_q  <= other_sum;
     end
   end
 
@@ -156,13 +146,38 @@ module tq_cap_pi
     else if (start) step_source_q <= telem_if.pwr_src;
   end
 
+  // PERIOD NOT YET INTEGRATED
+  // Only the first step on a source after an estimator pulse adds its integral term. A switch step
+  // that follows measures the same period again, and a second integral term on it would move the
+  // budget twice for one error. A dropped step hands its period on to the step that drops it.
+  logic fresh_q;
+  logic step_fresh_q;
+  logic fresh;
+
+  assign fresh = energy_if.est_valid || fresh_q || (phase_q != PH_IDLE && step_fresh_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q      <= 1'b1;
+      step_fresh_q <= 1'b0;
+    end else if (!power_on) begin
+      fresh_q      <= 1'b1;
+      step_fresh_q <= 1'b0;
+    end else if (start) begin
+      fresh_q      <= no_source && fresh;
+      step_fresh_q <= fresh;
+    end else begin
+      fresh_q <= fresh_q || energy_if.est_valid;
+    end
+  end
+
   assign mean_taken = telem_if.pwr_src == SRC_TELEM && mean_usable && !telem_if.src_switch;
 
   always_ff @(posedge clk) begin
     if (start) begin
       measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
       setpoint_next_q <= setpoint_moved;
-      freeze_q        <= credit_total_q == '0 || other_total_q > credit_total_q;
+      freeze_q        <= credit_total_q == '0;
       bound_q         <= credit_total_q != '0;
     end
   end
@@ -205,7 +220,7 @@ module tq_cap_pi
   assign term = error_neg_q ? -$signed({1'b0, gain_product}) : $signed({1'b0, gain_product});
 
   // A frozen step drops a rising integral term and keeps a falling one.
-  assign integ_step = (freeze_q && !error_neg_q) ? '0 : term;
+  assign integ_step = (!step_fresh_q || (freeze_q && !error_neg_q)) ? '0 : term;
 
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE_KP) prop_q <= term;

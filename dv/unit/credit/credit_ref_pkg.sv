@@ -26,8 +26,7 @@ package credit_ref_pkg;
   class credit_ref;
     longint level;  // C, 1/16 pJ
     bit     permit;
-    int     credit_held;
-    int     other_held;
+    int     credit_held;  // leave-outs that only the credit refused
     longint charge               [NUM_SUBCH];  // pJ of the passes of the last cycle
 
     function new();
@@ -38,7 +37,6 @@ package credit_ref_pkg;
       level       = 0;
       permit      = 0;
       credit_held = 0;
-      other_held  = 0;
       foreach (charge[s]) charge[s] = 0;
     endfunction
 
@@ -51,6 +49,13 @@ package credit_ref_pkg;
         CLS_REF_SB: return in.ew_ref_sb;
         default:    return 0;
       endcase
+    endfunction
+
+    // The larger of the depth and 256 cycles of the refill, at most the credit's top value
+    static function longint cap(const ref stim_t in);
+      longint bank = in.refill * 256;
+      if (bank > -SATURATED - 1) bank = -SATURATED - 1;
+      return bank > 16 * in.depth ? bank : 16 * in.depth;
     endfunction
 
     // Energy of the passes of one subchannel in this cycle, pJ
@@ -73,14 +78,13 @@ package credit_ref_pkg;
       else begin
         next = level + in.refill - 16 * (charge[0] + charge[1]);
         if (next < SATURATED) next = SATURATED;
-        if (next > 16 * in.depth) next = 16 * in.depth;
+        if (next > cap(in)) next = cap(in);
       end
       permit = !in.in_force || next >= 0;
       level  = next;
 
       foreach (charge[s]) charge[s] = energy(in, s);
-      credit_held = $countones(in.credit_out);
-      other_held  = $countones(in.other_out);
+      credit_held = $countones(in.credit_out & ~in.other_out);
     endfunction
   endclass
 

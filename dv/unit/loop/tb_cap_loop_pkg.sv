@@ -74,8 +74,8 @@ package tb_cap_loop_pkg;
     bit mean_usable;  // V
 
     // WITHHOLD COUNTS
-    longint credit_sum, other_sum;  // CH, OH
-    longint credit_total, other_total;  // WC, WO
+    longint credit_sum;  // CH
+    longint credit_total;  // WC
 
     // CONTROLLER STATE
     int phase;
@@ -85,6 +85,8 @@ package tb_cap_loop_pkg;
     longint setpoint;
     longint setpoint_next;
     bit freeze;
+    bit fresh;  // an estimator pulse that no step on a source has taken
+    bit step_fresh;  // the step's period not yet integrated
     bit error_neg;
     longint error_mag;
     longint prop;
@@ -111,8 +113,9 @@ package tb_cap_loop_pkg;
     int unsigned frozen_rises;  // rising integral term dropped by the freeze
     int unsigned frozen_falls;  // falling integral term kept under the freeze
     int unsigned free_rises;  // rising integral term kept
-    int unsigned other_freezes;  // freeze because other throttles withheld more
+    int unsigned lone_leave_outs;  // step after a period with one leave-out of the credit alone
     int unsigned dropped_steps;  // step in progress dropped by a source switch
+    int unsigned repeat_terms;  // integral term dropped, the period already stepped on
     int unsigned deferred_steps;  // step started from a pending estimator pulse
     int unsigned mean_steps;  // telemetry step on the period mean
     int unsigned fallback_steps;  // telemetry step on the estimate, the mean being unusable
@@ -145,11 +148,11 @@ package tb_cap_loop_pkg;
       mean_mw = 0;
       mean_usable = 0;
       credit_sum = 0;
-      other_sum = 0;
       credit_total = 0;
-      other_total = 0;
       phase = 0;
       pending = 0;
+      fresh = 1;
+      step_fresh = 0;
       step_source = SRC_NONE;
       setpoint = 20000;
       out = FULL;
@@ -194,7 +197,7 @@ package tb_cap_loop_pkg;
     function void clock(cfg_t cfg, bit bucket_end, bit emergency, logic [1:0][2:0] therm_step,
                         bit period_end, pwr_src_e src, longint pwr_raw, bit src_switch,
                         bit est_valid, longint est_mw, longint est_cmd_mw, longint credit_held,
-                        longint other_held, longint pool_limit, bit pool_in_use,
+                        longint pool_limit, bit pool_in_use,
                         bit pool_rejoin);
       bit power_on, no_source, entry, start, finish, pi_issue, mean_issue, conv_issue;
       bit in_force_next;
@@ -342,7 +345,11 @@ package tb_cap_loop_pkg;
         real k_real;
         k = error_neg ? -product : product;
         k_real = (error_neg ? -product_real : product_real) / 4096.0;
-        if (freeze && k > 0) begin
+        if (!step_fresh) begin
+          if (k != 0) repeat_terms++;
+          k = 0;
+          k_real = 0.0;
+        end else if (freeze && k > 0) begin
           k = 0;
           k_real = 0.0;
           frozen_rises++;
@@ -374,15 +381,26 @@ package tb_cap_loop_pkg;
       end
       if (!power_on) meas_valid = 0;
       else if (finish && step_source != SRC_NONE) meas_valid = 1;
+      if (!power_on) begin
+        fresh = 1;
+        step_fresh = 0;
+      end else if (start) begin
+        bit f;
+        f = est_valid || fresh || (phase != 0 && step_fresh);
+        fresh = no_source && f;
+        step_fresh = f;
+      end else begin
+        fresh = fresh || est_valid;
+      end
       if (start) begin
         longint sp, goal, step;
         goal = pool_limit;
         step = longint'(cfg.setpoint_step);
         step_source = src;
         measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
-        freeze = credit_total == 0 || other_total > credit_total;
+        freeze = credit_total == 0;
         bound = credit_total != 0;
-        if (credit_total != 0 && other_total > credit_total) other_freezes++;
+        if (credit_total == 1) lone_leave_outs++;
         sp = setpoint;
         if (sp < goal) sp = min2(goal, sp + step);
         else if (sp > goal && pool_in_use) sp = goal;
@@ -458,12 +476,9 @@ package tb_cap_loop_pkg;
       // WITHHOLD COUNTS
       if (period_end) begin
         credit_total = min2(HELD_MAX, credit_sum + credit_held);
-        other_total = min2(HELD_MAX, other_sum + other_held);
         credit_sum = 0;
-        other_sum = 0;
       end else begin
         credit_sum = min2(HELD_MAX, credit_sum + credit_held);
-        other_sum  = min2(HELD_MAX, other_sum + other_held);
       end
 
       // REGISTER UPDATES
