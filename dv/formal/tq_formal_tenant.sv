@@ -205,7 +205,6 @@ module tq_formal_tenant
     ecredit_if.permit        = credit_permit;
     ecredit_if.level         = '0;
     ecredit_if.credit_held   = '0;
-    ecredit_if.other_held    = '0;
 
     limit_if.rank_act_limit  = rank_act_limit;
     limit_if.subch_act_limit = subch_act_limit;
