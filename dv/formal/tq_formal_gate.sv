@@ -166,6 +166,8 @@ module tq_formal_gate
     tenant_if.sum            = '0;
     tenant_if.reached        = '0;
     tenant_if.split_priority = 1'b0;
+    tenant_if.reserve        = '0;
+    tenant_if.reserve_tenant = '0;
   end
 
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;
