@@ -73,7 +73,8 @@ MUTANT_CI_TARGETS := $(shell awk -F '\t' 'NR == FNR { if ($$1 !~ /^\#/ && NF) un
 MUTANT_CI_MODELS  := $(if $(filter test_top_%,$(MUTANT_CI_TARGETS)),$(TOP_SIM)) \
                      $(filter $(UNIT_TESTS),$(sort $(MUTANT_CI_TARGETS))) \
                      $(if $(filter test_reg%,$(MUTANT_CI_TARGETS)),build_reg)
-CI_LONG_RUNS      := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_corner_stuck)
+CI_LONG_RUNS      := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_cap_rank pwr_corner_stuck \
+                       tenant_pwr_step pool_borrow pool_recall)
 
 ci: $(MUTANT_CI_MODELS) lint elab .WAIT mutants-ci $(CI_LONG_RUNS) test formal coverage
 
