@@ -10,6 +10,7 @@ UNITS = [
     "tq_gate",
     "tq_ref_guard",
     "tq_act_budget",
+    "tq_tenant",
     "tq_cas_limit",
     "tq_cap_loop",
     "tq_pool",

@@ -15,7 +15,7 @@ subchannel, in order, three cycles later. The contract at the ports and register
                  |                        |  issue bus   ^ permits (registered)   |
                  |                        v              |                        |
                  |   tq_faw_track  tq_act_budget  tq_cas_limit  tq_energy_credit  |--> hints
-                 |   tq_ref_guard         ^ limits              ^ refill          |
+                 |   tq_ref_guard  tq_tenant  ^ limits          ^ refill          |
   telemetry ---->|   tq_telem -> tq_cap_loop (PI, budget, combiner) <- energy_est |
   emergency ---->|   tq_thermal (emergency qualifier, steps, power-down hints)    |
   APB4 <-------->|   tq_csr (shadow/active registers, sanitizer, timebase)        |
@@ -61,16 +61,18 @@ subchannel, in order, three cycles later. The contract at the ports and register
 - The power cap acts through one energy credit for the channel. Every pass on either subchannel is
   charged its EW weight, and activates, reads and writes pass only while the credit is not
   negative (minimum-share activates, urgent, forced and exempt passes go through and are charged).
-  The credit is refilled every cycle by the loop's budget and capped at a programmed depth, so
-  command power follows the budget at one milliwatt per milliwatt whatever the traffic mix.
+  The credit is refilled every cycle by the loop's budget and capped at the larger of a programmed
+  depth and 256 cycles of the refill, so a short lull is banked within the period and command
+  power follows the budget at one milliwatt per milliwatt whatever the traffic mix.
 - PI power controller once per estimation period on the period mean of the accepted power (held
   between samples and converted with EST_RECIP on the shared multiplier). Its output is a
   command-power budget between programmed bounds, which ramps up by a programmed step per bucket
   and down at once, and whose refill keeps the credit in force after the cap is left until it
   reaches the peak command energy, so no mode change releases the backlog. Entry starts from the
-  estimator's command power of the last period, and the integrator's rise is frozen in a period in
-  which the credit withheld nothing or other throttles withheld more. One gain rule serves every
-  mix, and the specification gives it.
+  estimator's command power of the last period, and the integrator's rise is frozen only in a
+  period with no leave-out for which the credit was the only throttle that failed. A step on a
+  power-source switch adds no integral term for a period that an earlier step already used. One
+  gain rule serves every mix, and the specification gives it.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
@@ -94,12 +96,24 @@ subchannel, in order, three cycles later. The contract at the ports and register
   the budget in flight never exceeds the sum of the bases. Registers on the shadow and commit
   rules with five sanitizer flags, readouts, eight counters, two event-log codes and two interrupt
   causes.
+- Per-tenant activate budgets (`tq_tenant`, in the decision partition). Every candidate carries a
+  4-bit request class (`sched_class_i`), and a committed map turns the class of each activate into
+  one of eight tenants in the tap's C1 stage. Each tenant has a 16-bucket window on the rank
+  budgets' timebase, counted in every mode, and an activate limit per window (MODE bit 4) that
+  ramps like every other limit: tighter within two cycles, looser by RAMP.ACT_STEP per bucket, and
+  restarted at no more than the window sum when a remap gives the tenant a class. The channel
+  split and every tenant split follow the demand of the next offer, share one withheld flag and
+  alternation per subchannel, and a flagged subchannel reserves one unit for its replay. A tenant
+  withhold is an ordinary throttle leave-out, and minimum-share and forced passes go through and
+  are charged. Registers: TENANT_MAP, TENANT_ACT_LIMIT with three sanitizer rules and clamp flags
+  55 to 62, TENANT_INT_ENABLE, TENANT_WITHHELD counters, TENANT_SUM readouts, TENANT_AT_LIMIT
+  flags, interrupt cause 12 and event-log code 9.
 - A C register header, `sw/tq_regs.h`, generated from the register table in the specification by
   `scripts/gen_regs_h.py` and checked against the RTL by `test_csr`.
-- Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH` and `TQ_BANK_GROUPS` (default 4 and 8)
+- Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH`, `TQ_BANK_GROUPS` and `TQ_TENANTS` (default 4, 8 and 8)
   set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`. The layout
-  runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate budgets
-  and column credits, so the decision-to-permit loop is laid out whole) and each of the other
+  runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate and tenant
+  budgets and column credits, so the decision-to-permit loop is laid out whole) and each of the other
   units alone, `tq_pool` included. A partition port that joins two partitions splits the period between the sending
   and the receiving side, early for registered unit outputs and late for the issue bus
   (`syn/tq.sdc`).
@@ -187,9 +201,6 @@ if it starts to pass.
   On a longer ring a second borrower's return can fill the token above `H` between the lenders and
   a draining borrower, which costs that borrower a round per step. This is not modelled, and
   `ring_full_token` measured 14 and 15 rounds for a drain of 20 steps.
-- `top_pool_borrow_2` settles at 67,584 cycles after the last borrow, over the 64,000 of the
-  power-cap target, because one period dips 4.3 % where the traffic falls below the budget, as in
-  `top_pwr_cap_acts_clean_1`. The block's limit held at base plus borrowed throughout.
 - The specification does not give the pool's state and event records in the first cycle after a
   reset cycle, and the ring scoreboard skips them there. The top-level tests check counts,
   log entries and readouts within windows of two cycles, so the one-cycle move of the registered
@@ -200,23 +211,32 @@ if it starts to pass.
   `ring_case_pool_enable_drain` cover both. The cycles of the protocol model's case files were laid
   out by hand from the specification's timing, so each check sits at least 10 cycles from the
   event it depends on.
-- `tq_energy_credit` repeats the energy-weight select of `tq_energy_sum`. Sharing it moves the lines
-  of four mutant rows (M038 to M041), and it waits for the next change of the decision partition.
-- The power-cap target is missed in two of the seven power-cap runs, and the test stays listed in
-  `dv/known_issues.txt`. The power cap now acts through the channel energy credit with one gain
-  rule for every mix (KI 0x0800, KP 0x0100), and one tuning round of the test settings (estimation
-  period 4096, 6144 and 8192, sample interval 50 to 70 and 100 to 140) kept period 6144 and interval
-  50 to 70, which met 5 of 7. The activate-heavy stream with clean telemetry
-  (`top_pwr_cap_acts_clean_1`) left the 3 % band after 67,584 cycles (−4.8 % and +4.5 %), and the
-  step up with a lull in every period (`top_pwr_cap_lull_1`) had one period 4.4 % low at 67,584
-  cycles and settled from 79,872. In those periods the traffic falls below the budget for part of
-  the period, so the credit cannot hold the power up. With the interval at 100 to 140 both met, but
-  the corrupted runs then overshot by 6.6 % to 7.5 %, because every fallback and return adds two
-  controller steps on the estimate. Each case runs one seed. At the reduced sizes three more
-  power-cap runs settle late (79,872 cycles for two of them) and are listed.
-- The lull test cannot kill a mutant that freezes the integrator whenever the credit reached its
-  depth while it is itself a known failure. That the plan's first rule fails it is argued in
-  `doc/design_review.rst`, not run.
+- At the reduced sizes three power-cap runs settled late on the loop before the credit cap and
+  the switch-step rule (79,872 cycles for two of them) and stay listed. `make test_top_reduced`
+  was not run again after those changes, and the tenant tests are not in its list.
+- The lull test meets the target with the credit cap, so it would now catch a freeze at the
+  credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
+  shown that. `test_top_pwr_cap_rank` passes on the anti-windup rule before review finding T2 as
+  well, so only `test_top_tenant_pwr_step` fails on it. No mutant row covers the switch-step rule
+  in `tq_cap_pi`.
+- A subchannel that holds its split flag reserves one unit of the channel headroom and of one
+  tenant's headroom until it passes an activate. If a rank, subchannel or emergency limit then
+  holds it, or its scheduler stops offering, the unit stays reserved and the other subchannel's
+  activates wait for that pass or for the starvation guard. No test measures how long.
+- The tenant proof (`make formal_tenant`) proves the step rule unbounded for tenant 1 of the
+  four-tenant build on the block's own ramped limit, so the ramp itself is proved only by the unit
+  bench and the bound checker. The window form of the rule is a bounded check of 10 steps, in which
+  no bucket drops out, because its induction did not close with any solver here. The bound checker
+  asserts the window form in every top-level run. The checker and the coverage probe read
+  `u_tenant.limit` by its hierarchical name.
+- The failures of `test_top_tenant_last_unit`, `test_top_tenant_remap` and
+  `test_top_tenant_split_demand` on the plan's earlier rules (review findings T1, T3 and T4) are
+  argued, not run, because the tests were written without the RTL. The unit benches of `tq_tenant`
+  and `tq_act_split` and their mutant rows do show the unit-level cases failing.
+  `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of 4, which it checks,
+  so it only counts withholds by cause.
+- The tenant registers of a build with fewer tenants were run only by `test_csr_reduced`; the
+  top-level tenant tests run at the full size only.
 - The release layouts of `tq_csr` and `tq_stats` continued the flows of their earlier attempt from
   its global routing, on the same RTL and flow settings, because a flow from synthesis did not fit
   in the time left. The seven partitions passed in separate runs, and the
