@@ -695,10 +695,11 @@ task test_reg_credit();
   int budget_min = $urandom_range(1, 8);
   int safe = budget_min + $urandom_range(8, 40);
   int depth = $urandom_range(8000, 30000);
-  int weight = $urandom_range(depth + 1000, 16'hFFFF);
+  int refill = 50 * safe;  // 1/16 pJ per cycle, A * 25 / 2^11 with A = SAFE_BUDGET << 12
+  int full = (16 * refill > depth) ? 16 * refill : depth;  // the credit's cap at SAFE_BUDGET
+  int weight = $urandom_range(full + 1000, 16'hFFFF);
   int entry_step = $urandom_range(1, 2);
   int exit_step = $urandom_range(256, 2048);
-  int refill = 50 * safe;  // 1/16 pJ per cycle, A * 25 / 2^11 with A = SAFE_BUDGET << 12
   int peak = 64 * 2000;  // four activates per cycle at the reset weights
   int threshold = (peak + 49) / 50;  // budget whose refill reaches the peak
   int v, level, prev;
@@ -743,26 +744,27 @@ task test_reg_credit();
   check(v == safe, $sformatf("LOOP_BUDGET reads %0d at cycle %0d, SAFE_BUDGET %0d not reached", v, a, safe));
   check_active();
 
-  // Fill: up by at most the refill of every cycle, capped at DEPTH
+  // Fill: up by at most the refill of every cycle, capped at the larger of DEPTH and 256 cycles of
+  // the refill
   prev = -1;
   prev_a = 0;
-  limit = tb.cycle + 16 * depth / refill + 256;
+  limit = tb.cycle + 16 * full / refill + 256;
   do begin
     read_at(REG_CREDIT_LEVEL, data, a);
     level = int'(data);
-    check(level >= 0 && level <= depth && level >= prev &&
+    check(level >= 0 && level <= full && level >= prev &&
           (prev < 0 || 16 * longint'(level - prev) <= (a - prev_a + 2) * refill + 16),
           $sformatf("CREDIT_LEVEL reads %0d at cycle %0d after %0d at cycle %0d, filling to %0d by %0d/16 pJ a cycle",
-                    level, a, prev, prev_a, depth, refill));
+                    level, a, prev, prev_a, full, refill));
     prev = level;
     prev_a = a;
-  end while (level != depth && tb.cycle < limit);
-  check(level == depth, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, DEPTH %0d not reached", level, a, depth));
+  end while (level != full && tb.cycle < limit);
+  check(level == full, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, the cap %0d not reached", level, a, full));
 
   // One refresh: the level drops by EW_REF.AB below zero and refills at the same rate
   begin
     int refreshes = tb.phy_refab;
-    int lowest = depth;
+    int lowest = full;
     longint charged, lo, hi;
     offer_refab($urandom_range(0, NUM_SUBCH - 1), $urandom_range(0, NUM_RANKS - 1));
     idle(8);
@@ -774,10 +776,10 @@ task test_reg_credit();
     do begin
       read_at(REG_CREDIT_LEVEL, data, a);
       level = int'(data);
-      lo = depth;
+      lo = full;
       hi = -(1 << 30);
       for (longint x = a + 1 - CREDIT_SLACK; x <= a + 1 + CREDIT_SLACK; x++) begin
-        longint e = level_after(x, charged, depth, weight, refill);
+        longint e = level_after(x, charged, full, weight, refill);
         if (e < lo) lo = e;
         if (e > hi) hi = e;
       end
@@ -785,8 +787,8 @@ task test_reg_credit();
             $sformatf("CREDIT_LEVEL reads %0d (0x%08h) at cycle %0d, expected %0d to %0d after a charge of %0d pJ first seen near cycle %0d",
                       level, data, a, lo, hi, weight, charged));
       if (level < lowest) lowest = level;
-    end while (level != depth && tb.cycle < limit);
-    check(level == depth, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, not back at DEPTH %0d", level, a, depth));
+    end while (level != full && tb.cycle < limit);
+    check(level == full, $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, not back at the cap %0d", level, a, full));
     check(lowest < 0, $sformatf("CREDIT_LEVEL never read below zero after a charge of %0d pJ", weight));
     $display("MEASURED %s seed=%0d lowest_level=%0d charged_cycle=%0d refilled_by=%0d", test, seed, lowest,
              charged, a);
@@ -798,6 +800,7 @@ task test_reg_credit();
     int steps = (16'hFFFF - safe + exit_step - 1) / exit_step;
     longint full_at = -1, before_full = -1, last_below = -1, first_above = -1;
     longint last_on = -1, first_off = -1, last_full_level = -1, first_zero_level = -1;
+    longint last_cap = 0;
     int k = 0;
     bit in_force;
 
@@ -830,16 +833,23 @@ task test_reg_credit();
           if (in_force) last_on = a;
           else if (first_off < 0) first_off = a;
         end
+        // With no traffic the credit sits at its cap, the larger of DEPTH and 256 cycles of the
+        // refill, which rises with the ramped budget
         default: begin
           read_at(REG_CREDIT_LEVEL, data, a);
-          check(data == depth || data == 0,
-                $sformatf("CREDIT_LEVEL reads %0d at cycle %0d while the budget ramps, expected %0d or 0", data, a,
-                          depth));
-          check(!(data == depth && first_zero_level >= 0),
+          check(data >= depth || data == 0,
+                $sformatf("CREDIT_LEVEL reads %0d at cycle %0d while the budget ramps, expected %0d or more, or 0",
+                          data, a, depth));
+          check(data == 0 || data >= last_cap,
+                $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, below the %0d it read before while the budget rises",
+                          data, a, last_cap));
+          check(!(data != 0 && first_zero_level >= 0),
                 $sformatf("CREDIT_LEVEL reads %0d at cycle %0d, after it read 0 at cycle %0d", data, a,
                           first_zero_level));
-          if (data == depth) last_full_level = a;
-          else if (first_zero_level < 0) first_zero_level = a;
+          if (data != 0) begin
+            last_full_level = a;
+            last_cap = data;
+          end else if (first_zero_level < 0) first_zero_level = a;
         end
       endcase
     end
