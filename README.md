@@ -128,8 +128,8 @@ python3-venv), checks the tools, and calls it with one make job per core.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 84 runs of the command, refresh, throttle, cap-bound, power, thermal and statistics tests, and 11 runs of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
-| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, and refresh never held, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 159 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
+| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
 | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
@@ -156,11 +156,10 @@ if it starts to pass.
 | Latency from offer to PHY and response | 3 cycles | 3 cycles, compared by the scoreboard in every cycle of the cycle-exact runs | `make test` (every exact `test_top_*` run) |
 | Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds). The test asserts that no forbidden activate passes from F + 2 cycles after the first clock edge that samples the pin high, for filters F of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
 | Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout, seen at `irq_o` (`test_top_pwr_fallback`), loop update 8 and limits 13 cycles after a switch (`test_loop`), so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
-| Power cap after a step in the limit, reads at a high row-hit rate (window 256, EST_PERIOD 6144, KI 0x0800, KP 0x0100 for every mix) | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | met: clean, step down settled in 49,152 cycles with 1.03 % overshoot and step up in 30,720 with 1.93 %; corrupted, 18,432 cycles with 4.99 % and 49,152 with 3.90 % | `make test` (`test_top_pwr_cap`) |
-| Power cap, the mixed stream (reads, writes and activates) | the same | met: clean 49,152 cycles with 0.00 % and 30,720 with 1.60 %; corrupted 12,288 with 0.34 % and 43,008 with 1.45 % | `make test` (`test_top_pwr_cap`) |
-| Power cap, activate-heavy stream with writes, low row-hit rate | the same | missed with clean telemetry: the step down settled in 49,152 cycles with 0.58 %, the step up was within 3 % from 30,720 to 67,584 cycles and then left the band by −4.8 % and +4.5 %; met with corrupted telemetry, 30,720 cycles with 0.29 % and 30,720 with 1.60 % | `make test` (`test_top_pwr_cap`) |
-| Power cap, step up with a 1,024-cycle lull in every period (review finding E3) | the same | missed: within 3 % from 43,008 cycles except one period 4.4 % low at 67,584, settled from 79,872 with 1.08 % overshoot | `make test` (`test_top_pwr_cap_lull`) |
-| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 2.98 % above (2.05 % at the reduced sizes) | `make test` (`test_top_pwr_corner_stuck`), `make test_top_reduced` |
+| Power cap after a step in the limit (window 256, EST_PERIOD 6144, KI 0x0800, KP 0x0100 for every mix), three seeds per case: reads at a high row-hit rate, the mixed stream, and activates with writes at a low row-hit rate, each with clean and with 10 % corrupted telemetry | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | met by 18 of 18 runs (3 of 3 seeds in each of the six cases): every step down settled in 36,864 cycles (43,008 on one corrupted activate seed) and every step up in 24,576 to 36,864 cycles; overshoot at most 2.36 %, and the worst period after settling 2.99 % from the limit | `make test` (`test_top_pwr_cap`) |
+| Power cap, step up with a 1,024-cycle lull in every period (review finding E3) | the same | met by 3 of 3 seeds, settled in 30,720 cycles, overshoot 0.67 % to 1.32 % | `make test` (`test_top_pwr_cap_lull`) |
+| Power cap with a rank budget withholding beside the credit, and with one tenant held at 4 activates a window (review finding T2) | the same | met: `pwr_cap_rank` and `tenant_pwr_step` (step to 1,131 mW settled in 24,576 cycles, overshoot 1.77 %) | `make test` (`test_top_pwr_cap_rank`, `test_top_tenant_pwr_step`) |
+| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 0.84 % to 1.12 % above over 3 seeds | `make test` (`test_top_pwr_corner_stuck`) |
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Energy of passes beyond the credit, counted by term | within the specification's bound | within it over every interval with the credit in force: the worst interval ran 28.7 nJ over the refills and the urgent, minimum-share and exempt terms against an allowance of 32.4 nJ (depth and two late cycles), and 20.5 nJ after an emergency release; leaving the cap (120 buckets) and losing the power source (73 buckets) stayed within the ramped refill and the depth | `make test` (`test_top_credit_burst`, `test_top_credit_e2`) |
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
@@ -170,20 +169,23 @@ if it starts to pass.
 | Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,750 and 1,605 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds (136 and 138 cycles) at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
 | Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (608 at POOL_LEASE 456, POOL_ROUND 152) | 607 cycles with the lender last to see the token and 549 and 557 with the borrower last; the new token 675 to 736 cycles after the loss. At the top level the block's limit was at its base 973 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
 | Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,254 and 2,066 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,354 and 2,176 (16 and 15 rounds), a short lender from -2 W to its 2 W floor in 1,887 and 1,734; at the top level every recall paid 2,884 and 2,204 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 15 and 14 rounds, and paid a recall of it in 17 and 15 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
-| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met on seed 1 of the borrow (30,720 cycles, 0.00 % overshoot, no lend or borrow in any period once borrowed), both recall seeds (36,864 cycles) and both loss seeds with the block borrowing (30,720), and with the block lending no period above its base (484 mW at most against 1,947); missed on seed 2 of the borrow, 67,584 cycles, one period 4.3 % low where the traffic falls below the budget (known issues) | `make test` (`test_top_pool_*`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +300.0 ps on main, from PADDR into the register decode (+366.1 ps at the reduced sizes); +302.7 ps on the release RTL | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1171.4 ps into the activate tracker and +1292.7 ps into the energy credit's lane weights on main; +1202.4 and +1298.2 ps on the release RTL | `make synth` |
+| Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met by every seed: the borrow, the recall and the loss each on 3 of 3 seeds (the borrow settled in 24,576 cycles, overshoot 0.79 %) | `make test` (`test_top_pool_*`) |
+| Tenant activates per rolling window, one tenant far over its budget | its limit plus its counted minimum-share and forced passes | never above it in 858 windows on each of 4 seeds (limits 29 to 46, worst margin 0 to 3); the other seven tenants were never withheld by a tenant budget | `make test` (`test_top_tenant_window`) |
+| Delay by a tenant budget of a tenant under its budget, and transparency with tenant mode on and limits above demand | 0 | 0 tenant withholds of a free tenant (`tenant_isolation`, 2 seeds), and 0 commands delayed over 6 seeds of `tenant_path_random`, compared cycle for cycle | `make test` (`test_top_tenant_isolation`, `test_top_tenant_path_random`, `test_top_delayed`) |
+| Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel: no unit wasted, at least 43 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +262.3 ps on main with tenant budgets (+300.0 ps before them) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 210,294 on main (`tq_pool` 5,919 in the hierarchical run), 119,580 at the reduced sizes; 197,872 on the release RTL; cells per unit of the release RTL in `doc/architecture.rst` | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
-| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) | `make gate_top` |
-| Line and branch coverage of the RTL | 90 % each | 97.9 % of lines and 95.2 % of branches, and all 648 test-plan bins, merged from 104 top-level runs on main, the 3 known failures left out (99.2 % and 96.6 % from 94 runs on the release RTL) | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit a free input of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps | `make formal` (`formal_pool_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 44 rows, all run by the last `.ci/run`: 41 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The five rows of `tq_pool` (M042 to M044, M046 and M047, the last two drawn with the existing script for the new visit rules) are killed by `test_pool`, also with the ring input registered (M043 at its new line). M045 left the table with its line: after the Keep row every visit with a loan sets the claim, so the claim's default could only be reached with no claim, and it is now a clear (as M023 left with its line before). On the release RTL, 39 rows | `make mutants-ci` |
+| Cells, whole block | guide: 60,000 to 100,000 | 238,458 on main with tenant budgets (210,294 before them); `tq_tenant` alone 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB `tq_cap_loop` also passed on main before the tenant feature and the loop changes (commit 4c03efb): +431.5/+10.3 ps at WC, +832.5/+4.6 ps at BC, 15,662 cells, 1.33 h, 5.4 GB. The partitions changed by the tenant feature, the loop changes and the ring input register are not laid out on main (known issues). | `make pnr` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked It also passed on the netlist of an earlier commit of the tenant work (154,616 cells), before the split reservation and the loop changes. | `make gate_netlist`, `make gate_x` |
+| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) On the netlist of that earlier commit of the tenant work, the same three and `tenant_window` seed 1 passed, the last with 15,938 cycles compared cycle for cycle and 32,884 throttle leave-outs. | `make gate_top` |
+| Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 159 top-level runs on main | `make coverage` |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for tenant 1 of the four-tenant build, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free; its window form is a bounded check of 10 steps (known issues), and a reach task shows a pass meeting the limit exactly | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 47 rows, all run by the last `.ci/run` on main: 44 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 97 minutes pinned to two cores (`taskset -c 0,1`, so `make ci` ran at `-j2` with two mutant copies), a clean clone with an empty HOME: 284 checks passed, 0 failed, 3 known failures, about 11,300 CPU seconds. Inside the two hours, with 23 minutes to spare, which is less than we aim for (known issues). A clean clone of a later commit with only documents and whitespace changed ran on six cores (`taskset -c 2-7`) in 35 minutes with the same verdicts | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 52 minutes on eight cores shared with two layouts and a synthesis, a clean clone with an empty HOME: 342 checks passed and 6 failed (the register credit test and the coverage exclusion, both mended after it and run again, and the coverage check then passed on the same data), about 17,100 CPU seconds. That is over two hours on two cores (known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -243,14 +245,20 @@ if it starts to pass.
   build folders of `tq_decide`, `tq_telem` and `tq_energy_est` are no longer on the machine, so no
   single `make pnr` report covers all seven. Budget pooling changed the RTL of `tq_csr`, `tq_stats`
   and `tq_cap_loop` after the release, and those partitions are not laid out on main's RTL.
-- `.ci/run` took 97 minutes pinned to two cores, inside the two-hour limit but not well inside it.
-  The largest single costs are the mutant rows (the rows that tie a signal to a constant rebuild a
-  third of a model or more), the seven power-cap and stuck-telemetry runs (180 to 220 CPU seconds
-  each) and the top-level pooling runs (about 800 CPU seconds together, because the testbench
-  models eleven other instances). The mutant copies already reuse the repository build through
-  ccache, and the register and gate unit testbenches compile at -O0. Every check still runs on
-  every commit.
-- The whole block is 198,007 cells, about twice the guide. `doc/architecture.rst` has the
+- `make ci` now takes about 17,100 CPU seconds (274 minutes of user time in the last `.ci/run`),
+  so on a two-core machine it would pass the two-hour limit. It fits on this eight-core machine
+  (52 minutes while two layouts and a synthesis shared it). The largest costs are the mutant table
+  (6,800 CPU seconds, of which 2,700 are the baseline runs of each target, which repeat what
+  `make test` runs), the 30 power-cap and pooling runs of three seeds each (about 3,300 CPU
+  seconds), and the 33 tenant runs. The suite must be cut before CI runs on a two-core machine.
+- The partitions whose RTL changed since the release layouts are not laid out on main:
+  `tq_decide`, `tq_csr`, `tq_stats` and `tq_cap_loop` (tenant budgets, the credit cap, the
+  anti-windup and switch-step rules) and `tq_pool` (the ring input register). Layouts of `tq_csr`
+  and `tq_stats` on their final RTL were stopped in detailed routing, to free the machine for the
+  CI run, and a layout of `tq_pool` with the registered input was ended in detailed routing (its
+  worst setup slack after global routing was +74.8 ps). `make gate_netlist` and `make gate_top`
+  ran on an earlier commit of the tenant work, before the split reservation and the loop changes.
+- The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
