@@ -33,7 +33,9 @@ if [[ -f $known_issues ]]; then
 fi
 
 # RUN
-timeout --kill-after=30 "$time_limit" "$@" > "$log" 2>&1 < /dev/null
+# The wall-clock and CPU seconds of the run go to NAME.time beside its log, for scripts/ci_times.py.
+/usr/bin/time -f '%e %U %S' -o "$log_dir/$name.time" \
+  timeout --kill-after=30 "$time_limit" "$@" > "$log" 2>&1 < /dev/null
 status=$?
 
 # The log tail is indented so that its own PASS and FAIL lines are not counted twice.
