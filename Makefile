@@ -65,18 +65,12 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 	@test -n "$(strip $^)" || { echo "FAIL: test (no unit or top-level test is defined)"; exit 1; }
 
 # ORDER OF make ci
-# The mutant copies compile through the ccache of this build, so every model that a target of
-# their rows builds is made here before .WAIT, and the copies then compile only what their mutant
-# changes. The power-cap runs are the longest, so they start first after it.
-MUTANT_CI_TARGETS := $(shell awk -F '\t' 'NR == FNR { if ($$1 !~ /^\#/ && NF) units[$$1]; next } \
-                       ($$2 in units) { print $$8 }' dv/mutants/ci_units.txt dv/mutants/table.tsv)
-MUTANT_CI_MODELS  := $(if $(filter test_top_%,$(MUTANT_CI_TARGETS)),$(TOP_SIM)) \
-                     $(filter $(UNIT_TESTS),$(sort $(MUTANT_CI_TARGETS))) \
-                     $(if $(filter test_reg%,$(MUTANT_CI_TARGETS)),build_reg)
-CI_LONG_RUNS      := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_cap_rank pwr_corner_stuck \
-                       tenant_pwr_step pool_borrow pool_recall)
+# mutants-ci runs the targets of its rows in the tree first (syn/flow.mk). The power-cap runs are
+# the longest, so they start first.
+CI_LONG_RUNS := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_cap_rank pwr_corner_stuck \
+                  tenant_pwr_step pool_borrow pool_recall)
 
-ci: $(MUTANT_CI_MODELS) lint elab .WAIT mutants-ci $(CI_LONG_RUNS) test formal coverage
+ci: lint elab $(CI_LONG_RUNS) mutants-ci test formal coverage
 
 clean:
 	rm -rf $(BUILD)

@@ -200,6 +200,9 @@ def main():
     parser.add_argument("--units-file", type=Path, help="file listing the units to run, one a line")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run, in seconds")
     parser.add_argument("--keep", action="store_true", help="keep the copies under build/mutants")
+    parser.add_argument("--targets-passed", action="store_true",
+                        help="the caller ran every target on this tree and each passed, so no "
+                        "unmodified copy is run")
     args = parser.parse_args()
 
     units = args.units
@@ -222,11 +225,15 @@ def main():
     claims = read_equivalent()
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # An unmodified copy must pass each target, or no mutant of it can be judged
+    # An unmodified copy must pass each target, or no mutant of it can be judged. make mutants-ci
+    # runs the targets in the tree first, without the known-issue list, and only then this script.
     targets = sorted({row["target"] for row in rows})
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = dict(zip(targets, pool.map(lambda target: baseline(target, args.timeout, args.keep),
-                                               targets)))
+    if args.targets_passed:
+        baselines = {target: (True, 0.0) for target in targets}
+    else:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            baselines = dict(zip(targets, pool.map(lambda target: baseline(target, args.timeout, args.keep),
+                                                   targets)))
     passing = {target: baselines[target][0] for target in targets}
     broken = [target for target in targets if not passing[target]]
     for target in broken:
@@ -240,8 +247,9 @@ def main():
     with (WORK / "results.tsv").open("w") as results:
         results.write("id\tunit\ttarget\tstatus\tseconds\tcpu_seconds\tlog\n")
         for target in targets:
+            source = "make ci" if args.targets_passed else f"build/mutants/baseline_{target}.log"
             results.write(f"baseline\t-\t{target}\t{'passed' if passing[target] else 'failed'}\t-\t"
-                          f"{baselines[target][1]:.0f}\tbuild/mutants/baseline_{target}.log\n")
+                          f"{baselines[target][1]:.0f}\t{source}\n")
         for row, (status, seconds, cpu) in zip(rows, outcomes):
             if status == "survived" and row["id"] in waivers:
                 status = "waived"

@@ -131,6 +131,14 @@ $(PNR_TARGETS): pnr_%:
 mutants:
 	$(PYTHON) scripts/mutants_run.py -j $(MUTANT_JOBS)
 
-mutants-ci:
-	@$(PYTHON) scripts/mutants_run.py -j $(MUTANT_JOBS) --units-file dv/mutants/ci_units.txt
+# The targets of the rows that make ci runs are run in the tree first and are the baselines of their
+# mutants, so they run without the known-issue list. Their models are then built, and the mutant
+# copies compile through the ccache of this build only what their mutant changes.
+MUTANT_CI_TARGETS := $(sort $(shell awk -F '\t' 'NR == FNR { if ($$1 !~ /^\#/ && NF) units[$$1]; next } \
+                       ($$2 in units) { print $$8 }' dv/mutants/ci_units.txt dv/mutants/table.tsv))
+
+$(MUTANT_CI_TARGETS): export KNOWN_ISSUES := /dev/null
+
+mutants-ci: $(MUTANT_CI_TARGETS)
+	@$(PYTHON) scripts/mutants_run.py -j $(MUTANT_JOBS) --units-file dv/mutants/ci_units.txt --targets-passed
 
