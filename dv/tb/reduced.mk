@@ -5,8 +5,10 @@ RED_SIM     := $(RED_DIR)/sim
 RED_DEFINES := $(addprefix -D,$(TQ_REDUCED_DEFINES))
 
 # SEEDS AND TESTS
-# The first seed of each test's own list
-red_seed = $(firstword $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)))
+# The first seed of each test's own list. tenant_absent needs a build with fewer tenants than the
+# register map, so it runs only here.
+RED_SEEDS_tenant_absent := 1
+red_seed = $(firstword $(TOP_SEEDS_$(1)) $(REF_SEEDS_$(1)) $(RED_SEEDS_$(1)))
 
 # Left out:
 # - faw_boundary, width_hold_replay, reset_mid_traffic and self_refresh_exit play directed cases
@@ -17,7 +19,8 @@ RED_NAMES := path_random decode_classes transparency act_limits min_share split_
              bw_cap mode_change starve transparency_modes throttle_caps throttle_credit \
              $(REF_NAMES) \
              $(PWR_NAMES) \
-             $(STATS_NAMES) $(THERM_NAMES) $(CREDIT_NAMES)
+             $(STATS_NAMES) $(THERM_NAMES) $(CREDIT_NAMES) \
+             $(TENANT_NAMES) $(TENANT_DIRECTED_NAMES) tenant_absent
 
 RED_TARGETS := $(addprefix test_reduced_,$(RED_NAMES))
 

@@ -650,7 +650,9 @@ package tq_tenant_directed_pkg;
       longint first, last;
       spread(4);
       foreach (tenant_limit[u]) tenant_limit[u] = ceiling_4w();
-      for (int u = 0; u < 4; u++) tenant_limit[u] = 24 + 8 * u + $urandom_range(4);
+      // The rank limits cap each tenant's traffic in proportion to the ranks of the build, so the
+      // tenant limits scale with the ranks to bind beside them
+      for (int u = 0; u < 4; u++) tenant_limit[u] = (24 + 8 * u + $urandom_range(4)) * NUM_RANKS / 4;
       foreach (rank_lim[s, r]) rank_lim[s][r] = $urandom_range(20, 12);
       foreach (subch_lim[s]) subch_lim[s] = 2 * ceiling_c();
       chan_lim = 4 * ceiling_c();
@@ -744,7 +746,8 @@ package tq_tenant_directed_pkg;
     endfunction
 
     virtual task body();
-      int budget = 250 + 50 * $urandom_range(3);
+      // Fewer ranks offer less command power, so the budget scales with them to stay binding
+      int budget = (250 + 50 * $urandom_range(3)) * NUM_RANKS / 4;
       tq_cmd_ref_model m = env.model;
       longint tenant_total = 0;
       spread(4);
@@ -926,6 +929,193 @@ package tq_tenant_directed_pkg;
     endtask
   endclass
 
+  // ABSENT TENANTS: a build with fewer tenants than the register map. Half the classes name a
+  // tenant the build does not have, and a map field keeps only its low log2(TQ_TENANTS) bits, so
+  // those classes are charged to the tenant that the low bits name. The registers and bits of the
+  // absent tenants read 0 and ignore writes without PSLVERR, their clamp flags are never set, and
+  // their enable bits raise no TENANT_LIMIT cause, while one present tenant runs at its limit.
+  class test_tenant_absent extends tq_tenant_directed_test;
+    localparam bit [31:0] PRESENT = 32'((1 << NUM_TENANTS) - 1);
+    localparam bit [31:0] ABSENT = 32'hFF & ~PRESENT;
+
+    int held = 1;
+    int reads;
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // Tenant of class k by the written map
+    function int tenant_of(int k);
+      return tenant_map[k] & (NUM_TENANTS - 1);
+    endfunction
+
+    task expect_reg(bit [11:0] addr, bit [31:0] expected, string what);
+      bit [31:0] data;
+      reg_read(addr, data);
+      reads++;
+      if (data !== expected) fail($sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h", what, addr, data, expected));
+    endtask
+
+    task check_map(bit [11:0] offset, string copy);
+      for (int i = 0; i < 2; i++) begin
+        bit [31:0] word = '0;
+        for (int k = 0; k < 8; k++) word[4*k+:3] = 3'(tenant_of(8 * i + k));
+        expect_reg(REG_TENANT_MAP0 + offset + 12'(4 * i), word, $sformatf("%s TENANT_MAP%0d", copy, i));
+      end
+    endtask
+
+    // Writes to the absent tenants' limits and counters, then reads of every register and bit of
+    // theirs. TENANT_AT_LIMIT keeps its present bits through a W1C of the absent ones.
+    task check_absent(string when);
+      bit [31:0] data, flags;
+      reg_read(REG_TENANT_AT_LIMIT, flags);
+      for (int u = NUM_TENANTS; u < MAX_TENANTS; u++) begin
+        reg_write(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 32'($urandom_range(1, 4096)));
+        reg_write(REG_TENANT_WITHHELD0 + 12'(4 * u), $urandom() | 32'h1);
+        expect_reg(REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 0, $sformatf("%s, TENANT_ACT_LIMIT%0d", when, u));
+        expect_reg(REG_TENANT_ACT_LIMIT0 + ACTIVE_OFFSET + 12'(4 * u), 0,
+                   $sformatf("%s, active TENANT_ACT_LIMIT%0d", when, u));
+        expect_reg(REG_TENANT_WITHHELD0 + 12'(4 * u), 0, $sformatf("%s, TENANT_WITHHELD%0d", when, u));
+        expect_reg(REG_TENANT_SUM0 + 12'(4 * u), 0, $sformatf("%s, TENANT_SUM%0d", when, u));
+      end
+      reg_write(REG_TENANT_AT_LIMIT, ABSENT);
+      reg_read(REG_TENANT_AT_LIMIT, data);
+      reads++;
+      if ((data & ABSENT) != 0 || (flags & ABSENT) != 0)
+        fail($sformatf("%s, TENANT_AT_LIMIT reads 0x%02h and 0x%02h, absent tenants' bits set", when, flags, data));
+      if ((flags & ~data & PRESENT) != 0)
+        fail($sformatf("%s, a W1C of the absent tenants' bits took TENANT_AT_LIMIT from 0x%02h to 0x%02h", when, flags,
+                       data));
+    endtask
+
+    virtual task body();
+      bit [31:0] data;
+      longint c;
+      int limit = 12 + 4 * $urandom_range(2), sums = 0, waited = 0, entries = 0, code9 = 0, code9_held = 0;
+      int folded_passed = 0, folded_withheld = 0, mapped = 0;
+
+      if (NUM_TENANTS >= MAX_TENANTS) begin
+        fail($sformatf("this test needs a build with fewer tenants than the map's %0d", MAX_TENANTS));
+        return;
+      end
+
+      // Class k names tenant k % 8. Absent tenants get zero limits, which would be clamped and
+      // flagged if they were present, and tenant 2 a limit above 4C, which must be.
+      foreach (tenant_map[k]) tenant_map[k] = k % MAX_TENANTS;
+      foreach (tenant_limit[u]) tenant_limit[u] = u < NUM_TENANTS ? ceiling_4w() : 0;
+      tenant_limit[held] = limit;
+      tenant_limit[2] = 'hFFFF;
+      reg_write(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+      reg_write(REG_CLAMP_COUNT, 32'h0);
+      base_setup(starve);
+      reg_write(REG_RAMP, {6'h0, 10'd1023, 16'(act_step)});
+      reg_write(REG_MIN_SHARE, min_share);
+      write_tenants();
+      check_map(0, "shadow");
+      reg_write(REG_MODE, 1 << MODE_TENANT);
+      reg_commit();
+      c = env.commit_cycle;
+
+      // MAP, LIMITS AND CLAMP FLAGS
+      check_map(ACTIVE_OFFSET, "active");
+      for (int u = 0; u < NUM_TENANTS; u++)
+        check_active_limit(u, u == 2 ? 4 * ceiling_c() : tenant_limit[u]);
+      reg_read(REG_CLAMP_FLAGS1, data);
+      if (data[CLF_TENANT_LIMIT0 - 32 +: MAX_TENANTS] !== 8'(1 << 2))
+        fail($sformatf("CLAMP_FLAGS1 reads 0x%08h, expected of the tenant limits only flag %0d", data, CLF_TENANT_LIMIT0 + 2));
+      expect_reg(REG_CLAMP_COUNT, regs.value[REG_CLAMP_COUNT], "CLAMP_COUNT after the commit");
+      check_absent("before traffic");
+
+      // ENABLES OF ABSENT TENANTS
+      // They read 0, so the flags of the held tenant must not raise the cause
+      reg_write(REG_TENANT_INT_ENABLE, ABSENT);
+      expect_reg(REG_TENANT_INT_ENABLE, 0, "TENANT_INT_ENABLE after writing the absent tenants' bits");
+      reg_write(REG_TENANT_AT_LIMIT, 32'hFF);
+      reg_write(REG_INT_STATUS, 32'h1 << INT_TENANT_LIMIT);
+      reg_write(REG_LOG_STATUS, 32'h1);
+
+      start_watch();
+      env.start_traffic();
+      repeat (6) begin
+        run_for(500 + $urandom_range(100));
+        reg_read(REG_TENANT_SUM0 + 12'(4 * held), data);
+        sums++;
+        if (data !== 32'(watch.sum_after(held, watch.last_first)))
+          fail($sformatf("TENANT_SUM%0d read in access cycle %0d returned %0d, the ports give %0d", held, watch.last_first,
+                         data, watch.sum_after(held, watch.last_first)));
+        check_absent("in traffic");
+      end
+      reg_read(REG_TENANT_AT_LIMIT, data);
+      if (!data[held]) fail($sformatf("TENANT_AT_LIMIT reads 0x%02h, tenant %0d never reached its limit", data, held));
+      reg_read(REG_INT_STATUS, data);
+      reads++;
+      if (data[INT_TENANT_LIMIT] !== 1'b0)
+        fail("INT_STATUS.TENANT_LIMIT set with only the absent tenants' TENANT_INT_ENABLE bits written");
+
+      // The enable of the held tenant raises the cause, which shows that the check above could fail
+      reg_write(REG_TENANT_INT_ENABLE, ABSENT | (1 << held));
+      expect_reg(REG_TENANT_INT_ENABLE, 1 << held, "TENANT_INT_ENABLE");
+      reg_write(REG_INT_STATUS, 32'h1 << INT_TENANT_LIMIT);
+      data = 0;
+      while (!data[INT_TENANT_LIMIT] && waited < 4000) begin
+        run_for(20);
+        waited += 20;
+        reg_read(REG_INT_STATUS, data);
+      end
+      if (!data[INT_TENANT_LIMIT]) fail($sformatf("no TENANT_LIMIT cause within %0d cycles of enabling tenant %0d", waited, held));
+      reg_write(REG_TENANT_INT_ENABLE, 0);
+      reg_write(REG_INT_STATUS, 32'h1 << INT_TENANT_LIMIT);
+      env.drain_traffic();
+      check_absent("after traffic");
+      check_tenant_withheld();
+
+      // EVENT LOG
+      // Code 9 names a present tenant, with the window sum that reached its limit
+      reg_read(REG_LOG_STATUS, data);
+      entries = data[6:0];
+      for (int i = 0; i < entries; i++) begin
+        bit [31:0] hi;
+        reg_write(REG_LOG_INDEX, i);
+        reg_read(REG_LOG_DATA_HI, hi);
+        if (hi[7:0] != 9) continue;
+        code9++;
+        if (hi[15:8] >= NUM_TENANTS) fail($sformatf("log entry %0d of code 9 names tenant %0d", i, hi[15:8]));
+        else if (hi[31:16] < active(REG_TENANT_ACT_LIMIT0 + 12'(4 * hi[15:8]), 0, 16))
+          fail($sformatf("log entry %0d of code 9 gives tenant %0d a sum of %0d, under its limit", i, hi[15:8], hi[31:16]));
+        code9_held += hi[15:8] == held;
+      end
+
+      // CLASSES THAT NAME AN ABSENT TENANT
+      // The model's tenant of every activate decided under the new map follows the low bits, and
+      // those of the held tenant are both passed and withheld by its budget
+      foreach (watch.log[i]) begin
+        tq_tenant_decision r = watch.log[i];
+        if (r.cycle < c + 4) continue;
+        for (int s = 0; s < NUM_SUBCH; s++)
+          for (int j = 0; j < NUM_CAND; j++) begin
+            int k = int'(r.offer.req_class[s][j]);
+            if (!r.act[s][j]) continue;
+            mapped++;
+            if (r.tenant[s][j] != tenant_of(k))
+              fail($sformatf("decision %0d: activate of class %0d charged to tenant %0d, the map's low bits give %0d", r.cycle,
+                             k, r.tenant[s][j], tenant_of(k)));
+            if (tenant_map[k] < NUM_TENANTS || tenant_of(k) != held) continue;
+            if (r.accepted[s][j]) folded_passed++;
+            else if (r.res[s][j] == OUT_THROTTLE && (r.cause[s][j] & CAUSE_TENANT) != 0) folded_withheld++;
+          end
+      end
+      $display("MEASURED %s seed=%0d held_tenant=%0d limit=%0d activates_checked=%0d of_classes_naming_tenant_%0d passed=%0d withheld=%0d tenant_withheld=%0d log_entries=%0d code9=%0d code9_held=%0d sum_reads=%0d register_reads=%0d cycles_to_cause=%0d",
+               name, seed, held, limit, mapped, held + NUM_TENANTS, folded_passed, folded_withheld,
+               env.model.n_tenant_withheld[held], entries, code9, code9_held, sums, reads, waited);
+      if (folded_passed == 0 || folded_withheld == 0)
+        fail($sformatf("activates of classes naming tenant %0d: %0d passed and %0d withheld by tenant %0d's budget, both must occur",
+                       held + NUM_TENANTS, folded_passed, folded_withheld, held));
+      if (code9_held == 0) fail($sformatf("no log entry of code 9 for tenant %0d", held));
+      check_activity();
+    endtask
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_tenant_zero_limit t1;
@@ -938,6 +1128,7 @@ package tq_tenant_directed_pkg;
     test_tenant_credit t8;
     test_tenant_starve t9;
     test_tenant_pwr_step t10;
+    test_tenant_absent t11;
     case (name)
       "tenant_zero_limit": begin t1 = new(name, vif, avif, seed); return t1; end
       "tenant_mode_clear": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -949,6 +1140,7 @@ package tq_tenant_directed_pkg;
       "tenant_credit": begin t8 = new(name, vif, avif, seed); return t8; end
       "tenant_starve": begin t9 = new(name, vif, avif, seed); return t9; end
       "tenant_pwr_step": begin t10 = new(name, vif, avif, seed); return t10; end
+      "tenant_absent": begin t11 = new(name, vif, avif, seed); return t11; end
       default: return null;
     endcase
   endfunction
