@@ -3,12 +3,12 @@ module tq_formal_tenant
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
 #(
-    parameter int unsigned TENANT = 1,  // tenant under proof
     parameter int unsigned MAX_BUCKET_LEN = 256,  // longest bucket, in cycles
     parameter int unsigned PROOF = 0  // 0 permits and step, 1 reach of a tight step
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [TENANT_W-1:0] tenant,  // tenant under proof, held from the first cycle
 
     // Scheduler offers
     input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                  sched_valid,
@@ -84,6 +84,17 @@ module tq_formal_tenant
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // TENANT UNDER PROOF
+  // Chosen freely and then held, so one proof covers every tenant of the build
+  logic [TENANT_W-1:0] tenant_q;
+
+  always_ff @(posedge clk) tenant_q <= tenant;
+
+  always_comb begin
+    assume (32'(tenant) < NUM_TENANTS);
+    if (started) assume (tenant == tenant_q);
   end
 
   // BUCKETS OF AT MOST MAX_BUCKET_LEN CYCLES
@@ -286,7 +297,7 @@ module tq_formal_tenant
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         if (issue_if.lane[s][l].valid && issue_if.lane[s][l].cls == CLS_ACT &&
-            issue_if.lane[s][l].tenant == TENANT_W'(TENANT)) begin
+            issue_if.lane[s][l].tenant == tenant) begin
           logic share;
           share = 1'b0;
           for (int r = 0; r < NUM_RANKS; r++) begin
@@ -305,7 +316,7 @@ module tq_formal_tenant
   logic [ACT_LIMIT_W+1:0] ceiling;
   logic                   bound;
 
-  assign limit   = u_tenant.limit[TENANT];
+  assign limit   = u_tenant.limit[tenant];
   assign ceiling = (ACT_LIMIT_W + 2)'(cfg_if.cfg.bucket_len) << 6;
   assign bound   = cfg_if.cfg.mode[MODE_TENANT] || (ACT_LIMIT_W + 2)'(limit) < ceiling;
 
@@ -326,15 +337,15 @@ module tq_formal_tenant
   logic [ROOM_W-1:0] room;
   logic [       2:0] head;  // the same, clamped to 4
 
-  assign window_sum = tenant_if.sum[TENANT];
+  assign window_sum = tenant_if.sum[tenant];
   assign room = (ROOM_W'(limit_q) > ROOM_W'(window_sum)) ?
       ROOM_W'(limit_q) - ROOM_W'(window_sum) : '0;
   assign head = (room >= ROOM_W'(MAX_ADD)) ? 3'(MAX_ADD) : room[2:0];
 
   logic [ALLOW_W:0] allow_sum;
 
-  assign allow_sum = (ALLOW_W + 1)'(tenant_if.allow[0][TENANT]) +
-                     (ALLOW_W + 1)'(tenant_if.allow[1][TENANT]);
+  assign allow_sum = (ALLOW_W + 1)'(tenant_if.allow[0][tenant]) +
+                     (ALLOW_W + 1)'(tenant_if.allow[1][tenant]);
 
   // PERMITS AND STEP
   // The two subchannels' permits of the tenant never add up to more than its headroom, and both
@@ -347,8 +358,8 @@ module tq_formal_tenant
           assert (allow_sum <= (ALLOW_W + 1)'(head));
           assert (ROOM_W'(plain) <= room);
         end else begin
-          assert (tenant_if.allow[0][TENANT] == ALLOW_W'(NUM_PASS));
-          assert (tenant_if.allow[1][TENANT] == ALLOW_W'(NUM_PASS));
+          assert (tenant_if.allow[0][tenant] == ALLOW_W'(NUM_PASS));
+          assert (tenant_if.allow[1][tenant] == ALLOW_W'(NUM_PASS));
         end
       end
     end

@@ -3,11 +3,11 @@ module tq_formal_tenant_window
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
 #(
-    parameter int unsigned TENANT = 1,  // tenant under proof
     parameter int unsigned MAX_BUCKET_LEN = 4  // longest bucket, in cycles
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [TENANT_W-1:0] tenant,  // tenant under proof, held from the first cycle
 
     // Free issue bus, with the minimum-share permits in force
     input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_valid,
@@ -48,6 +48,16 @@ module tq_formal_tenant_window
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // TENANT UNDER PROOF
+  logic [TENANT_W-1:0] tenant_q;
+
+  always_ff @(posedge clk) tenant_q <= tenant;
+
+  always_comb begin
+    assume (32'(tenant) < NUM_TENANTS);
+    if (started) assume (tenant == tenant_q);
   end
 
   // TIMEBASE AND ACTIVE REGISTERS
@@ -156,7 +166,7 @@ module tq_formal_tenant_window
     plain   = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == TENANT_W'(TENANT)) begin
+        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == tenant) begin
           charged = charged + 1'b1;
           if (!lane_forced[s][l] && !lane_share[s][l]) plain = plain + 1'b1;
         end
@@ -175,10 +185,10 @@ module tq_formal_tenant_window
   logic [      SUM_W-1:0] window_sum;
   logic [     ROOM_W-1:0] room;
 
-  assign limit      = u_tenant.limit[TENANT];
+  assign limit      = u_tenant.limit[tenant];
   assign ceiling    = (ACT_LIMIT_W + 2)'(active.bucket_len) << 6;
   assign bound      = active.mode[MODE_TENANT] || (ACT_LIMIT_W + 2)'(limit) < ceiling;
-  assign window_sum = tenant_if.sum[TENANT];
+  assign window_sum = tenant_if.sum[tenant];
   assign room = (ROOM_W'(limit_q) > ROOM_W'(window_sum)) ?
       ROOM_W'(limit_q) - ROOM_W'(window_sum) : '0;
 
