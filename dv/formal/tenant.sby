@@ -6,8 +6,8 @@ reach
 [options]
 step: mode prove
 step: depth 1
-window: mode bmc
-window: depth 10
+window: mode prove
+window: depth 1
 reach: mode bmc
 reach: depth 16
 reach: expect fail

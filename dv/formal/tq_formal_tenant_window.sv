@@ -3,7 +3,7 @@ module tq_formal_tenant_window
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
 #(
-    parameter int unsigned MAX_BUCKET_LEN = 4  // longest bucket, in cycles
+    parameter int unsigned MAX_BUCKET_LEN = 256  // longest bucket, in cycles
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -203,43 +203,64 @@ module tq_formal_tenant_window
   end
 
   // WINDOW HISTORY
-  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;
+  // The harness keeps its own counts by age, newest bucket first, with a registered sum of the
+  // counts younger than each age. A bucket end shifts both by one place and only adds, so every
+  // helper invariant below follows from the cycle before. Sums taken over the unit's circular
+  // buffer, or over these counts in one adder chain, did not close by induction in ten minutes.
+  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;  // index is the age in buckets
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] plain_count;
+  logic [NUM_BUCKETS:1][    SUM_W-1:0] all_prefix;  // counts of ages below the index
+  logic [NUM_BUCKETS:1][    SUM_W-1:0] plain_prefix;
   logic [      SUM_W-1:0]                all_sum;
   logic [      SUM_W-1:0]                plain_sum;
-  logic [   BUCKET_W-1:0]                oldest;
-  logic [ACT_LIMIT_W-1:0]                last_limit;
-  logic                                  last_bound;
-
-  assign oldest = bucket + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      all_count   <= '0;
-      plain_count <= '0;
+      all_count    <= '0;
+      plain_count  <= '0;
+      all_prefix   <= '0;
+      plain_prefix <= '0;
+    end else if (bucket_end) begin
+      all_count <= {all_count[NUM_BUCKETS-2:1], all_count[0] + COUNT_W'(charged), COUNT_W'(0)};
+      plain_count <= {plain_count[NUM_BUCKETS-2:1], plain_count[0] + COUNT_W'(plain),
+                      COUNT_W'(0)};
+      all_prefix[1] <= '0;
+      plain_prefix[1] <= '0;
+      for (int i = 2; i <= NUM_BUCKETS; i++) begin
+        all_prefix[i]   <= all_prefix[i-1] + SUM_W'(charged);
+        plain_prefix[i] <= plain_prefix[i-1] + SUM_W'(plain);
+      end
     end else begin
-      for (int b = 0; b < NUM_BUCKETS; b++) begin
-        if (bucket_end && oldest == BUCKET_W'(b)) begin
-          all_count[b]   <= '0;
-          plain_count[b] <= '0;
-        end else if (bucket == BUCKET_W'(b)) begin
-          all_count[b]   <= all_count[b] + COUNT_W'(charged);
-          plain_count[b] <= plain_count[b] + COUNT_W'(plain);
-        end
+      all_count[0]   <= all_count[0] + COUNT_W'(charged);
+      plain_count[0] <= plain_count[0] + COUNT_W'(plain);
+      for (int i = 1; i <= NUM_BUCKETS; i++) begin
+        all_prefix[i]   <= all_prefix[i] + SUM_W'(charged);
+        plain_prefix[i] <= plain_prefix[i] + SUM_W'(plain);
       end
     end
   end
 
+  assign all_sum   = all_prefix[NUM_BUCKETS];
+  assign plain_sum = plain_prefix[NUM_BUCKETS];
+
+  // Counts of the unit for the tenant under proof, by age
+  logic [NUM_TENANTS-1:0][NUM_BUCKETS-1:0][COUNT_W-1:0] unit_count;
+  logic [NUM_BUCKETS-1:0][    COUNT_W-1:0]              unit_by_age;
+
+  for (genvar u = 0; u < NUM_TENANTS; u++) begin : g_unit
+    assign unit_count[u] = u_tenant.g_window[u].u_window.count_q;
+  end
+
   always_comb begin
-    all_sum   = '0;
-    plain_sum = '0;
-    for (int b = 0; b < NUM_BUCKETS; b++) begin
-      all_sum   = all_sum + SUM_W'(all_count[b]);
-      plain_sum = plain_sum + SUM_W'(plain_count[b]);
+    for (int i = 0; i < NUM_BUCKETS; i++) begin
+      unit_by_age[i] = unit_count[tenant][bucket-BUCKET_W'(i)];
     end
   end
 
   // Limit behind the permits of the latest plain pass
+  logic [ACT_LIMIT_W-1:0] last_limit;
+  logic                   last_bound;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_limit <= '0;
@@ -250,11 +271,34 @@ module tq_formal_tenant_window
     end
   end
 
+  // HELPER INVARIANTS
+  // The prefixes are the sums of the counts, the counts are the unit's, and no prefix can wrap
+  // because a bucket takes at most MAX_ADD activates a cycle.
+  always_comb begin
+    if (started) begin
+      for (int i = 0; i < NUM_BUCKETS; i++) begin
+        assert (all_count[i] == unit_by_age[i]);
+        assert (plain_count[i] <= all_count[i]);
+      end
+      assert (all_prefix[1] == SUM_W'(all_count[0]));
+      assert (plain_prefix[1] == SUM_W'(plain_count[0]));
+      for (int i = 1; i < NUM_BUCKETS; i++) begin
+        assert (all_prefix[i+1] == all_prefix[i] + SUM_W'(all_count[i]));
+        assert (plain_prefix[i+1] == plain_prefix[i] + SUM_W'(plain_count[i]));
+      end
+      for (int i = 1; i <= NUM_BUCKETS; i++) begin
+        assert (plain_prefix[i] <= all_prefix[i]);
+        assert (all_prefix[i] <= SUM_W'(MAX_ADD * MAX_BUCKET_LEN * (i - 1)) +
+                                 SUM_W'(MAX_ADD) * SUM_W'(bucket_age));
+      end
+    end
+  end
+
   // PROPERTIES
   // The readout is the sum of the tenant's activates in the last 16 buckets, and the plain passes
   // in the window never exceed the limit behind the permits of the latest plain pass.
   always_comb begin
-    if (rst_n) begin
+    if (started) begin
       assert (window_sum == all_sum);
       if (last_bound) assert (ROOM_W'(plain_sum) <= ROOM_W'(last_limit));
     end
