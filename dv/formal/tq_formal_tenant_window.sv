@@ -205,12 +205,13 @@ module tq_formal_tenant_window
   // WINDOW HISTORY
   // The harness keeps its own counts by age, newest bucket first, with a registered sum of the
   // counts younger than each age. A bucket end shifts both by one place and only adds, so every
-  // helper invariant below follows from the cycle before. Sums taken over the unit's circular
-  // buffer, or over these counts in one adder chain, did not close by induction in ten minutes.
+  // helper invariant below follows from the cycle before. A sum over the unit's circular buffer
+  // did not close by induction in ten minutes. The window sums are the last prefixes, because an
+  // adder chain over the counts took more than twice as long to prove.
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;  // index is the age in buckets
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] plain_count;
-  logic [NUM_BUCKETS:1][    SUM_W-1:0] all_prefix;  // counts of ages below the index
-  logic [NUM_BUCKETS:1][    SUM_W-1:0] plain_prefix;
+  logic [NUM_BUCKETS:1  ][    SUM_W-1:0] all_prefix;  // counts of ages below the index
+  logic [NUM_BUCKETS:1  ][    SUM_W-1:0] plain_prefix;
   logic [      SUM_W-1:0]                all_sum;
   logic [      SUM_W-1:0]                plain_sum;
 
