@@ -3,11 +3,11 @@ module tq_formal_tenant_window
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
 #(
-    parameter int unsigned TENANT = 1,  // tenant under proof
-    parameter int unsigned MAX_BUCKET_LEN = 4  // longest bucket, in cycles
+    parameter int unsigned MAX_BUCKET_LEN = 256  // longest bucket, in cycles
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [TENANT_W-1:0] tenant,  // tenant under proof, held from the first cycle
 
     // Free issue bus, with the minimum-share permits in force
     input logic   [NUM_SUBCH-1:0][ NUM_PASS-1:0]                  lane_valid,
@@ -48,6 +48,16 @@ module tq_formal_tenant_window
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // TENANT UNDER PROOF
+  logic [TENANT_W-1:0] tenant_q;
+
+  always_ff @(posedge clk) tenant_q <= tenant;
+
+  always_comb begin
+    assume (32'(tenant) < NUM_TENANTS);
+    if (started) assume (tenant == tenant_q);
   end
 
   // TIMEBASE AND ACTIVE REGISTERS
@@ -156,7 +166,7 @@ module tq_formal_tenant_window
     plain   = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == TENANT_W'(TENANT)) begin
+        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == tenant) begin
           charged = charged + 1'b1;
           if (!lane_forced[s][l] && !lane_share[s][l]) plain = plain + 1'b1;
         end
@@ -175,10 +185,10 @@ module tq_formal_tenant_window
   logic [      SUM_W-1:0] window_sum;
   logic [     ROOM_W-1:0] room;
 
-  assign limit      = u_tenant.limit[TENANT];
+  assign limit      = u_tenant.limit[tenant];
   assign ceiling    = (ACT_LIMIT_W + 2)'(active.bucket_len) << 6;
   assign bound      = active.mode[MODE_TENANT] || (ACT_LIMIT_W + 2)'(limit) < ceiling;
-  assign window_sum = tenant_if.sum[TENANT];
+  assign window_sum = tenant_if.sum[tenant];
   assign room = (ROOM_W'(limit_q) > ROOM_W'(window_sum)) ?
       ROOM_W'(limit_q) - ROOM_W'(window_sum) : '0;
 
@@ -193,43 +203,65 @@ module tq_formal_tenant_window
   end
 
   // WINDOW HISTORY
-  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;
+  // The harness keeps its own counts by age, newest bucket first, with a registered sum of the
+  // counts younger than each age. A bucket end shifts both by one place and only adds, so every
+  // helper invariant below follows from the cycle before. A sum over the unit's circular buffer
+  // did not close by induction in ten minutes. The window sums are the last prefixes, because an
+  // adder chain over the counts took more than twice as long to prove.
+  logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;  // index is the age in buckets
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] plain_count;
+  logic [NUM_BUCKETS:1  ][    SUM_W-1:0] all_prefix;  // counts of ages below the index
+  logic [NUM_BUCKETS:1  ][    SUM_W-1:0] plain_prefix;
   logic [      SUM_W-1:0]                all_sum;
   logic [      SUM_W-1:0]                plain_sum;
-  logic [   BUCKET_W-1:0]                oldest;
-  logic [ACT_LIMIT_W-1:0]                last_limit;
-  logic                                  last_bound;
-
-  assign oldest = bucket + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      all_count   <= '0;
-      plain_count <= '0;
+      all_count    <= '0;
+      plain_count  <= '0;
+      all_prefix   <= '0;
+      plain_prefix <= '0;
+    end else if (bucket_end) begin
+      all_count <= {all_count[NUM_BUCKETS-2:1], all_count[0] + COUNT_W'(charged), COUNT_W'(0)};
+      plain_count <= {plain_count[NUM_BUCKETS-2:1], plain_count[0] + COUNT_W'(plain),
+                      COUNT_W'(0)};
+      all_prefix[1] <= '0;
+      plain_prefix[1] <= '0;
+      for (int i = 2; i <= NUM_BUCKETS; i++) begin
+        all_prefix[i]   <= all_prefix[i-1] + SUM_W'(charged);
+        plain_prefix[i] <= plain_prefix[i-1] + SUM_W'(plain);
+      end
     end else begin
-      for (int b = 0; b < NUM_BUCKETS; b++) begin
-        if (bucket_end && oldest == BUCKET_W'(b)) begin
-          all_count[b]   <= '0;
-          plain_count[b] <= '0;
-        end else if (bucket == BUCKET_W'(b)) begin
-          all_count[b]   <= all_count[b] + COUNT_W'(charged);
-          plain_count[b] <= plain_count[b] + COUNT_W'(plain);
-        end
+      all_count[0]   <= all_count[0] + COUNT_W'(charged);
+      plain_count[0] <= plain_count[0] + COUNT_W'(plain);
+      for (int i = 1; i <= NUM_BUCKETS; i++) begin
+        all_prefix[i]   <= all_prefix[i] + SUM_W'(charged);
+        plain_prefix[i] <= plain_prefix[i] + SUM_W'(plain);
       end
     end
   end
 
+  assign all_sum   = all_prefix[NUM_BUCKETS];
+  assign plain_sum = plain_prefix[NUM_BUCKETS];
+
+  // Counts of the unit for the tenant under proof, by age
+  logic [NUM_TENANTS-1:0][NUM_BUCKETS-1:0][COUNT_W-1:0] unit_count;
+  logic [NUM_BUCKETS-1:0][    COUNT_W-1:0]              unit_by_age;
+
+  for (genvar u = 0; u < NUM_TENANTS; u++) begin : g_unit
+    assign unit_count[u] = u_tenant.g_window[u].u_window.count_q;
+  end
+
   always_comb begin
-    all_sum   = '0;
-    plain_sum = '0;
-    for (int b = 0; b < NUM_BUCKETS; b++) begin
-      all_sum   = all_sum + SUM_W'(all_count[b]);
-      plain_sum = plain_sum + SUM_W'(plain_count[b]);
+    for (int i = 0; i < NUM_BUCKETS; i++) begin
+      unit_by_age[i] = unit_count[tenant][bucket-BUCKET_W'(i)];
     end
   end
 
   // Limit behind the permits of the latest plain pass
+  logic [ACT_LIMIT_W-1:0] last_limit;
+  logic                   last_bound;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_limit <= '0;
@@ -240,11 +272,34 @@ module tq_formal_tenant_window
     end
   end
 
+  // HELPER INVARIANTS
+  // The prefixes are the sums of the counts, the counts are the unit's, and no prefix can wrap
+  // because a bucket takes at most MAX_ADD activates a cycle.
+  always_comb begin
+    if (started) begin
+      for (int i = 0; i < NUM_BUCKETS; i++) begin
+        assert (all_count[i] == unit_by_age[i]);
+        assert (plain_count[i] <= all_count[i]);
+      end
+      assert (all_prefix[1] == SUM_W'(all_count[0]));
+      assert (plain_prefix[1] == SUM_W'(plain_count[0]));
+      for (int i = 1; i < NUM_BUCKETS; i++) begin
+        assert (all_prefix[i+1] == all_prefix[i] + SUM_W'(all_count[i]));
+        assert (plain_prefix[i+1] == plain_prefix[i] + SUM_W'(plain_count[i]));
+      end
+      for (int i = 1; i <= NUM_BUCKETS; i++) begin
+        assert (plain_prefix[i] <= all_prefix[i]);
+        assert (all_prefix[i] <= SUM_W'(MAX_ADD * MAX_BUCKET_LEN * (i - 1)) +
+                                 SUM_W'(MAX_ADD) * SUM_W'(bucket_age));
+      end
+    end
+  end
+
   // PROPERTIES
   // The readout is the sum of the tenant's activates in the last 16 buckets, and the plain passes
   // in the window never exceed the limit behind the permits of the latest plain pass.
   always_comb begin
-    if (rst_n) begin
+    if (started) begin
       assert (window_sum == all_sum);
       if (last_bound) assert (ROOM_W'(plain_sum) <= ROOM_W'(last_limit));
     end
