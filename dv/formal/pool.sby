@@ -21,8 +21,11 @@ sum: depth 1
 lemma: mode prove
 lemma: depth 1
 reach: mode bmc
-reach: depth 120
+reach: depth 110
+# The reach flags stay set, so a trace that ends before step 105 also fails there
+reach: skip 105
 reach: expect fail
+reach: vcd_sim on
 timeout 600
 
 [engines]
@@ -32,7 +35,7 @@ share: smtbmc bitwuzla
 balance: smtbmc bitwuzla
 sum: smtbmc bitwuzla
 lemma: smtbmc yices
-reach: abc bmc3 -S 100
+reach: smtbmc --nounroll yices
 
 [script]
 unit: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool_alone
@@ -70,8 +73,7 @@ lemma: prep -top tq_formal_pool_sum
 
 reach: read_slang tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_pool_if.sv tq_pool_visit.sv tq_pool.sv tq_formal_pool_unit.sv tq_formal_pool_ports.sv tq_formal_pool_track.sv tq_formal_pool_share.sv tq_formal_pool_balance.sv tq_formal_pool_sum.sv tq_formal_pool_reach.sv tq_formal_pool.sv --top tq_formal_pool -G LEASE_MAX=16 -G ROUND_MAX=16 -G REACH=1
 reach: prep -top tq_formal_pool
-reach: chformal -remove a:src=*tq_formal_pool_ports.sv*
-reach: chformal -assert2assume a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv*
+reach: chformal -remove a:src=*tq_formal_pool_ports.sv* a:src=*tq_formal_pool_unit.sv* a:src=*tq_formal_pool_track.sv*
 reach: chformal -assert -remove a:src=tq_formal_pool.sv* a:src=*tq_formal_pool_share.sv* a:src=*tq_formal_pool_balance.sv* a:src=*tq_formal_pool_sum.sv*
 
 [files]

@@ -36,6 +36,13 @@ module tq_formal_pool_reach #(
     end
   end
 
+  // SEARCH GUIDE
+  // After the start a unit is reset only in a visit of a token issued after the loss, which is
+  // where the trace needs its reset. With free resets the solver took minutes to find the trace.
+  always_comb begin
+    if (started) assume (rst_n == '1 || (seen_regen && (~rst_n & ~visiting) == '0));
+  end
+
   always_comb begin
     if (started)
       assert (!(seen_lend && seen_borrow && seen_recall && seen_expiry && seen_reset_in_visit &&
