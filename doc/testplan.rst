@@ -1013,9 +1013,12 @@ visit's new B, Lt, C, F and R). The state lemmas of the unit task, taken as assu
 for the visit. We split the sum in this way because bitwuzla did not finish the induction step on
 the sum itself within 15 minutes, nor yices, boolector or z3 within 3 minutes. The sum counts the
 free budget of the token once, which is exact because the track task proves that at most one token
-exists. The reach run keeps the real visit and narrows the search to POOL_LEASE = POOL_ROUND = 15,
-one register setting (base 10 W, floor 2 W, step 250 mW, margin 500 mW, borrow limit 4 W), unit 0 as
-the master and hops without a stage.
+exists. The reach run keeps the real visit and takes none of the lemmas of the other tasks as
+assumptions. It narrows the search to POOL_LEASE = POOL_ROUND = 15, one register setting (base
+10 W, floor 2 W, step 250 mW, margin 500 mW, borrow limit 4 W), unit 0 as the master and hops
+without a stage. After the first cycle a unit is reset only in a visit of a token issued after the
+loss. Measurements and losses stay free. The run uses smtbmc with yices and checks steps 105 to 109,
+because with free resets and ABC's bmc3 from step 100 it took up to ten minutes.
 
 Results
 ^^^^^^^
@@ -1064,16 +1067,19 @@ with the registered ring input. The whole target took 964 s of wall time and 621
      - proved
    * - ``formal_pool_reach``
      - bounded, expected to fail
-     - 120, from step 100
-     - 367
+     - 110, from step 105
+     - 19
      - trace found at step 106
 
-In the trace of the reach run the master issues the token at step 46 and lends at step 48, unit 1
-borrows at step 52, unit 2 lends at step 56, the master recalls at step 60, the token is lost on a
-hop at step 65 while unit 1 holds its loan, unit 1's lease expires at step 78, and the master
-issues a new token at step 104 and is reset in the visit of that token at step 105. The reach run
-checks frames from step 100 on only. The flags it asserts on stay set once reached, so a trace
-found earlier also shows at step 100.
+In the trace of the reach run the master issues the token at step 46 and lends at step 48. Unit 1
+lends at step 52, unit 2 borrows at step 56, and the master recalls at step 60. Unit 1 lends again
+at step 64 and unit 2 borrows again at step 68. The token is lost on the hop after unit 2 at step
+69 while unit 2 holds its loan, and unit 2's lease expires at step 82. The master issues a new
+token at step 104 and is reset in the visit of that token at step 105. The run checks steps 105 to
+109 only. The flags it asserts on stay set once reached, so a trace found earlier also shows at
+step 105. The reach time in the table is from a later run of the task alone, at a load of about 13
+on eight cores. No shorter trace exists, because the master cannot issue again until 45 idle
+cycles (POOL_LEASE plus twice POOL_ROUND) after its last take.
 
 Fault injection
 ^^^^^^^^^^^^^^^
@@ -1142,7 +1148,8 @@ included, every permit of the other throttles and guards (``first_slot``, the re
 credits, the energy credit, ``col_exempt``, ``act_block`` and the emergency level) and the
 ramped rank, subchannel and channel limits of the loop, all freely. It is built with two ranks
 per subchannel and four tenants (``-D TQ_TENANTS=4``, as in the reduced layout build), and proves
-the property for tenant 1. Every tenant's slice of tq_tenant is generated from the same code.
+the property for a tenant chosen freely in the first cycle and then held, so one proof covers every
+tenant of the build.
 
 The active registers come from ``tq_formal_cfg`` as in the other proofs, and the harness commits
 the budget fields with the same pulse, so a commit at any bucket end may bring any of them:
@@ -1201,10 +1208,10 @@ unless MODE.TENANT is clear and ``L(t) >= 4W``. The tasks of dv/formal/tenant.sb
        cycle ``t + 1`` are at most ``max(0, L(t) - S(t))``. In a cycle after one in which it is
        unbound, both permits are 2.
    * - ``window``
-     - bounded, 10 steps, buckets of 1 to 4 cycles
+     - k-induction, depth 1, buckets of 1 to 256 cycles
      - On tq_tenant alone (harness ``tq_formal_tenant_window``), with a free issue bus and the
-       step property assumed: ``tenant_if.sum`` equals the sum of the harness's own bucket counts
-       of the tenant's activates, and the plain passes of the tenant in the window never exceed
+       step property assumed: ``tenant_if.sum`` equals the harness's own window sum of the
+       tenant's activates, and the plain passes of the tenant in the window never exceed
        ``L(t)`` of the cycle ``t`` before its latest plain pass.
    * - ``reach``
      - bounded, 16 steps, buckets of 1 to 4 cycles, must fail
@@ -1215,22 +1222,22 @@ Over a window the step property gives the bound of the specification: the plain 
 tenant in the window never exceed the limit behind the permits of its latest plain pass. If that
 pass is in cycle ``t + 1``, the plain passes of the window after it are at most the plain part of
 ``S(t)`` plus those of cycle ``t + 1``, so at most ``L(t)``, and the count only falls until the
-next plain pass. The ``window`` task checks this, together with the window sum readout, on the
-unit itself, but only as a bounded check. Its induction needs the fact that the running window
-sum equals the sum of the sixteen bucket counts. With that lemma the induction step did not
-finish in ten minutes with bitwuzla (six with yices), even on tq_act_window alone, and ABC's PDR
-did not converge in five. Each bounded step takes two to three times as long as the one before,
-so we keep 10 steps (68 s in the run below). The unit's windows count from the first cycle,
-but 10 steps hold at most 9 bucket ends, so no bucket with an activate in it drops out within the
-bound. The step property needs no such lemma, because it takes the headroom from the unit's own
-readout, and the window sum itself is checked in simulation by tq_tenant_chk and the unit bench.
+next plain pass. The ``window`` task proves this on the unit itself. The harness keeps its own
+counts by age, newest bucket first, and registered sums of the counts younger than each age. A
+bucket end shifts both by one place and only adds, so each helper invariant follows from its own
+value in the cycle before. The helpers, all proved as assertions, are: every count equals the
+unit's count of the bucket that many back, a plain count never exceeds its count, every prefix is
+the one before plus its count, a plain prefix never exceeds its prefix, and no prefix can wrap. A
+sum over the unit's circular buffer did not close in ten minutes with any solver here. Properties
+read through one adder chain over the counts closed in 167 s, so they read the last prefix
+instead. The step property needs no such lemma, because it takes the headroom from the unit's own
+readout.
 
 Results
 ^^^^^^^
 
-Times are the wall-clock seconds that sby reports in one run of ``make formal_tenant`` on the
-shared machine, with a top-level test running beside it. The whole target took about two
-minutes.
+Times are the CPU seconds of one run of ``make formal_tenant`` (``build/logs/*.time``) on the
+shared machine at a load of about 14 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -1243,21 +1250,22 @@ minutes.
    * - ``formal_tenant_step``
      - k-induction
      - 1
-     - 16
+     - 17
      - proved
    * - ``formal_tenant_window``
-     - bounded
-     - 10
-     - 68
-     - passed, bounded
+     - k-induction
+     - 1
+     - 75
+     - proved
    * - ``formal_tenant_reach``
      - bounded, must fail
      - 16
-     - 42
+     - 56
      - failed at step 6, as required
 
-Each broken copy below was run with the ``step`` task and failed its induction step. The first
-was also run as a bounded check from reset and failed at step 3: a commit in step 1 gives the
+Each broken copy below failed the task that its row names: the first three in the induction step
+of ``step``, the next two in that of ``window``, and the last in a bounded run of ``window``. The
+first was also run as a bounded check from reset and failed at step 3: a commit in step 1 gives the
 tenant a class with the tenant mode set, its limit restarts at its window sum (0) in step 2, and
 the permits of step 3 still come from the old limit.
 
@@ -1272,18 +1280,26 @@ the permits of step 3 still come from the old limit.
      - the two permits within the headroom, and the plain passes within it
    * - tq_gate_pick checks the second activate of a tenant against ``allow >= 1``
      - the plain passes within the headroom
+   * - tq_tenant lets tenant 3's permits ignore the headroom (the harness before the free tenant
+       proved this copy)
+     - the permit and plain-pass assertions of ``step``, with tenant 3 in the trace
+   * - tq_act_window never subtracts the oldest bucket
+     - the window sum readout of ``window``
+   * - tenant 3's window never counts
+     - the per-age count helper and the readout of ``window``, with tenant 3 in the trace
+   * - the harness assumes the step rule with one activate of slack
+     - the plain-pass bound of ``window``, run bounded to 8 steps, at step 4 from reset
 
 Limits
 ^^^^^^
 
-- The proof covers tenant 1 of a four-tenant build with two ranks per subchannel. Every tenant's
-  slice of tq_tenant and every tenant compare of the gate are generated from the same code, but
-  the other tenants and the eight-tenant build are not proved.
+- The proof covers every tenant of a four-tenant build with two ranks per subchannel. The
+  eight-tenant build is not proved.
 - ``L(t)`` is the unit's own ramped limit. The proof shows that the permits and the passes
   respect it, not that the ramp follows the specification. The ramp is checked in simulation by
   tq_tenant_chk, the unit bench test_tenant and the directed top-level tests.
-- The window property is bounded to 10 steps, which never drops a bucket with an activate in it.
-  The checker tq_formal_props_tenant asserts it in every top-level run (see `Simulation`_).
+- The checker tq_formal_props_tenant also asserts the window property in every top-level run
+  (see `Simulation`_).
 
 Coverage
 --------

@@ -181,7 +181,7 @@ if it starts to pass.
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked It also passed on the netlist of an earlier commit of the tenant work (154,616 cells), before the split reservation and the loop changes. | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) On the netlist of that earlier commit of the tenant work, the same three and `tenant_window` seed 1 passed, the last with 15,938 cycles compared cycle for cycle and 32,884 throttle leave-outs. | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 159 top-level runs on main | `make coverage` |
-| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for tenant 1 of the four-tenant build, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free; its window form is a bounded check of 10 steps (known issues), and a reach task shows a pass meeting the limit exactly | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
+| Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (step 17 s, window 75 s, reach 56 s of CPU on a loaded machine) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 47 rows, all run by the last `.ci/run` on main: 44 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
@@ -195,7 +195,8 @@ if it starts to pass.
   three units and hops of at most one stage, so it needs POOL_ROUND of at least 15, and POOL_ROUND 8
   to 14 is not proved. The sum itself is proved through shares that the units hold, in four tasks,
   because no solver here finished the induction step of the sum on the units directly. The reach
-  task is one trace from reset, at step 106, with one register setting.
+  task is one trace from reset, at step 106, with one register setting, hops without a stage and
+  resets only in a visit of the token issued after the loss.
 - With POOL_MARGIN at 0 there is no dead band, and a borrower can again return budget at one visit
   and borrow it back at the next. With POOL_STEP above 8190 a lender puts none of its own budget
   into the token. Neither value is clamped.
@@ -215,7 +216,7 @@ if it starts to pass.
   event it depends on.
 - At the reduced sizes three power-cap runs settled late on the loop before the credit cap and
   the switch-step rule (79,872 cycles for two of them) and stay listed. `make test_top_reduced`
-  was not run again after those changes, and the tenant tests are not in its list.
+  was not run again after those changes.
 - The lull test meets the target with the credit cap, so it would now catch a freeze at the
   credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
   shown that. `test_top_pwr_cap_rank` passes on the anti-windup rule before review finding T2 as
@@ -225,20 +226,20 @@ if it starts to pass.
   tenant's headroom until it passes an activate. If a rank, subchannel or emergency limit then
   holds it, or its scheduler stops offering, the unit stays reserved and the other subchannel's
   activates wait for that pass or for the starvation guard. No test measures how long.
-- The tenant proof (`make formal_tenant`) proves the step rule unbounded for tenant 1 of the
-  four-tenant build on the block's own ramped limit, so the ramp itself is proved only by the unit
-  bench and the bound checker. The window form of the rule is a bounded check of 10 steps, in which
-  no bucket drops out, because its induction did not close with any solver here. The bound checker
-  asserts the window form in every top-level run. The checker and the coverage probe read
-  `u_tenant.limit` by its hierarchical name.
+- The tenant proof (`make formal_tenant`) proves the step rule and its window form unbounded for
+  every tenant of the four-tenant build, on the block's own ramped limit, so the ramp itself is
+  proved only by the unit bench and the bound checker. The eight-tenant build is not proved. The
+  checker and the coverage probe read `u_tenant.limit` by its hierarchical name.
 - The failures of `test_top_tenant_last_unit`, `test_top_tenant_remap` and
   `test_top_tenant_split_demand` on the plan's earlier rules (review findings T1, T3 and T4) are
   argued, not run, because the tests were written without the RTL. The unit benches of `tq_tenant`
   and `tq_act_split` and their mutant rows do show the unit-level cases failing.
   `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of 4, which it checks,
   so it only counts withholds by cause.
-- The tenant registers of a build with fewer tenants were run only by `test_csr_reduced`; the
-  top-level tenant tests run at the full size only.
+- `make test_top_reduced` runs every tenant test at two ranks, two bank groups and four tenants,
+  with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
+  tenants 4 to 7 under traffic. `tenant_rank_limits` and `tenant_credit` scale their tenant limits
+  and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
 - The release layouts of `tq_csr` and `tq_stats` continued the flows of their earlier attempt from
   its global routing, on the same RTL and flow settings, because a flow from synthesis did not fit
   in the time left. The seven partitions passed in separate runs, and the
