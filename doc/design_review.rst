@@ -435,3 +435,110 @@ The case that a base written while an instance rejoins can leave the sum over, b
 floor less the new base plus the forgotten loan, until the leases end, is stated in the
 specification and replayed by ``ring_case_pool_rejoin_base_write``. It has no fix, because the
 instance no longer knows its loan.
+
+Review of tenant budgets
+------------------------
+
+One reviewer read the requirements and the plan with the per-tenant activate budgets added,
+looking for faults between the tenant budget and the rest of the block (T1 to T4). T5 was found in
+the build, in the replay case of the ``tq_act_split`` unit bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Static budget and tenant mode, tenant 0 alone with its limit clamped to the channel limit. The
+       channel split gives its last unit to subchannel A and tenant 0's split gives its own to B,
+       so each activate fails the other permit and the unit is wasted. The flags then swap and the
+       replays lock the same way every window.
+     - medium
+     - One withheld flag and one alternation per subchannel, set by a withhold on any channel-wide
+       headroom (``split_out``) and shared by the channel split and every tenant split.
+     - ``test_top_tenant_last_unit``; ``test_tenant`` (shared priority)
+   * - T2
+     - Power cap and tenant mode, tenant 7 replaying at its limit twice a cycle while the credit
+       withholds the others once in four cycles. The tenant's withholds outnumber the credit's, the
+       anti-windup of E3 freezes the integrator, and after a step from 8 W to 10 W only the
+       proportional term acts, so power settles short of the limit.
+     - medium
+     - The credit counts the leave-outs for which it was the only throttle that failed
+       (``credit_out`` set, ``other_out`` clear), and the integrator's rise is frozen only in a
+       period with none.
+     - ``test_top_tenant_pwr_step`` (does not fail on the earlier rule, see below); ``test_credit``;
+       ``test_loop``; ``test_loopchk``
+   * - T3
+     - Classes 0 to 3 on tenant 0 at its limit, with class 3 replaying on 16 banks. A commit moves
+       class 3 to the idle tenant 7 (limit 512), and its backlog leaves at full width.
+     - medium
+     - A tenant that gains a class restarts its ramped limit at no more than its window sum of the
+       commit cycle, and ramps up from there by RAMP.ACT_STEP per bucket.
+     - ``test_top_tenant_remap``; ``test_tenant`` (remap with a gain)
+   * - T4
+     - Tenant 2 with a headroom of 2 and both of its activates on subchannel A. A 1/1 split withholds
+       one although the budget allows both, so a tenant under its budget is delayed.
+     - medium
+     - Each split follows the demand of the next offer per subchannel, and per tenant, from the
+       tap's C1 decode. The priority decides only when the demand exceeds the headroom. The channel
+       split uses the same rule.
+     - ``test_top_tenant_split_demand``; ``test_budget`` (demand on one subchannel);
+       ``test_tenant``
+   * - T5
+     - With the demand rule alone a subchannel whose withheld activate is on its way back shows no
+       demand in C1, and the other subchannel takes every unit freed in those cycles. In the replay
+       case of the unit bench a replay in cycle 1, 2 or 3 of a bucket passed 3 times in 58.
+     - medium
+     - A subchannel whose flag is set counts one activate of demand on the channel and on its
+       reserved tenant (the tenant of the withhold that set the flag) until it passes an activate.
+     - ``test_budget`` replay case (19 of 58 with the reservation); ``test_tenant`` (last unit of a
+       tenant); the bound checkers of ``tq_act_budget`` and ``tq_tenant``
+
+For T1 to T5 we put the earlier rule back in a scratch copy of the RTL, not kept as a switch, and
+ran the named test on the seeds of its list in ``dv/tb/tenant_directed.mk``. Main ran the same
+seeds for comparison. The bound checkers and the reference model state the new rules, so a run as
+``make test`` starts it stops at the first checker assertion. We ran each such seed again with
+``+verilator+error+limit+1000000`` so that the test reached its own checks.
+
+How the tests fail on the plan as first written, from those second runs:
+
+- ``test_top_tenant_last_unit`` (T1), read as a flag of its own for every split with every
+  alternation in the same phase: both seeds ran cycle for cycle as on main, with 219 and 128
+  decisions that had headroom and demand on both subchannels and no unit wasted. With tenant 0 alone
+  and its limit equal to the channel limit, both splits see the same headroom and demand, so their
+  flags rise and fall together and the fault cannot form. With the tenant's alternation in the
+  opposite phase the test fails. The tenant checker (``a_split_contest``) stops seeds 1 and 2 in
+  cycles 607 and 604, and the test then counts 630 and 302 wasted units, the first at decisions 1715
+  and 868. Both subchannels still passed at least 38 and 31 activates beyond their shares in every
+  three windows (43 and 34 on main), so only the check for wasted units catches it.
+- ``test_top_tenant_pwr_step`` (T2), with the E3 rule (freeze when the credit withheld nothing or
+  the other throttles withheld more): the run passes. The step from 935 to 1,131 mW settled in
+  24,576 cycles with an overshoot of 0.90 % and a worst error after settling of 2.24 %, against
+  24,576 cycles, 1.77 % and 2.19 % on main. The rule froze the rise in 6 of the 12 periods after the
+  step, never in the first, and in each of them the period mean was already within 7 % of the limit.
+  While power rises the credit is closed most of the time, and every leave-out then counts for the
+  credit, the held tenant's included, so the credit's count stays above the others'. Runs with 8 and
+  12 held classes (the second with the lower limit at 30 %) met the target on both rules as well. At
+  the top level no test fails on the earlier rule of T2.
+- ``test_top_tenant_remap`` (T3), with no restart on a gained class: the tenant checker
+  (``a_ramp_restart``) stops seeds 1 and 2 in cycles 134 and 132, at the setup commit, in which
+  tenant 1 gains classes 4 to 15 with its limit at 4,096 and its sum at 0. The test then finds 5
+  and 10 activates of tenant 7 in the first bucket after the remap against a ramp bound of 0, and
+  only 0 and 2 of its activates withheld in the first four buckets. On main 16 and 31 were withheld
+  and the first activate passed in the second bucket.
+- ``test_top_tenant_split_demand`` (T4), with the 1/1 split that ignores the demand for the channel
+  and every tenant: the tenant checker (``a_split_demand``) stops seeds 1 and 2 in cycles 552 and
+  542. The test then counts 67 and 74 misses among 810 and 618 decisions whose headroom covered
+  tenant 2's free activates, the first at decisions 783 and 541, where two activates had a headroom
+  of 2 or 3 and one passed. Main had no miss in 746 and 640 such decisions.
+- T5, with the demand rule alone: the checkers stop ``test_top_tenant_last_unit`` in cycles 1350
+  and 1348 (``a_split_demand`` of ``tq_tenant``) and ``test_top_split_r4`` in cycles 1286 and 1284
+  (``a_split_demand`` of ``tq_act_budget``). Run on, ``test_top_tenant_last_unit`` is cycle for
+  cycle the same as on main. ``test_top_split_r4`` passes its own checks (7,894 and 6,744 splits to
+  the light subchannel by its flag, no forced activate), while the scoreboard counts 97 and 120
+  mismatches from cycles 4523 and 2729. At the top level only the checkers and the reference model
+  catch T5.
