@@ -214,9 +214,12 @@ if it starts to pass.
   `ring_case_pool_enable_drain` cover both. The cycles of the protocol model's case files were laid
   out by hand from the specification's timing, so each check sits at least 10 cycles from the
   event it depends on.
-- At the reduced sizes three power-cap runs settled late on the loop before the credit cap and
-  the switch-step rule (79,872 cycles for two of them) and stay listed. `make test_top_reduced`
-  was not run again after those changes.
+- `make test_top_reduced` ran on main with the tenant tests in its list: 71 runs passed, and
+  two failed and are listed. `reduced_act_limits_1` is described below. In
+  `reduced_pwr_cap_rank_1` the rank limits of the two-rank build hold the uncapped power at 384 to
+  403 mW per period, and the test steps the limit up to 401 mW, so the credit hardly binds and
+  the power follows the traffic (383 to 402 mW, not within 3 % in every period). The levels of
+  that test are set for four ranks. The other reduced power-cap runs met the target.
 - The lull test meets the target with the credit cap, so it would now catch a freeze at the
   credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
   shown that. `test_top_pwr_cap_rank` passes on the anti-windup rule before review finding T2 as
