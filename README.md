@@ -172,7 +172,7 @@ if it starts to pass.
 | Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met by every seed: the borrow, the recall and the loss each on 3 of 3 seeds (the borrow settled in 24,576 cycles, overshoot 0.79 %) | `make test` (`test_top_pool_*`) |
 | Tenant activates per rolling window, one tenant far over its budget | its limit plus its counted minimum-share and forced passes | never above it in 858 windows on each of 4 seeds (limits 29 to 46, worst margin 0 to 3); the other seven tenants were never withheld by a tenant budget | `make test` (`test_top_tenant_window`) |
 | Delay by a tenant budget of a tenant under its budget, and transparency with tenant mode on and limits above demand | 0 | 0 tenant withholds of a free tenant (`tenant_isolation`, 2 seeds), and 0 commands delayed over 6 seeds of `tenant_path_random`, compared cycle for cycle | `make test` (`test_top_tenant_isolation`, `test_top_tenant_path_random`, `test_top_delayed`) |
-| Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel: no unit wasted, at least 43 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
+| Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel: no unit wasted, at least 43 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions. On scratch copies with the plan's earlier rules the T3 and T4 tests fail on both seeds through their own checks (5 and 10 activates of the remapped tenant in its first bucket against a bound of 0; 67 and 74 misses), and the T1 test fails when the tenant split alternates in the opposite phase to the channel split (630 and 302 wasted units), `doc/design_review.rst` | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +262.3 ps on main with tenant budgets (+300.0 ps before them) | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
@@ -182,7 +182,7 @@ if it starts to pass.
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) On the netlist of that earlier commit of the tenant work, the same three and `tenant_window` seed 1 passed, the last with 15,938 cycles compared cycle for cycle and 32,884 throttle leave-outs. | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 159 top-level runs on main | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (step 17 s, window 75 s, reach 56 s of CPU on a loaded machine) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 47 rows, all run by the last `.ci/run` on main: 44 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows: 44 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons in the last `.ci/run` before M052, and M052 (a source-switch step that adds the integral term again) killed by `test_loop` in `make mutants` of the loop rows. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 52 minutes on eight cores shared with two layouts and a synthesis, a clean clone with an empty HOME: 342 checks passed and 6 failed (the register credit test and the coverage exclusion, both mended after it and run again, and the coverage check then passed on the same data), about 17,100 CPU seconds. That is over two hours on two cores (known issues) | `.ci/run` |
@@ -222,9 +222,11 @@ if it starts to pass.
   that test are set for four ranks. The other reduced power-cap runs met the target.
 - The lull test meets the target with the credit cap, so it would now catch a freeze at the
   credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
-  shown that. `test_top_pwr_cap_rank` passes on the anti-windup rule before review finding T2 as
-  well, so only `test_top_tenant_pwr_step` fails on it. No mutant row covers the switch-step rule
-  in `tq_cap_pi`.
+  shown that. No top-level test fails on the anti-windup rule before review finding T2: on a
+  scratch copy with that rule `test_top_tenant_pwr_step` met the target (24,576 cycles, worst
+  error 2.24 %), because while power rises the credit is closed most of the time and every
+  leave-out then counts for it. `test_loop` checks the freeze of the present rule at the unit,
+  with and without leave-outs of the credit alone.
 - A subchannel that holds its split flag reserves one unit of the channel headroom and of one
   tenant's headroom until it passes an activate. If a rank, subchannel or emergency limit then
   holds it, or its scheduler stops offering, the unit stays reserved and the other subchannel's
@@ -233,12 +235,13 @@ if it starts to pass.
   every tenant of the four-tenant build, on the block's own ramped limit, so the ramp itself is
   proved only by the unit bench and the bound checker. The eight-tenant build is not proved. The
   checker and the coverage probe read `u_tenant.limit` by its hierarchical name.
-- The failures of `test_top_tenant_last_unit`, `test_top_tenant_remap` and
-  `test_top_tenant_split_demand` on the plan's earlier rules (review findings T1, T3 and T4) are
-  argued, not run, because the tests were written without the RTL. The unit benches of `tq_tenant`
-  and `tq_act_split` and their mutant rows do show the unit-level cases failing.
-  `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of 4, which it checks,
-  so it only counts withholds by cause.
+- On scratch copies with the plan's earlier rules, `test_top_tenant_remap` (T3) and
+  `test_top_tenant_split_demand` (T4) fail on both seeds through their own checks.
+  `test_top_tenant_last_unit` (T1) fails only when the tenant split alternates in the opposite
+  phase to the channel split, because with one tenant at the channel limit both splits see the
+  same headroom and demand. T5 is caught at the top level only by the bound checkers and the
+  reference model. `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of
+  4, which it checks, so it only counts withholds by cause.
 - `make test_top_reduced` runs every tenant test at two ranks, two bank groups and four tenants,
   with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
   tenants 4 to 7 under traffic. `tenant_rank_limits` and `tenant_credit` scale their tenant limits
