@@ -1,5 +1,6 @@
 # SEEDS OF THE DIRECTED TENANT TESTS AND THE TENANT STATISTICS TEST
-# tenant_pwr_step is a power-cap run of about 150,000 cycles, so it runs one seed.
+# tenant_pwr_step is a power-cap run of about 150,000 cycles, so it runs one seed. tenant_pwr_windup
+# runs two, at about 100 CPU seconds each, since the review case it builds depends on the traffic.
 TOP_SEEDS_tenant_zero_limit   := 1 2
 TOP_SEEDS_tenant_mode_clear   := 1 2
 TOP_SEEDS_tenant_remap        := 1 2
@@ -10,11 +11,12 @@ TOP_SEEDS_tenant_emergency    := 1 2
 TOP_SEEDS_tenant_credit       := 1 2
 TOP_SEEDS_tenant_starve       := 1 2
 TOP_SEEDS_tenant_pwr_step     := 1
+TOP_SEEDS_tenant_pwr_windup   := 1 2
 TOP_SEEDS_stats_tenant        := 1 2
 
 TENANT_DIRECTED_NAMES   := tenant_zero_limit tenant_mode_clear tenant_remap tenant_last_unit \
                            tenant_split_demand tenant_rank_limits tenant_emergency tenant_credit \
-                           tenant_starve tenant_pwr_step stats_tenant
+                           tenant_starve tenant_pwr_step tenant_pwr_windup stats_tenant
 TENANT_DIRECTED_TARGETS := $(addprefix test_top_,$(TENANT_DIRECTED_NAMES))
 TOP_TESTS               += $(TENANT_DIRECTED_TARGETS)
 

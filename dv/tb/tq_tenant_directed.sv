@@ -929,6 +929,98 @@ package tq_tenant_directed_pkg;
     endtask
   endclass
 
+  // WINDUP ON A HELD TENANT: the case of review finding T2. Subchannel 0 carries only the held
+  // classes of tenant 7, whose limit of one activate per window refuses nearly every offer there,
+  // and subchannel 1 the other tenants, which only the credit holds back. The tenant's refusals
+  // then outnumber the leave-outs with the credit closed in every period, while the credit is still
+  // the only throttle that fails on subchannel 1. The loop must settle after a step up as usual.
+  class test_tenant_pwr_windup extends test_tenant_pwr_step;
+    localparam int HELD_SUBCH = 0;
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // MIN_SHARE of 1 keeps the held activates from passing under the share of their rank. The
+    // period is doubled because periods of 6,144 cycles hold 32 and 48 refreshes in turn, a swing of
+    // about 33 mW between periods that the loop cannot follow.
+    virtual function void configure();
+      held_limit = 1;
+      held_classes = 8;
+      lo_pct = 65;
+      up_pct = 85;
+      period = 12288;
+      super.configure();
+    endfunction
+
+    function void split_classes();
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        tq_cmd_cfg c = new env.sched[s].cfg;
+        foreach (c.class_weight[k]) c.class_weight[k] = (k >= NUM_REQ_CLASSES - held_classes) == (s == HELD_SUBCH);
+        env.sched[s].cfg = c;
+      end
+    endfunction
+
+    virtual task body();
+      longint t1, t2;
+      real p0;
+      int l_hi, l_lo, l_up;
+      int first_step, frozen = 0, formed = 0;
+      string counts = "";
+
+      start_pwr();
+      program_weights();
+      program_loop(20000);
+      hold_tenant();
+      reg_write(REG_MIN_SHARE, 1);
+      split_classes();
+      reg_write(REG_MODE, 1 << MODE_TENANT);
+      reg_commit();
+      start_telemetry();
+      traffic(64'd10_000_000);
+      uncapped(p0, l_hi, l_lo, l_up);
+      l_lo = int'(floor_mw() + lo_pct / 100.0 * (p0 - floor_mw()));
+      l_up = int'(floor_mw() + up_pct / 100.0 * (p0 - floor_mw()));
+      $display("INFO %s held tenant with %0d classes on subchannel %0d and limit %0d, step from %0d to %0d mW", name,
+               held_classes, HELD_SUBCH, held_limit, l_lo, l_up);
+
+      commit_limit(l_lo, t1);
+      take_apb();
+      reg_write(REG_MODE, (1 << MODE_PWRCAP) | (1 << MODE_TENANT));
+      reg_commit();
+      main_apb = 1'b0;
+      wait_cycles(4 * period);
+
+      first_step = probe_steps.size();
+      commit_limit(l_up, t2);
+      fork
+        follow_step(t2);
+        count_blocks(t2);
+      join
+
+      // LEAVE-OUTS OF EACH BLOCK
+      // Every block must hold the case: more refusals of other throttles than leave-outs with the
+      // credit closed, and at least one leave-out of the credit alone
+      for (int k = 0; k + 1 < block_edges.size(); k++) begin
+        longint closed = block_edges[k+1].credit_out - block_edges[k].credit_out;
+        longint other = block_edges[k+1].other_out - block_edges[k].other_out;
+        longint only = block_edges[k+1].credit_only - block_edges[k].credit_only;
+        counts = {counts, $sformatf(" %0d/%0d/%0d", closed, other, only)};
+        if (other > closed && only > 0) formed++;
+        else
+          fail($sformatf("block %0d after the step: %0d leave-outs with the credit closed, %0d refusals of other throttles and %0d of the credit alone, not the case of T2",
+                         k, closed, other, only));
+      end
+      for (int i = first_step; i < probe_steps.size(); i++) frozen += probe_steps[i].freeze;
+      $display("INFO %s closed/other/credit-only leave-outs per block:%s", name, counts);
+      analyze(1, "up", t2, l_up, 1);
+      $display("MEASURED %s seed=%0d blocks_of_the_case=%0d of %0d loop_steps=%0d frozen=%0d", name, seed, formed,
+               block_edges.size() - 1, probe_steps.size() - first_step, frozen);
+      if (tenant_total() == 0) fail("the tenant budget withheld nothing");
+      finish_run(p0);
+    endtask
+  endclass
+
   // ABSENT TENANTS: a build with fewer tenants than the register map. Half the classes name a
   // tenant the build does not have, and a map field keeps only its low log2(TQ_TENANTS) bits, so
   // those classes are charged to the tenant that the low bits name. The registers and bits of the
@@ -1129,6 +1221,7 @@ package tq_tenant_directed_pkg;
     test_tenant_starve t9;
     test_tenant_pwr_step t10;
     test_tenant_absent t11;
+    test_tenant_pwr_windup t12;
     case (name)
       "tenant_zero_limit": begin t1 = new(name, vif, avif, seed); return t1; end
       "tenant_mode_clear": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -1141,6 +1234,7 @@ package tq_tenant_directed_pkg;
       "tenant_starve": begin t9 = new(name, vif, avif, seed); return t9; end
       "tenant_pwr_step": begin t10 = new(name, vif, avif, seed); return t10; end
       "tenant_absent": begin t11 = new(name, vif, avif, seed); return t11; end
+      "tenant_pwr_windup": begin t12 = new(name, vif, avif, seed); return t12; end
       default: return null;
     endcase
   endfunction
