@@ -68,7 +68,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 # mutants-ci runs the targets of its rows in the tree first (syn/flow.mk). The power-cap runs are
 # the longest, so they start first.
 CI_LONG_RUNS := $(addprefix test_top_,$(PWR_CAP_NAMES) pwr_cap_lull pwr_cap_rank pwr_corner_stuck \
-                  tenant_pwr_step pool_borrow pool_recall)
+                  tenant_pwr_step tenant_pwr_windup pool_borrow pool_recall)
 
 ci: lint elab $(CI_LONG_RUNS) mutants-ci test formal coverage
 

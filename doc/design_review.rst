@@ -470,8 +470,8 @@ the build, in the replay case of the ``tq_act_split`` unit bench.
      - The credit counts the leave-outs for which it was the only throttle that failed
        (``credit_out`` set, ``other_out`` clear), and the integrator's rise is frozen only in a
        period with none.
-     - ``test_top_tenant_pwr_step`` (does not fail on the earlier rule, see below); ``test_credit``;
-       ``test_loop``; ``test_loopchk``
+     - ``test_top_tenant_pwr_windup``; ``test_top_tenant_pwr_step`` (does not fail on the earlier
+       rule, see below); ``test_credit``; ``test_loop``; ``test_loopchk``
    * - T3
      - Classes 0 to 3 on tenant 0 at its limit, with class 3 replaying on 16 banks. A commit moves
        class 3 to the idle tenant 7 (limit 512), and its backlog leaves at full width.
@@ -522,8 +522,16 @@ How the tests fail on the plan as first written, from those second runs:
   step, never in the first, and in each of them the period mean was already within 7 % of the limit.
   While power rises the credit is closed most of the time, and every leave-out then counts for the
   credit, the held tenant's included, so the credit's count stays above the others'. Runs with 8 and
-  12 held classes (the second with the lower limit at 30 %) met the target on both rules as well. At
-  the top level no test fails on the earlier rule of T2.
+  12 held classes (the second with the lower limit at 30 %) met the target on both rules as well.
+- ``test_top_tenant_pwr_windup`` (T2) builds the case that ``test_top_tenant_pwr_step`` misses.
+  Subchannel 0 carries only the eight classes of tenant 7, with its limit at 1 and MIN_SHARE at 1,
+  and subchannel 1 carries the other tenants, which only the credit holds back. The estimation
+  period is 12,288 cycles. In every period after the step the other throttles refused 26,000 to
+  32,000 candidates against 16,000 to 23,000 leave-outs with the credit closed, while the credit
+  alone withheld 7,000 to 10,000. On the E3 rule the integrator froze in all 7 steps, and after the
+  steps from 1,185 to 1,406 mW and from 1,192 to 1,416 mW the power stayed at 1,230 and 1,249 mW,
+  so the test fails its target check on both seeds. On main no step froze, and both seeds settled
+  in 49,152 cycles with worst errors of 1.81 % and 1.14 % and no overshoot.
 - ``test_top_tenant_remap`` (T3), with no restart on a gained class: the tenant checker
   (``a_ramp_restart``) stops seeds 1 and 2 in cycles 134 and 132, at the setup commit, in which
   tenant 1 gains classes 4 to 15 with its limit at 4,096 and its sum at 0. The test then finds 5

@@ -378,6 +378,13 @@ outcome.
      - Design-review case T2: a power-cap step up while one tenant replays at its limit. Every
        estimation period within 3 % of the new limit within 64,000 cycles, overshoot under 5 %.
      -
+   * - tenant_pwr_windup
+     - 1-2
+     - Design-review case T2 with the held tenant's refusals above the leave-outs with the credit
+       closed in every period: the held classes on one subchannel, TENANT_ACT_LIMIT 1, MIN_SHARE 1,
+       EST_PERIOD 12,288. The case must form in every period after the step, and the step up must
+       settle as in the power-cap target.
+     -
    * - stats_tenant
      - 1-2
      - TENANT_WITHHELD, TENANT_SUM and TENANT_AT_LIMIT against the tenant budget, the TENANT_LIMIT
