@@ -1,7 +1,9 @@
 `include "tq_ref_guard_model.svh"
 
 // BANK AND RANK STATE OF ONE SUBCHANNEL AS THE SCHEDULER SEES IT
-class tq_sched_state;
+// The arrays sit in one struct so that a copy between two states is a single assignment. An
+// array of another object is copied element by element, each through a counted handle.
+typedef struct {
   bit         open  [NUM_RANKS][NUM_BANKS];
   int         row   [NUM_RANKS][NUM_BANKS];
   longint     act_ok[NUM_RANKS][NUM_BANKS];
@@ -19,51 +21,39 @@ class tq_sched_state;
   int         col_rank;
   longint     rd_last;
   longint     spill_cycle;  // offer whose slot-7 two-cycle command takes slot 0 of the next
+} tq_sched_data;
+
+class tq_sched_state;
+  tq_sched_data data;
 
   function new();
-    foreach (open[r, b]) begin
-      open[r][b] = 1'b0;
-      row[r][b] = 0;
-      act_ok[r][b] = T_PAST;
-      pre_ok[r][b] = T_PAST;
-      col_ok[r][b] = T_PAST;
+    foreach (data.open[r, b]) begin
+      data.open[r][b] = 1'b0;
+      data.row[r][b] = 0;
+      data.act_ok[r][b] = T_PAST;
+      data.pre_ok[r][b] = T_PAST;
+      data.col_ok[r][b] = T_PAST;
     end
-    foreach (rank_ok[r]) begin
-      for (int k = 0; k < 4; k++) faw[r][k] = T_PAST;
-      act_last[r] = T_PAST;
-      rank_ok[r] = T_PAST;
-      pstate[r] = PS_ACTIVE;
-      wr_rank[r] = T_PAST;
+    foreach (data.rank_ok[r]) begin
+      for (int k = 0; k < 4; k++) data.faw[r][k] = T_PAST;
+      data.act_last[r] = T_PAST;
+      data.rank_ok[r] = T_PAST;
+      data.pstate[r] = PS_ACTIVE;
+      data.wr_rank[r] = T_PAST;
       for (int g = 0; g < NUM_BG; g++) begin
-        act_bg[r][g] = T_PAST;
-        rd_bg[r][g] = T_PAST;
-        wr_bg[r][g] = T_PAST;
+        data.act_bg[r][g] = T_PAST;
+        data.rd_bg[r][g] = T_PAST;
+        data.wr_bg[r][g] = T_PAST;
       end
     end
-    col_last = T_PAST;
-    col_rank = 0;
-    rd_last = T_PAST;
-    spill_cycle = -10;
+    data.col_last = T_PAST;
+    data.col_rank = 0;
+    data.rd_last = T_PAST;
+    data.spill_cycle = -10;
   endfunction
 
   function void copy_from(tq_sched_state o);
-    open = o.open;
-    row = o.row;
-    act_ok = o.act_ok;
-    pre_ok = o.pre_ok;
-    col_ok = o.col_ok;
-    faw = o.faw;
-    act_last = o.act_last;
-    act_bg = o.act_bg;
-    rank_ok = o.rank_ok;
-    pstate = o.pstate;
-    rd_bg = o.rd_bg;
-    wr_bg = o.wr_bg;
-    wr_rank = o.wr_rank;
-    col_last = o.col_last;
-    col_rank = o.col_rank;
-    rd_last = o.rd_last;
-    spill_cycle = o.spill_cycle;
+    data = o.data;
   endfunction
 
   static function longint max2(longint a, longint b);
@@ -74,37 +64,37 @@ class tq_sched_state;
   function longint earliest(tq_cmd c, tq_ddr5_timing tm);
     int r = c.rank;
     int b = c.bank();
-    longint t = rank_ok[r];
-    if (pstate[r] != PS_ACTIVE) return c.cls == CLS_EXIT ? t : T_NEVER;
+    longint t = data.rank_ok[r];
+    if (data.pstate[r] != PS_ACTIVE) return c.cls == CLS_EXIT ? t : T_NEVER;
     case (c.cls)
       CLS_ACT: begin
-        if (open[r][b]) return T_NEVER;
-        t = max2(t, act_ok[r][b]);
-        t = max2(t, act_last[r] + tm.tRRD_S);
-        t = max2(t, act_bg[r][c.bg] + tm.tRRD_L);
-        t = max2(t, faw[r][0] + tm.tFAW);
+        if (data.open[r][b]) return T_NEVER;
+        t = max2(t, data.act_ok[r][b]);
+        t = max2(t, data.act_last[r] + tm.tRRD_S);
+        t = max2(t, data.act_bg[r][c.bg] + tm.tRRD_L);
+        t = max2(t, data.faw[r][0] + tm.tFAW);
       end
       CLS_RD, CLS_WR: begin
-        if (!open[r][b] || row[r][b] != c.row) return T_NEVER;
-        t = max2(t, col_ok[r][b]);
-        t = max2(t, col_last + (col_rank == r ? tm.tCCD_S : tm.tCCD_R));
+        if (!data.open[r][b] || data.row[r][b] != c.row) return T_NEVER;
+        t = max2(t, data.col_ok[r][b]);
+        t = max2(t, data.col_last + (data.col_rank == r ? tm.tCCD_S : tm.tCCD_R));
         if (c.cls == CLS_RD) begin
-          t = max2(t, rd_bg[r][c.bg] + tm.tCCD_L);
-          t = max2(t, wr_bg[r][c.bg] + tm.CWL + tm.tBL + tm.tWTR_L);
-          t = max2(t, wr_rank[r] + tm.CWL + tm.tBL + tm.tWTR_S);
+          t = max2(t, data.rd_bg[r][c.bg] + tm.tCCD_L);
+          t = max2(t, data.wr_bg[r][c.bg] + tm.CWL + tm.tBL + tm.tWTR_L);
+          t = max2(t, data.wr_rank[r] + tm.CWL + tm.tBL + tm.tWTR_S);
         end else begin
-          t = max2(t, wr_bg[r][c.bg] + tm.tCCD_L_WR);
-          t = max2(t, rd_last + tm.rd_to_wr());
+          t = max2(t, data.wr_bg[r][c.bg] + tm.tCCD_L_WR);
+          t = max2(t, data.rd_last + tm.rd_to_wr());
         end
       end
       CLS_PRE_PB, CLS_PRE_AB, CLS_PRE_SB: begin
-        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k] && open[r][k]) t = max2(t, pre_ok[r][k]);
+        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k] && data.open[r][k]) t = max2(t, data.pre_ok[r][k]);
       end
       CLS_REF_AB, CLS_RFM_AB, CLS_REF_SB, CLS_RFM_SB, CLS_MODE, CLS_PDE, CLS_SRE: begin
         for (int k = 0; k < NUM_BANKS; k++) begin
           if (!c.scope[k]) continue;
-          if (open[r][k]) return T_NEVER;
-          t = max2(t, act_ok[r][k]);
+          if (data.open[r][k]) return T_NEVER;
+          t = max2(t, data.act_ok[r][k]);
         end
       end
       default: ;
@@ -113,66 +103,66 @@ class tq_sched_state;
   endfunction
 
   function void close_bank(int r, int b, longint tp, tq_ddr5_timing tm);
-    open[r][b] = 1'b0;
-    act_ok[r][b] = max2(act_ok[r][b], tp + tm.tRP);
+    data.open[r][b] = 1'b0;
+    data.act_ok[r][b] = max2(data.act_ok[r][b], tp + tm.tRP);
   endfunction
 
   function void apply(tq_cmd c, longint t, tq_ddr5_timing tm);
     int r = c.rank;
     int b = c.bank();
-    if (c.two_cycle && t % 8 == 7) spill_cycle = t / 8;
+    if (c.two_cycle && t % 8 == 7) data.spill_cycle = t / 8;
     case (c.cls)
       CLS_ACT: begin
-        open[r][b] = 1'b1;
-        row[r][b] = c.row;
-        col_ok[r][b] = t + tm.tRCD;
-        pre_ok[r][b] = t + tm.tRAS;
-        act_ok[r][b] = t + tm.tRC;
-        for (int k = 0; k < 3; k++) faw[r][k] = faw[r][k+1];
-        faw[r][3] = t;
-        act_last[r] = t;
-        act_bg[r][c.bg] = t;
+        data.open[r][b] = 1'b1;
+        data.row[r][b] = c.row;
+        data.col_ok[r][b] = t + tm.tRCD;
+        data.pre_ok[r][b] = t + tm.tRAS;
+        data.act_ok[r][b] = t + tm.tRC;
+        for (int k = 0; k < 3; k++) data.faw[r][k] = data.faw[r][k+1];
+        data.faw[r][3] = t;
+        data.act_last[r] = t;
+        data.act_bg[r][c.bg] = t;
       end
       CLS_RD, CLS_WR: begin
-        col_last = t;
-        col_rank = r;
+        data.col_last = t;
+        data.col_rank = r;
         if (c.cls == CLS_RD) begin
-          rd_bg[r][c.bg] = t;
-          rd_last = t;
-          pre_ok[r][b] = max2(pre_ok[r][b], t + tm.tRTP);
+          data.rd_bg[r][c.bg] = t;
+          data.rd_last = t;
+          data.pre_ok[r][b] = max2(data.pre_ok[r][b], t + tm.tRTP);
         end else begin
-          wr_bg[r][c.bg] = t;
-          wr_rank[r] = t;
-          pre_ok[r][b] = max2(pre_ok[r][b], t + tm.wr_to_pre());
+          data.wr_bg[r][c.bg] = t;
+          data.wr_rank[r] = t;
+          data.pre_ok[r][b] = max2(data.pre_ok[r][b], t + tm.wr_to_pre());
         end
-        if (c.ap) close_bank(r, b, pre_ok[r][b], tm);
+        if (c.ap) close_bank(r, b, data.pre_ok[r][b], tm);
       end
       CLS_PRE_PB, CLS_PRE_AB, CLS_PRE_SB: begin
-        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k] && open[r][k]) close_bank(r, k, t, tm);
+        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k] && data.open[r][k]) close_bank(r, k, t, tm);
       end
       CLS_REF_AB, CLS_RFM_AB: begin
-        for (int k = 0; k < NUM_BANKS; k++) act_ok[r][k] = max2(act_ok[r][k], t + tm.tRFC);
-        rank_ok[r] = max2(rank_ok[r], t + tm.tRFC);
+        for (int k = 0; k < NUM_BANKS; k++) data.act_ok[r][k] = max2(data.act_ok[r][k], t + tm.tRFC);
+        data.rank_ok[r] = max2(data.rank_ok[r], t + tm.tRFC);
       end
       CLS_REF_SB, CLS_RFM_SB: begin
-        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k]) act_ok[r][k] = max2(act_ok[r][k], t + tm.tRFCsb);
+        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k]) data.act_ok[r][k] = max2(data.act_ok[r][k], t + tm.tRFCsb);
       end
-      CLS_MODE: rank_ok[r] = max2(rank_ok[r], t + tm.tMRD);
+      CLS_MODE: data.rank_ok[r] = max2(data.rank_ok[r], t + tm.tMRD);
       CLS_PDE: begin
-        pstate[r] = PS_PD;
-        rank_ok[r] = t + tm.tPD;
+        data.pstate[r] = PS_PD;
+        data.rank_ok[r] = t + tm.tPD;
       end
       CLS_SRE: begin
-        pstate[r] = PS_SR;
-        rank_ok[r] = t + tm.tCKESR;
+        data.pstate[r] = PS_SR;
+        data.rank_ok[r] = t + tm.tCKESR;
       end
       CLS_EXIT: begin
-        if (pstate[r] == PS_PD) rank_ok[r] = t + tm.tXP;
-        if (pstate[r] == PS_SR) begin
-          rank_ok[r] = t + tm.tXS;
-          for (int k = 0; k < NUM_BANKS; k++) act_ok[r][k] = max2(act_ok[r][k], t + tm.tXS);
+        if (data.pstate[r] == PS_PD) data.rank_ok[r] = t + tm.tXP;
+        if (data.pstate[r] == PS_SR) begin
+          data.rank_ok[r] = t + tm.tXS;
+          for (int k = 0; k < NUM_BANKS; k++) data.act_ok[r][k] = max2(data.act_ok[r][k], t + tm.tXS);
         end
-        pstate[r] = PS_ACTIVE;
+        data.pstate[r] = PS_ACTIVE;
       end
       default: ;
     endcase
@@ -183,21 +173,21 @@ class tq_sched_state;
     int r = c.rank;
     case (c.cls)
       CLS_ACT: begin
-        open[r][c.bank()] = 1'b1;
-        row[r][c.bank()] = c.row;
+        data.open[r][c.bank()] = 1'b1;
+        data.row[r][c.bank()] = c.row;
       end
-      CLS_RD, CLS_WR: if (c.ap) open[r][c.bank()] = 1'b0;
+      CLS_RD, CLS_WR: if (c.ap) data.open[r][c.bank()] = 1'b0;
       CLS_PRE_PB, CLS_PRE_AB, CLS_PRE_SB:
-        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k]) open[r][k] = 1'b0;
-      CLS_PDE: pstate[r] = PS_PD;
-      CLS_SRE: pstate[r] = PS_SR;
-      CLS_EXIT: pstate[r] = PS_ACTIVE;
+        for (int k = 0; k < NUM_BANKS; k++) if (c.scope[k]) data.open[r][k] = 1'b0;
+      CLS_PDE: data.pstate[r] = PS_PD;
+      CLS_SRE: data.pstate[r] = PS_SR;
+      CLS_EXIT: data.pstate[r] = PS_ACTIVE;
       default: ;
     endcase
   endfunction
 
   function bit closed(int r, logic [NUM_BANKS-1:0] scope);
-    for (int k = 0; k < NUM_BANKS; k++) if (scope[k] && open[r][k]) return 0;
+    for (int k = 0; k < NUM_BANKS; k++) if (scope[k] && data.open[r][k]) return 0;
     return 1;
   endfunction
 endclass
@@ -248,10 +238,12 @@ class tq_sched;
   int guard_rfmsb = 0;         // percent of requested refresh management sent as same-bank
   int refsb_next[NUM_RANKS];
 
-  // Planned maintenance of the rank that plan_rank works on, counted once at its start
-  int ref_planned[BANKS_PER_BG];
-  bit ref_in_plan;
-  bit rfm_in_plan;
+  // Planned commands of every rank, counted once per decision
+  int ref_planned[NUM_RANKS][BANKS_PER_BG];
+  bit ref_in_plan[NUM_RANKS];
+  bit rfm_in_plan[NUM_RANKS];
+  int rank_planned[NUM_RANKS];
+  int bank_planned[NUM_BANKS];  // rank of the request pass only
 
   // statistics
   longint n_offered, n_accepted, n_left, n_replayed, n_rule5;
@@ -311,7 +303,7 @@ class tq_sched;
   endfunction
 
   function bit has_rfm(int r);
-    return rfm_in_plan;
+    return rfm_in_plan[r];
   endfunction
 
   function bit raa_blocked(tq_cmd x);
@@ -378,7 +370,7 @@ class tq_sched;
 
   function bit parked();
     for (int r = 0; r < NUM_RANKS; r++)
-      if (plan_st.pstate[r] != PS_ACTIVE || !plan_st.closed(r, ALL_BANKS)) return 0;
+      if (plan_st.data.pstate[r] != PS_ACTIVE || !plan_st.closed(r, ALL_BANKS)) return 0;
     return 1;
   endfunction
 
@@ -394,20 +386,20 @@ class tq_sched;
     return c;
   endfunction
 
-  function int planned_on(int r, int b);
-    int n = 0;
-    foreach (plan[i]) if (plan[i].rank == r && plan[i].scope[b]) n++;
-    return n;
-  endfunction
-
-  function int planned_rank(int r);
-    int n = 0;
-    foreach (plan[i]) if (plan[i].rank == r) n++;
-    return n;
+  // The request pass adds commands to one bank each, so the counts of the banks it has not yet
+  // reached stay exact.
+  function void count_banks(int r);
+    foreach (bank_planned[b]) bank_planned[b] = 0;
+    foreach (plan[i]) begin
+      logic [NUM_BANKS-1:0] scope;
+      if (plan[i].rank != r) continue;
+      scope = plan[i].scope;
+      foreach (bank_planned[b]) bank_planned[b] += scope[b];
+    end
   endfunction
 
   function bit has_refresh(int r);
-    return ref_in_plan;
+    return ref_in_plan[r];
   endfunction
 
   function int queued_rank(int r);
@@ -416,27 +408,33 @@ class tq_sched;
     return n;
   endfunction
 
-  // One pass over the plan for the refreshes and refresh management of rank r. plan_rank reads
-  // the counts only before it adds a command, and rule 5 gives back activates alone, so they hold
-  // for the whole call. This pass replaced scans of the plan in every query, which took a sixth of
-  // the run time of a throttled run.
-  function void count_planned(int r);
-    foreach (ref_planned[a]) ref_planned[a] = 0;
-    ref_in_plan = 1'b0;
-    rfm_in_plan = 1'b0;
+  // One pass over the plan for every rank at the start of a decision. plan_rank adds and rule 5
+  // removes commands of its own rank only, and reads the counts of that rank before it adds one,
+  // so the counts of each rank hold until its own plan_rank has read them. Every field read through
+  // a handle costs a counted copy in Verilator, so each command is read once here.
+  function void count_planned();
+    foreach (ref_planned[r, a]) ref_planned[r][a] = 0;
+    foreach (rank_planned[r]) begin
+      ref_in_plan[r] = 1'b0;
+      rfm_in_plan[r] = 1'b0;
+      rank_planned[r] = 0;
+    end
     foreach (plan[i]) begin
       tq_cmd c = plan[i];
-      if (c.rank != r) continue;
-      if (c.cls inside {CLS_REF_AB, CLS_REF_SB}) ref_in_plan = 1'b1;
-      if (c.cls inside {CLS_RFM_AB, CLS_RFM_SB}) rfm_in_plan = 1'b1;
-      if (c.op == OP_REFAB) foreach (ref_planned[a]) ref_planned[a]++;
-      else if (c.op == OP_REFSB) ref_planned[c.ba]++;
+      int r = c.rank;
+      cmd_class_e cls = c.cls;
+      tq_op_e op = c.op;
+      rank_planned[r]++;
+      if (cls inside {CLS_REF_AB, CLS_REF_SB}) ref_in_plan[r] = 1'b1;
+      if (cls inside {CLS_RFM_AB, CLS_RFM_SB}) rfm_in_plan[r] = 1'b1;
+      if (op == OP_REFAB) foreach (ref_planned[r][a]) ref_planned[r][a]++;
+      else if (op == OP_REFSB) ref_planned[r][c.ba]++;
     end
   endfunction
 
   // Debt including boundaries not yet settled and refreshes not yet accepted
   function int owed(int r, int a, longint cycle);
-    int d = debt[r][a] - ref_planned[a];
+    int d = debt[r][a] - ref_planned[r][a];
     for (longint b = next_ref[r]; b <= cycle; b += ref_interval(r)) d++;
     return d;
   endfunction
@@ -463,10 +461,9 @@ class tq_sched;
     int ba = 0;
     logic [NUM_BANKS-1:0] scope = '1;
 
-    count_planned(r);
     d = owed_max(r, cycle, worst);
     urgent = d >= cfg.sched_postpone - (cfg.ref_lazy ? 0 : 1);
-    idle = queued_rank(r) == 0 && planned_rank(r) == 0;
+    idle = queued_rank(r) == 0 && rank_planned[r] == 0;
     parking = park && !traffic_on;
     heed = !ignore_guard && cycle >= release_cycle + guard_delay;
     g_urgent = heed && hint_urgent(r);
@@ -475,11 +472,11 @@ class tq_sched;
     room = ref_room(r, cycle);
 
     // power states
-    if (plan_st.pstate[r] == PS_SR) begin
+    if (plan_st.data.pstate[r] == PS_SR) begin
       if (cycle >= sr_until[r] || parking) void'(add(OP_NOP, r));
       return;
     end
-    if (plan_st.pstate[r] == PS_PD) begin
+    if (plan_st.data.pstate[r] == PS_PD) begin
       bit leave;
       if (pd_by_hint[r]) leave = queued_rank(r) > 0 || d >= 1 || g_urgent || g_rfm || parking;
       else leave = cycle >= pd_until[r] || d >= 1 || parking || (queued_rank(r) > 0 && $urandom_range(99) < 20);
@@ -544,7 +541,7 @@ class tq_sched;
           else void'(add(OP_PRESB, r, 0, ba));
         end else begin
           for (int b = 0; b < NUM_BANKS; b++)
-            if (scope[b] && plan_st.open[r][b]) void'(add(OP_PREPB, r, b / 4, b % 4));
+            if (scope[b] && plan_st.data.open[r][b]) void'(add(OP_PREPB, r, b / 4, b % 4));
         end
       end
       case (drain)
@@ -587,19 +584,20 @@ class tq_sched;
 
     // requests
     if (plan.size() >= cfg.max_plan) return;
+    count_banks(r);
     for (int k = 0; k < NUM_BANKS; k++) begin
       int b = (k + int'(cycle)) % NUM_BANKS;
       tq_req q;
-      if (rq[r][b].size() == 0 || planned_on(r, b) >= 3) continue;
+      if (rq[r][b].size() == 0 || bank_planned[b] >= 3) continue;
       q = rq[r][b][0];
-      if (plan_st.open[r][b] && plan_st.row[r][b] == q.row) begin
+      if (plan_st.data.open[r][b] && plan_st.data.row[r][b] == q.row) begin
         tq_cmd c;
         bit ap = $urandom_range(99) < cfg.p_ap;
         tq_op_e op = !q.write ? OP_RD : $urandom_range(99) < cfg.p_wrp ? OP_WRP : OP_WR;
         c = add(op, r, b / 4, b % 4, q.row, ap);
         c.req = rq[r][b].pop_front();
         c.req_class = q.req_class;
-      end else if (plan_st.open[r][b]) begin
+      end else if (plan_st.data.open[r][b]) begin
         void'(add(OP_PREPB, r, b / 4, b % 4));
       end else begin
         tq_cmd c = add(OP_ACT, r, b / 4, b % 4, q.row);
@@ -702,14 +700,16 @@ class tq_sched;
     bit col = 1'b0;
     bit [NUM_RANKS-1:0] act = '0;
     int want;
+    bit no_overlap;
     logic [NUM_BANKS-1:0] waiting[NUM_RANKS];  // scopes of earlier commands not in flight
     logic [NUM_BANKS-1:0] flying[NUM_RANKS];  // scopes of commands in flight
 
     if (!enabled) return;
     new_requests(cycle);
+    count_planned();
     for (int k = 0; k < NUM_RANKS; k++) plan_rank((k + int'(cycle)) % NUM_RANKS, cycle);
     build_time_state(cycle);
-    if (time_st.spill_cycle == cycle - 1) ca[0] = 1'b1;
+    if (time_st.data.spill_cycle == cycle - 1) ca[0] = 1'b1;
 
     if ($urandom_range(99) < cfg.p_idle) want = 0;
     else if ($urandom_range(99) < cfg.p_full) want = cfg.density;
@@ -723,18 +723,25 @@ class tq_sched;
       waiting[r] = '0;
       flying[r]  = '0;
     end
-    foreach (plan[i]) if (plan[i].state == ST_FLIGHT) flying[plan[i].rank] |= plan[i].scope;
+    foreach (plan[i]) begin
+      tq_cmd x = plan[i];
+      if (x.state == ST_FLIGHT) flying[x.rank] |= x.scope;
+    end
+    no_overlap = cfg.no_overlap;
     for (int i = 0; i < plan.size() && pick.size() < want; i++) begin
       tq_cmd x = plan[i];
+      tq_cmd_state_e state = x.state;
+      int r = x.rank;
+      logic [NUM_BANKS-1:0] scope = x.scope;
       bit clash = 1'b0;
-      bit out_of_order = (x.scope & waiting[x.rank]) != '0 ||
-          (x.state == ST_LEFT && (x.scope & flying[x.rank]) != '0);
+      bit out_of_order = (scope & waiting[r]) != '0 || (state == ST_LEFT && (scope & flying[r]) != '0);
       int slot;
-      if (x.state != ST_FLIGHT || cfg.no_overlap) waiting[x.rank] |= x.scope;
-      if (!(x.state inside {ST_NEW, ST_LEFT})) continue;
+      if (state != ST_FLIGHT || no_overlap) waiting[r] |= scope;
+      if (!(state inside {ST_NEW, ST_LEFT})) continue;
+      if (out_of_order) continue;
       if (raa_aware && !ignore_guard && raa_blocked(x)) continue;
-      foreach (pick[k]) if (pick[k].overlaps(x)) clash = 1'b1;
-      if (clash || out_of_order) continue;
+      foreach (pick[k]) if (pick[k].rank == r && (pick[k].scope & scope) != '0) clash = 1'b1;
+      if (clash) continue;
       slot = place(x, cycle, ca, col, act);
       if (slot < 0) continue;
       x.slot = slot;
@@ -768,7 +775,7 @@ class tq_sched;
       bit clash = 1'b0;
       int slot;
       tries++;
-      if (plan_st.pstate[r] != PS_ACTIVE || time_st.pstate[r] != PS_ACTIVE || plan_st.open[r][b])
+      if (plan_st.data.pstate[r] != PS_ACTIVE || time_st.data.pstate[r] != PS_ACTIVE || plan_st.data.open[r][b])
         continue;
       foreach (plan[i]) if (plan[i].rank == r && plan[i].scope[b]) clash = 1'b1;
       foreach (pick[k]) if (pick[k].rank == r && pick[k].scope[b]) clash = 1'b1;
@@ -832,7 +839,7 @@ class tq_sched;
   function void settle_refresh(longint cycle);
     for (int r = 0; r < NUM_RANKS; r++) begin
       while (next_ref[r] + LATENCY - 1 <= cycle) begin
-        if (done_st.pstate[r] != PS_SR) begin
+        if (done_st.data.pstate[r] != PS_SR) begin
           for (int a = 0; a < BANKS_PER_BG; a++) begin
             debt[r][a]++;
             if (debt[r][a] > max_debt) max_debt = debt[r][a];
