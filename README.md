@@ -122,7 +122,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `coverage` and
 `mutants-ci`. `.ci/run` installs the apt packages it needs (make, g++, ccache, python3,
-python3-venv), checks the tools, and calls it with one make job per core.
+python3-venv, time), checks the tools, and calls it with one make job per core. Every check keeps
+its wall-clock and CPU seconds beside its log (`build/logs/<name>.time`), and `.ci/run` ends with
+the sum and the longest runs (`scripts/ci_times.py`).
 
 | Target | What it does | In CI |
 |---|---|---|
@@ -131,8 +133,8 @@ python3-venv), checks the tools, and calls it with one make job per core.
 | `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 159 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
-| `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them | yes |
-| `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
+| `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them. The target of every row first runs in the tree without the known-issue list and is the baseline of its mutants, so no unmodified copy is run (`make mutants` still runs one per target) | yes |
+| `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there, the tenant tests included, and `tenant_absent`, which needs a build with fewer tenants (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
 | `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
