@@ -6,6 +6,10 @@ BUDGET_CHK      := rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv \
 BUDGET_TB       := dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
 BUDGET_SEEDS    := 1 2 3
 
+# The generated code takes about 260 s of CPU to compile at -O1 and a mutant recompiles nearly all
+# of it, while a run takes 1 s, so the model is compiled at -O0 (about 140 s to build and 20 s a run).
+BUDGET_VL_FLAGS  = $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+
 # Assertion errors are counted by the testbench, so every run goes on to its summary line
 BUDGET_RUN_ARGS  = +verilator+error+limit+1000 +verilator+coverage+file+$(BUDGET_BUILD)/coverage_$(1).dat
 
@@ -14,7 +18,7 @@ UNIT_TESTS += test_budget
 
 test_budget:
 	mkdir -p $(BUDGET_BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_budget -Mdir $(BUDGET_BUILD) -o sim \
+	$(VERILATOR) $(BUDGET_VL_FLAGS) --top-module tb_budget -Mdir $(BUDGET_BUILD) -o sim \
 	  $(BUDGET_RTL) $(BUDGET_CHK) $(BUDGET_TB)
 	@status=0; \
 	for seed in $(BUDGET_SEEDS); do \
