@@ -130,7 +130,7 @@ the sum and the longest runs (`scripts/ci_times.py`).
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 159 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 161 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them. The target of every row first runs in the tree without the known-issue list and is the baseline of its mutants, so no unmodified copy is run (`make mutants` still runs one per target) | yes |
@@ -179,15 +179,15 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 238,458 on main with tenant budgets (210,294 before them); `tq_tenant` alone 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB `tq_cap_loop` also passed on main before the tenant feature and the loop changes (commit 4c03efb): +431.5/+10.3 ps at WC, +832.5/+4.6 ps at BC, 15,662 cells, 1.33 h, 5.4 GB. The partitions changed by the tenant feature, the loop changes and the ring input register are not laid out on main (known issues). | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes (123,194 cells), 207 cycles after reset checked It also passed on the netlist of an earlier commit of the tenant work (154,616 cells), before the split reservation and the loop changes. | `make gate_netlist`, `make gate_x` |
-| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,134 cycles compared cycle for cycle, 16,663 throttle leave-outs (8,439 activates, 4,635 reads, 3,589 writes) and 259 forced passes; `throttle_credit` passed with 19,503 throttle leave-outs, 15,375 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit) On the netlist of that earlier commit of the tenant work, the same three and `tenant_window` seed 1 passed, the last with 15,938 cycles compared cycle for cycle and 32,884 throttle leave-outs. | `make gate_top` |
-| Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 159 top-level runs on main | `make coverage` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB On main with the tenant budgets, the credit cap, the loop rules and the ring input register, `tq_pool` passes every criterion (+125.9 ps setup and +36.7 ps hold at WC, +869.7 and +13.4 ps at BC, 0 DRC violations, 7,447 cells, 1.16 h, 2.9 GB) and so does `tq_cap_loop` (+397.2/+18.8 ps at WC, +840.7/+7.2 ps at BC, 15,232 cells, 1.05 h, 5.6 GB). `tq_decide` is routed with no DRC violation and meets hold (+16.4 ps WC, +7.1 ps BC, 53,454 cells, 3.56 h, 15.4 GB), but misses setup by −502.8 ps at WC and −241.4 ps at BC on 16 paths, all from `cfg_if.cfg` through the tap's demand decode to the `cand_out.demand_act` and `cand_out.demand_tenant` ports, which no other partition reads (known issues). Every other endpoint meets setup (worst +57.3 ps at WC). `tq_csr` and `tq_stats` are not laid out on main's RTL (known issues). | `make pnr` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets, the credit cap, the loop rules and the ring input register (157,383 cells), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
+| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
+| Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 161 top-level runs on main in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (step 17 s, window 75 s, reach 56 s of CPU on a loaded machine) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows: 44 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons in the last `.ci/run` before M052, and M052 (a source-switch step that adds the integral term again) killed by `test_loop` in `make mutants` of the loop rows. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows, all run by the last `.ci/run` on main: 45 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M052 (a source-switch step that adds the integral term again) is killed by `test_loop`. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 52 minutes on eight cores shared with two layouts and a synthesis, a clean clone with an empty HOME: 342 checks passed and 6 failed (the register credit test and the coverage exclusion, both mended after it and run again, and the coverage check then passed on the same data), about 17,100 CPU seconds. That is over two hours on two cores (known issues) | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 47 minutes on five cores of this machine (the other three ran a layout), a clean clone with an empty HOME: 354 checks passed and 0 failed, 13,447 CPU seconds, about 112 minutes on two cores before the budget bench moved to -O0 (known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -252,21 +252,33 @@ if it starts to pass.
   its global routing, on the same RTL and flow settings, because a flow from synthesis did not fit
   in the time left. The seven partitions passed in separate runs, and the
   build folders of `tq_decide`, `tq_telem` and `tq_energy_est` are no longer on the machine, so no
-  single `make pnr` report covers all seven. Budget pooling changed the RTL of `tq_csr`, `tq_stats`
-  and `tq_cap_loop` after the release, and those partitions are not laid out on main's RTL.
-- `make ci` now takes about 17,100 CPU seconds (274 minutes of user time in the last `.ci/run`),
-  so on a two-core machine it would pass the two-hour limit. It fits on this eight-core machine
-  (52 minutes while two layouts and a synthesis shared it). The largest costs are the mutant table
-  (6,800 CPU seconds, of which 2,700 are the baseline runs of each target, which repeat what
-  `make test` runs), the 30 power-cap and pooling runs of three seeds each (about 3,300 CPU
-  seconds), and the 33 tenant runs. The suite must be cut before CI runs on a two-core machine.
-- The partitions whose RTL changed since the release layouts are not laid out on main:
-  `tq_decide`, `tq_csr`, `tq_stats` and `tq_cap_loop` (tenant budgets, the credit cap, the
-  anti-windup and switch-step rules) and `tq_pool` (the ring input register). Layouts of `tq_csr`
-  and `tq_stats` on their final RTL were stopped in detailed routing, to free the machine for the
-  CI run, and a layout of `tq_pool` with the registered input was ended in detailed routing (its
-  worst setup slack after global routing was +74.8 ps). `make gate_netlist` and `make gate_top`
-  ran on an earlier commit of the tenant work, before the split reservation and the loop changes.
+  single `make pnr` report covers all seven. Budget pooling and the tenant budgets changed the RTL
+  of every partition but the telemetry, energy and thermal ones after the release (below).
+- `make ci` is not well inside two hours on a two-core machine. The last `.ci/run` on main took
+  13,447 CPU seconds: 5,114 in the checks (2,956 of them in the 43 long power-cap, pooling and
+  tenant power runs, 845 in the other top-level runs, 644 in the unit benches and 455 in the
+  proofs), 5,625 in the 48 mutant runs with their builds, and about 2,700 in the model builds. At
+  two cores that is about 112 minutes. The budget bench was then compiled at -O0, which took its
+  five mutant rows from 311 to 334 CPU seconds each to 102 to 170 (`make mutants` of its rows),
+  so about 106 minutes are left. A run pinned to two cores of this machine, beside the layouts, was
+  stopped after 92 minutes with 185 checks done, so no full two-core time was measured. The mutant
+  copies hit little of the build's ccache, because a mutant changes the generated model's shared
+  header, and the top-level mutant M031 rebuilds the whole block (442 CPU seconds).
+- The layout of `tq_decide` on main misses setup by −502.8 ps at WC and −241.4 ps at BC, on 16
+  port-to-port paths only: from `cfg_if.cfg` (the tenant map) through the tap's C1 demand decode to
+  the `cand_out.demand_act` and `cand_out.demand_tenant` outputs. `tq_decide` exports the whole
+  candidate interface, and the partition's port budgets (30 % of the cycle at an input, 70 % at an
+  output) leave no time for a path that goes straight through. Inside the block nothing reads these
+  outputs, because `tq_stats` takes the candidate interface but not its demand fields, and
+  `make synth` of the whole block meets timing. The fix is a modport of `tq_cand_if` without the
+  demand fields for the partition's output and for `tq_stats`, and a new layout of `tq_decide`.
+  Every other endpoint of the layout meets setup, the worst at +57.3 ps (WC).
+- `tq_csr` and `tq_stats` are not laid out on main's RTL. Their layouts on the tenant RTL were
+  stopped in detailed routing in an earlier attempt, after global routing had found no setup or
+  hold violation. No file of their hierarchy has changed since, and the only changed interface,
+  `tq_ecredit_if`, kept the modport that `tq_stats` uses (read from the git history, not run). At
+  most two layouts run at a time, and the three to four hours each takes did not fit beside
+  `tq_decide`, `tq_cap_loop` and `tq_pool`.
 - The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
