@@ -510,6 +510,26 @@ flow's run time and the peak memory of its largest process in the report:
 
   With that, every partition of the release RTL has passed ``make pnr``'s criteria.
 
+The fourth attempt ran on the RTL with the tenant budgets, the credit cap, the loop rules of
+review finding T2 and the registered ring input, two partitions at a time:
+
+- ``tq_pool``: +125.9 ps and +36.7 ps at WC, +869.7 ps and +13.4 ps at BC, 7,447 cells, 0 DRC
+  violations, 1.16 h, 2.9 GB at most.
+- ``tq_cap_loop``: +397.2 ps and +18.8 ps at WC, +840.7 ps and +7.2 ps at BC, 15,232 cells,
+  0 DRC violations, 1.05 h, 5.6 GB at most.
+- ``tq_decide``: routed with 0 DRC violations and hold met (+16.4 ps at WC, +7.1 ps at BC), but
+  setup missed by −502.8 ps at WC and −241.4 ps at BC, 53,454 cells, 3.56 h, 15.4 GB at most. All
+  16 failing endpoints at both corners are the ``cand_out.demand_act`` and
+  ``cand_out.demand_tenant`` ports, fed from ``cfg_if.cfg`` (the tenant map) through the tap's C1
+  demand decode. A path from an input port straight to an output port gets no time at all under
+  the 30 % split. The partition exports the whole candidate interface, but nothing outside it
+  reads the demand fields (``tq_stats`` takes ``tq_cand_if.unit`` and never uses them), so the
+  whole block drops them and ``make synth`` meets timing. The partition's output needs a modport
+  without the demand fields, and ``tq_decide`` a new layout. Every other endpoint met setup, the
+  worst at +57.3 ps at WC.
+
+``tq_csr`` and ``tq_stats`` were not laid out on this RTL.
+
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
 an idle machine. The figures come from ``make pnr``'s report script on each finished partition:
