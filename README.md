@@ -222,6 +222,7 @@ if it starts to pass.
   403 mW per period, and the test steps the limit up to 401 mW, so the credit hardly binds and
   the power follows the traffic (383 to 402 mW, not within 3 % in every period). The levels of
   that test are set for four ranks. The other reduced power-cap runs met the target.
+  `tenant_pwr_windup`, added after that run, passed at the reduced sizes in a run of its own.
 - The lull test meets the target with the credit cap, so it would now catch a freeze at the
   credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
   shown that. `test_top_tenant_pwr_step` passes on the anti-windup rule before review finding T2,
