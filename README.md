@@ -187,7 +187,7 @@ if it starts to pass.
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows, all run by the last `.ci/run` on main: 45 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M052 (a source-switch step that adds the integral term again) is killed by `test_loop`. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 20 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 47 minutes on five cores of this machine (the other three ran a layout), a clean clone with an empty HOME: 354 checks passed and 0 failed, 13,447 CPU seconds, about 112 minutes on two cores before the budget bench moved to -O0 (known issues) | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 30 minutes on eight cores, a clean clone with an empty HOME: 354 checks passed and 0 failed, 12,575 CPU seconds, so about 105 minutes on two cores (known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -256,15 +256,15 @@ if it starts to pass.
   single `make pnr` report covers all seven. Budget pooling and the tenant budgets changed the RTL
   of every partition but the telemetry, energy and thermal ones after the release (below).
 - `make ci` is not well inside two hours on a two-core machine. The last `.ci/run` on main took
-  13,447 CPU seconds: 5,114 in the checks (2,956 of them in the 43 long power-cap, pooling and
-  tenant power runs, 845 in the other top-level runs, 644 in the unit benches and 455 in the
-  proofs), 5,625 in the 48 mutant runs with their builds, and about 2,700 in the model builds. At
-  two cores that is about 112 minutes. The budget bench was then compiled at -O0, which took its
-  five mutant rows from 311 to 334 CPU seconds each to 102 to 170 (`make mutants` of its rows),
-  so about 106 minutes are left. A run pinned to two cores of this machine, beside the layouts, was
-  stopped after 92 minutes with 185 checks done, so no full two-core time was measured. The mutant
-  copies hit little of the build's ccache, because a mutant changes the generated model's shared
-  header, and the top-level mutant M031 rebuilds the whole block (442 CPU seconds).
+  12,575 CPU seconds: 4,602 in the checks (2,689 of them in the 43 long power-cap, pooling and
+  tenant power runs, 722 in the other top-level runs, 611 in the unit benches and 398 in the
+  proofs), 5,623 in the 48 mutant runs with their builds, and about 2,350 in the model builds. At
+  two cores that is about 105 minutes. A run pinned to two cores of this machine, beside the
+  layouts and on an earlier commit, was stopped after 92 minutes with 185 checks done, so no full
+  two-core time was measured. The mutants are the largest cost: their copies hit little of the
+  build's ccache, because a mutant changes the generated model's shared header, so most rows
+  rebuild their whole bench (the gate and csr rows 220 to 280 CPU seconds each, the budget rows
+  170 to 250 at -O0), and the top-level row M031 rebuilds the whole block (445).
 - The layout of `tq_decide` on main misses setup by −502.8 ps at WC and −241.4 ps at BC, on 16
   port-to-port paths only: from `cfg_if.cfg` (the tenant map) through the tap's C1 demand decode to
   the `cand_out.demand_act` and `cand_out.demand_tenant` outputs. `tq_decide` exports the whole
