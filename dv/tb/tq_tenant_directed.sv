@@ -885,37 +885,57 @@ package tq_tenant_directed_pkg;
       end
     endtask
 
-    virtual task body();
-      longint t1, t2;
-      real p0;
-      int l_hi, l_lo, l_up, below = 0;
+    // Registers written after the held tenant's map and before the tenant mode
+    virtual task prepare_traffic();
+    endtask
+
+    // HELD TENANT, UNCAPPED POWER AND THE TWO LIMITS
+    task start_held(output real p0, output int l_lo, output int l_up, input string where);
+      int l_hi, l_mid, l_top;
 
       start_pwr();
       program_weights();
       program_loop(20000);
       hold_tenant();
+      prepare_traffic();
       reg_write(REG_MODE, 1 << MODE_TENANT);
       reg_commit();
       start_telemetry();
       traffic(64'd10_000_000);
-      uncapped(p0, l_hi, l_lo, l_up);
+      uncapped(p0, l_hi, l_mid, l_top);
       l_lo = int'(floor_mw() + lo_pct / 100.0 * (p0 - floor_mw()));
       l_up = int'(floor_mw() + up_pct / 100.0 * (p0 - floor_mw()));
-      $display("INFO %s held tenant with %0d classes and limit %0d, step from %0d to %0d mW", name, held_classes,
-               held_limit, l_lo, l_up);
+      $display("INFO %s held tenant with %0d classes%s and limit %0d, step from %0d to %0d mW", name, held_classes,
+               where, held_limit, l_lo, l_up);
+    endtask
+
+    // The power cap at the lower limit for the given periods, then the step up, followed until the
+    // step is judged and counted per block. first_step is the number of loop steps before it.
+    task step_up(int l_lo, int l_up, int periods, output longint t2, output int first_step);
+      longint t1;
 
       commit_limit(l_lo, t1);
       take_apb();
       reg_write(REG_MODE, (1 << MODE_PWRCAP) | (1 << MODE_TENANT));
       reg_commit();
       main_apb = 1'b0;
-      wait_cycles(5 * period);
+      wait_cycles(periods * period);
 
+      first_step = probe_steps.size();
       commit_limit(l_up, t2);
       fork
         follow_step(t2);
         count_blocks(t2);
       join
+    endtask
+
+    virtual task body();
+      longint t2;
+      real p0;
+      int l_lo, l_up, first_step, below = 0;
+
+      start_held(p0, l_lo, l_up, "");
+      step_up(l_lo, l_up, 5, t2, first_step);
       analyze(1, "up", t2, l_up, 1);
       foreach (tenant_block[k]) begin
         $display("INFO %s up block %0d tenant_withheld=%0d credit_only_withheld=%0d", name, k, tenant_block[k],
@@ -953,50 +973,25 @@ package tq_tenant_directed_pkg;
       super.configure();
     endfunction
 
-    function void split_classes();
+    // The held classes go to one subchannel only
+    virtual task prepare_traffic();
+      reg_write(REG_MIN_SHARE, 1);
       for (int s = 0; s < NUM_SUBCH; s++) begin
         tq_cmd_cfg c = new env.sched[s].cfg;
         foreach (c.class_weight[k]) c.class_weight[k] = (k >= NUM_REQ_CLASSES - held_classes) == (s == HELD_SUBCH);
         env.sched[s].cfg = c;
       end
-    endfunction
+    endtask
 
     virtual task body();
-      longint t1, t2;
+      longint t2;
       real p0;
-      int l_hi, l_lo, l_up;
+      int l_lo, l_up;
       int first_step, frozen = 0, formed = 0;
       string counts = "";
 
-      start_pwr();
-      program_weights();
-      program_loop(20000);
-      hold_tenant();
-      reg_write(REG_MIN_SHARE, 1);
-      split_classes();
-      reg_write(REG_MODE, 1 << MODE_TENANT);
-      reg_commit();
-      start_telemetry();
-      traffic(64'd10_000_000);
-      uncapped(p0, l_hi, l_lo, l_up);
-      l_lo = int'(floor_mw() + lo_pct / 100.0 * (p0 - floor_mw()));
-      l_up = int'(floor_mw() + up_pct / 100.0 * (p0 - floor_mw()));
-      $display("INFO %s held tenant with %0d classes on subchannel %0d and limit %0d, step from %0d to %0d mW", name,
-               held_classes, HELD_SUBCH, held_limit, l_lo, l_up);
-
-      commit_limit(l_lo, t1);
-      take_apb();
-      reg_write(REG_MODE, (1 << MODE_PWRCAP) | (1 << MODE_TENANT));
-      reg_commit();
-      main_apb = 1'b0;
-      wait_cycles(4 * period);
-
-      first_step = probe_steps.size();
-      commit_limit(l_up, t2);
-      fork
-        follow_step(t2);
-        count_blocks(t2);
-      join
+      start_held(p0, l_lo, l_up, $sformatf(" on subchannel %0d", HELD_SUBCH));
+      step_up(l_lo, l_up, 4, t2, first_step);
 
       // LEAVE-OUTS OF EACH BLOCK
       // Every block must hold the case: more refusals of other throttles than leave-outs with the
