@@ -145,7 +145,11 @@ class tq_cmd;
   endfunction
 
   function bit overlaps(tq_cmd other);
-    return other.rank == rank && (other.scope & scope) != '0;
+    return overlaps_scope(other.rank, other.scope);
+  endfunction
+
+  function bit overlaps_scope(int r, logic [NUM_BANKS-1:0] banks);
+    return r == rank && (banks & scope) != '0;
   endfunction
 
   function string image();

@@ -740,7 +740,7 @@ class tq_sched;
       if (!(state inside {ST_NEW, ST_LEFT})) continue;
       if (out_of_order) continue;
       if (raa_aware && !ignore_guard && raa_blocked(x)) continue;
-      foreach (pick[k]) if (pick[k].rank == r && (pick[k].scope & scope) != '0) clash = 1'b1;
+      foreach (pick[k]) if (pick[k].overlaps_scope(r, scope)) clash = 1'b1;
       if (clash) continue;
       slot = place(x, cycle, ca, col, act);
       if (slot < 0) continue;
