@@ -11,4 +11,7 @@ interface tq_cand_if;
 
   modport tap(output cand, output now, output demand_act, output demand_tenant);
   modport unit(input cand, input now, input demand_act, input demand_tenant);
+  // The decision partition's copy for the statistics: the candidates and the time, no demand
+  modport fwd(output cand, output now);
+  modport stats(input cand, input now);
 endinterface

@@ -6,7 +6,7 @@ module tq_stats
     input logic               clk,
     input logic               rst_n,
           tq_cfg_if.unit      cfg_if,
-          tq_cand_if.unit     cand_if,
+          tq_cand_if.stats    cand_if,
           tq_issue_if.unit    issue_if,
           tq_ref_if.unit      ref_if,
           tq_telem_if.unit    telem_if,

@@ -31,7 +31,7 @@ module tq_decide
     tq_ecredit_if.credit ecredit_out,
 
     // TO THE OTHER PARTITIONS
-    tq_cand_if.tap      cand_out,
+    tq_cand_if.fwd      cand_out,
     tq_issue_if.gate    issue_out,
     tq_ref_if.ref_guard ref_out,
     tq_tenant_if.source tenant_out
@@ -147,8 +147,6 @@ module tq_decide
   // OUTPUTS TO THE OTHER PARTITIONS
   assign cand_out.cand      = cand_if.cand;
   assign cand_out.now       = cand_if.now;
-  assign cand_out.demand_act    = cand_if.demand_act;
-  assign cand_out.demand_tenant = cand_if.demand_tenant;
 
   assign issue_out.lane     = issue_if.lane;
   assign issue_out.outcome  = issue_if.outcome;

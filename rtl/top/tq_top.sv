@@ -118,7 +118,7 @@ module tq_top
       .therm_if      (therm_if.unit),
       .limit_if      (limit_if.unit),
       .ecredit_out   (ecredit_if.credit),
-      .cand_out      (cand_if.tap),
+      .cand_out      (cand_if.fwd),
       .issue_out     (issue_if.gate),
       .ref_out       (ref_if.ref_guard),
       .tenant_out    (tenant_if.source)
@@ -129,7 +129,7 @@ module tq_top
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg_if   (cfg_if.unit),
-      .cand_if  (cand_if.unit),
+      .cand_if  (cand_if.stats),
       .issue_if (issue_if.unit),
       .ref_if   (ref_if.unit),
       .telem_if (telem_if.unit),
