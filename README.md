@@ -122,15 +122,15 @@ subchannel, in order, three cycles later. The contract at the ports and register
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `coverage` and
 `mutants-ci`. `.ci/run` installs the apt packages it needs (make, g++, ccache, python3,
-python3-venv, time), checks the tools, and calls it with one make job per core. Every check keeps
-its wall-clock and CPU seconds beside its log (`build/logs/<name>.time`), and `.ci/run` ends with
-the sum and the longest runs (`scripts/ci_times.py`).
+python3-venv, coreutils, gawk, time), checks the tools, and calls it with one make job per core.
+Every check keeps its wall-clock and CPU seconds beside its log (`build/logs/<name>.time`), and
+`.ci/run` ends with the sum and the longest runs (`scripts/ci_times.py`).
 
 | Target | What it does | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 21 random and directed runs and a replay of each of the 10 protocol-model cases), top-level tests (`test_top_*`, 161 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 28 random and directed runs and a replay of each of the 13 protocol-model cases), top-level tests (`test_top_*`, 161 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them. The target of every row first runs in the tree without the known-issue list and is the baseline of its mutants, so no unmodified copy is run (`make mutants` still runs one per target) | yes |
@@ -139,7 +139,7 @@ the sum and the longest runs (`scripts/ci_times.py`).
 | `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
 | `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
-| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; three top-level tests on the netlist at the reduced sizes, seed 1 each: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding) and `throttle_credit` (the energy credit binding on top); `make gate_top_rtl` runs the same on the RTL | no |
+| `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; four top-level tests on the netlist at the reduced sizes, seed 1 each: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding), `throttle_credit` (the energy credit binding on top) and `tenant_window` (one tenant far over its tenant budget, the others under theirs); `make gate_top_rtl` runs the same on the RTL | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy with yices and
 bitwuzla, OpenSTA, Icarus Verilog for `gate_x`, Python 3 with NumPy, SciPy 1.18.1 from PyPI
@@ -276,10 +276,11 @@ if it starts to pass.
   Every other endpoint of the layout meets setup, the worst at +57.3 ps (WC).
 - `tq_csr` and `tq_stats` are not laid out on main's RTL. Their layouts on the tenant RTL were
   stopped in detailed routing in an earlier attempt, after global routing had found no setup or
-  hold violation. No file of their hierarchy has changed since, and the only changed interface,
-  `tq_ecredit_if`, kept the modport that `tq_stats` uses (read from the git history, not run). At
-  most two layouts run at a time, and the three to four hours each takes did not fit beside
-  `tq_decide`, `tq_cap_loop` and `tq_pool`.
+  hold violation. Since then `tq_stats` takes the candidate interface through the `stats` modport
+  of `tq_cand_if`, which leaves out the demand fields it never read, and no other file of their
+  hierarchy has changed. The only other changed interface, `tq_ecredit_if`, kept the modport that
+  `tq_stats` uses (read from the git history, not run). At most two layouts run at a time, and the
+  three to four hours each takes did not fit beside `tq_decide`, `tq_cap_loop` and `tq_pool`.
 - The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
