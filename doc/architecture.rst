@@ -22,7 +22,9 @@ An offer takes three cycles from the scheduler's ports to the PHY lanes.
   in total and per tenant, and clips each count to two. These demands leave the tap without a
   register, because tq_act_budget and tq_tenant register their permits from them. Their path is
   the decode of CA0 and CA1, the map and a four-input count, all from C1 flops and the active
-  registers.
+  registers. The demands stay inside ``tq_decide``. Its output ``cand_out`` takes the ``fwd``
+  modport of ``tq_cand_if`` and tq_stats the ``stats`` modport, which both carry the candidates
+  and the time without the demand fields.
 - tq_gate decides in C2 from the decoded candidates and from permits that every constraint unit
   registered in the previous cycle. Its outputs are registered and reach the ports in C3.
 - The decision also drives the issue bus, which every state unit reads in the same cycle to compute
@@ -522,11 +524,11 @@ review finding T2 and the registered ring input, two partitions at a time:
   16 failing endpoints at both corners are the ``cand_out.demand_act`` and
   ``cand_out.demand_tenant`` ports, fed from ``cfg_if.cfg`` (the tenant map) through the tap's C1
   demand decode. A path from an input port straight to an output port gets no time at all under
-  the 30 % split. The partition exports the whole candidate interface, but nothing outside it
-  reads the demand fields (``tq_stats`` takes ``tq_cand_if.unit`` and never uses them), so the
-  whole block drops them and ``make synth`` meets timing. The partition's output needs a modport
-  without the demand fields, and ``tq_decide`` a new layout. Every other endpoint met setup, the
-  worst at +57.3 ps at WC.
+  the 30 % split. The partition exported the whole candidate interface, but nothing outside it
+  read the demand fields (``tq_stats`` took ``tq_cand_if.unit`` and never used them), so the
+  whole block drops them and ``make synth`` meets timing. The partition's output and tq_stats now
+  take the modports ``fwd`` and ``stats``, which leave the demand fields out, and ``tq_decide``
+  needs a new layout on that RTL. Every other endpoint met setup, the worst at +57.3 ps at WC.
 
 ``tq_csr`` and ``tq_stats`` were not laid out on this RTL.
 

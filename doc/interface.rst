@@ -1179,6 +1179,11 @@ decides in the next cycle:
    * - ``cand_if.demand_tenant[s][t]``
      - ``min(2, number of valid ACT candidates of subchannel s whose tenant is t)``
 
+The demand fields are read only by tq_act_budget and tq_tenant, inside tq_decide. The decision
+partition forwards the candidates and the time to tq_stats through the modports ``fwd`` (its output
+``cand_out``) and ``stats`` of ``tq_cand_if``, which carry ``cand`` and ``now`` alone, so no port of
+the partition carries the demand.
+
 Windows
 ~~~~~~~
 
