@@ -236,7 +236,7 @@ outcome.
      -
    * - pwr_cap_reads_clean, pwr_cap_reads_corrupt, pwr_cap_mixed_clean, pwr_cap_mixed_corrupt,
        pwr_cap_acts_clean, pwr_cap_acts_corrupt
-     - 1
+     - 1-3
      - A step of PWR_LIMIT down and one up on the energy credit, with reads at a high row-hit rate,
        the mixed stream (each kind at least 10 % of the activates, reads and writes of each
        subchannel) or an activate-heavy stream with writes at a low row-hit rate, on both
@@ -253,7 +253,7 @@ outcome.
        ``SUMMARY pwr_cap_figures`` line.
      -
    * - pwr_cap_lull
-     - 1
+     - 1-3
      - A step up with a 1,024-cycle lull (no offers) in every estimation period, otherwise as the
        mixed clean run. It must settle as above (review finding E3), and CREDIT_LEVEL must read the
        depth in the lulls.
@@ -288,7 +288,7 @@ outcome.
        the netlist.
      -
    * - pwr_corner_stuck
-     - 1
+     - 1-3
      - Telemetry stuck at full scale until the loop falls back to the estimator, then good again,
        with the loop configured as in pwr_cap. The event starts 36 periods after the cap is
        switched on, past the settling target. After STATUS shows telemetry again, no estimation
@@ -514,7 +514,7 @@ every target below except ``test_tap_wrap`` and ``test_reg_stats``.
    * - ``test_loopchk``
      - dv/unit/loopchk/tb_loopchk.sv (tq_cap_loop)
      - The loop against a NumPy model, see below.
-     - seeds 1-4
+     - seeds 1-6
      - yes
    * - ``test_telem``
      - dv/unit/telem/tb_telem.sv (tq_telem)
@@ -543,8 +543,10 @@ every target below except ``test_tap_wrap`` and ``test_reg_stats``.
      - The register map through APB on the whole block with idle telemetry: reg_reset,
        reg_access (strobes, PPROT, read-only, unmapped, W1S, W1C and WC fields), reg_sanitize,
        reg_commit (timing of the copy, races with APB writes), reg_reset_mid (reset during a
-       transfer and a commit) and reg_stats (statistics block).
-     - 6 tests, seeds 1-3
+       transfer and a commit), reg_stats (statistics block), reg_credit (CREDIT_CFG, CREDIT_LEVEL,
+       LOOP_BUDGET and STATUS.CREDIT_IN_FORCE through the power cap's entry with no power source) and
+       reg_pool (the pool registers, readouts and ring output of one instance).
+     - 8 tests, seeds 1-3
      - yes
    * - ``test_reg_stats``
      - as ``test_reg``
