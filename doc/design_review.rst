@@ -53,7 +53,7 @@ Review of the plan
      - The PI output rises faster than the ramp lets the applied fraction rise, so the integrator
        winds up and power overshoots.
      - medium
-     - The PI integrates against the applied fraction (back-calculation on the applied value).
+     - The PI integrates against the applied budget (back-calculation on the applied value).
      - ``test_loop``; ``test_loopchk`` (NumPy model at every update)
    * - R6
      - A reset of the block alone forgets refresh debt and RAA counts that the DRAM still holds.
@@ -94,8 +94,9 @@ Review of the plan
    * - R12
      - 23 multiplies on one two-stage multiplier cannot finish in a 4-cycle bucket.
      - medium
-     - Only the loop fraction is multiplied, once per change. Thermal steps carry absolute limits.
-     - ``test_loop`` (one multiplier, scale multiply only on a change); ``make synth``
+     - Only the applied budget is multiplied, into the credit's refill, once per change. Thermal
+       steps carry absolute limits.
+     - ``test_loop`` (one multiplier, refill conversion only on a change); ``make synth``
    * - R13
      - Under saturating demand a rolling window repeats its fill pattern, so per-period power swings
        when the period is a quarter window.
@@ -231,7 +232,7 @@ These were found by reading the first complete RTL and its measured results.
      - The controller steps on the period mean of the accepted power, held between samples and
        converted with EST_RECIP on the shared multiplier like the estimate.
      - ``test_loopchk`` (NumPy model of the mean and the step); ``test_loop``;
-       ``test_top_pwr_cap``, ``test_top_pwr_cap_mixed`` (target still missed, see the README)
+       ``test_top_pwr_cap`` (all six cases, the mixed stream included)
    * - C3
      - The filters started from zero, so after reset or when a DIMM left the lost state the first
        eleven smoothed temperatures read low and the thermal step was too low for a few samples.
