@@ -4,8 +4,8 @@ Turquino-DPC micro-architecture
 The block is one clock domain. Every unit registers its outputs, and the units talk through
 SystemVerilog interfaces declared in ``rtl/if`` with records from ``tq_pkg``. The top level has flat
 ports and instantiates one copy of each unit. The tap, the gate, the activate tracker and the
-permit units (refresh guard, activate budgets, column credits, energy credit) sit one level down
-in ``tq_decide``, so the decision-to-permit loop is one module and one layout partition.
+permit units (refresh guard, activate and tenant budgets, column credits, energy credit) sit one
+level down in ``tq_decide``, so the decision-to-permit loop is one module and one layout partition.
 
 Command path
 ------------
@@ -432,9 +432,8 @@ Layout
 ``make pnr`` runs the stock OpenROAD flow on the reduced build (two ranks per subchannel, two bank
 groups), partition by partition. The whole reduced block is 121,801 cells after the flow's
 synthesis, and a first attempt on an earlier version of it was stopped in detailed routing after
-nearly four hours. ``tq_decide`` holds the tap, the
-gate, the activate tracker and the three permit units, so the decision-to-permit loop is placed
-and timed whole. Every other unit is a partition of its own.
+nearly four hours. ``tq_decide`` holds the tap, the gate, the activate tracker and the five
+permit units, so the decision-to-permit loop is placed and timed whole. Every other unit is a partition of its own.
 
 A partition port that joins two partitions is named through its interface (``cfg_if.cfg``,
 ``issue_out.lane``), and ``syn/tq.sdc`` splits the cycle at such a port. The sending side must
