@@ -324,11 +324,12 @@ and times it before placement on data pins. The README gives the latest figures.
 runs from the tap's C1 flops through the gate's priority chain and the issue bus into the tracker's
 first-slot flops, and is reported on its own.
 
-The ten worst setup paths of the last ``make synth`` run all meet 3125 ps. Five run from the APB
+The ten worst setup paths of an earlier ``make synth`` run all meet 3125 ps. Five run from the APB
 address port, which carries a 35% input delay, through the register decode into the increment of
 CLAMP_COUNT in tq_csr (slack +341.6 ps to +524.4 ps). The other five start at one of two registers
 and end in five others (slack +510.6 ps to +540.1 ps). The mapped netlist names neither, so we have
-not placed them in a unit. None of the ten is on the decision-to-permit loop, which has +1184.6 ps.
+not placed them in a unit. None of the ten is on the decision-to-permit loop, which had +1184.6 ps
+in that run.
 
 Area
 ----
@@ -336,7 +337,7 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (197,872 cells in the last run). The hierarchical total is higher because no logic is
+quote (238,458 cells in the last run). The hierarchical total is higher because no logic is
 merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the
@@ -433,7 +434,8 @@ Layout
 groups), partition by partition. The whole reduced block is 121,801 cells after the flow's
 synthesis, and a first attempt on an earlier version of it was stopped in detailed routing after
 nearly four hours. ``tq_decide`` holds the tap, the gate, the activate tracker and the five
-permit units, so the decision-to-permit loop is placed and timed whole. Every other unit is a partition of its own.
+permit units, so the decision-to-permit loop is placed and timed whole. Every other unit is a
+partition of its own.
 
 A partition port that joins two partitions is named through its interface (``cfg_if.cfg``,
 ``issue_out.lane``), and ``syn/tq.sdc`` splits the cycle at such a port. The sending side must

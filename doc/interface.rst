@@ -1222,9 +1222,9 @@ Permits
 ~~~~~~~
 
 Every permit is registered at the end of cycle ``t`` and used by the gate in cycle ``t + 1``, as in
-the activate budget (see `Activate budget (tq_act_budget)`_). The headroom of tenant ``u`` is ``h_u = min(4, max(0, L_u(t) - S_u(t)))``, with
-``S_u(t)`` including the activates of tenant ``u`` on the issue bus in cycle ``t``.
-``allow[s][u]`` is subchannel ``s``'s part of ``h_u`` under the split rule of `Channel split`_, with
+the activate budget (see `Activate budget (tq_act_budget)`_). The headroom of tenant ``u`` is
+``h_u = min(4, max(0, L_u(t) - S_u(t)))``, with ``S_u(t)`` including the activates of tenant
+``u`` on the issue bus in cycle ``t``. ``allow[s][u]`` is subchannel ``s``'s part of ``h_u`` under the split rule of `Channel split`_, with
 the demand ``demand_tenant[.][u]`` of cycle ``t`` and the priority shared with the channel split,
 or 2 for both subchannels while tenant ``u`` is unbound. Apart from minimum-share and forced passes,
 the activates of tenant ``u`` that pass in cycle ``t + 1`` therefore never take ``S_u`` above

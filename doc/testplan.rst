@@ -436,7 +436,7 @@ every target below except ``test_tap_wrap`` and ``test_reg_stats``.
      - yes
    * - ``test_tap_wrap``
      - as ``test_tap``
-     - A run across the wrap of the 32-bit DRAM-clock time, after 2^29 cycles (about 16 minutes).
+     - A run across the wrap of the 32-bit DRAM-clock time, after 2^29 cycles (about 24 CPU minutes).
      - seed 4
      - no
    * - ``test_lib``

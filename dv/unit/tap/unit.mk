@@ -26,7 +26,7 @@ test_lib:
 	@$(call run_test,test_lib_seed1,$(TAP_BUILD)/lib/sim +seed=1 $(TAP_RUN_ARGS))
 	@$(call run_test,test_lib_seed2,$(TAP_BUILD)/lib/sim +seed=2 $(TAP_RUN_ARGS))
 
-# Crosses the wrap of the 32-bit DRAM-clock time after 2^29 cycles, which takes about 16 minutes,
+# Crosses the wrap of the 32-bit DRAM-clock time after 2^29 cycles, which takes about 24 CPU minutes,
 # so it is kept out of UNIT_TESTS.
 test_tap_wrap: test_tap
 	@$(call run_test,test_tap_seed4_wrap,$(TAP_BUILD)/sim +seed=4 +wrap=1 $(TAP_RUN_ARGS))
