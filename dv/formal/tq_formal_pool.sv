@@ -497,123 +497,81 @@ module tq_formal_pool_node
   assign recall        = rst_n && u_pool.recall_raised;
   assign expiry        = rst_n && u_pool.expiry && u_pool.borrowed_q != '0;
 
+  // CHECKS
+  tq_formal_pool_view pool ();
+
+  assign pool.ring_valid      = in_valid;
+  assign pool.ring_data       = in_data;
+  assign pool.base            = base;
+  assign pool.floor           = floor;
+  assign pool.max_borrow      = max_borrow;
+  assign pool.enable          = enable;
+  assign pool.active_master   = enable && master;
+  assign pool.lease           = lease;
+  assign pool.round           = round;
+  assign pool.in_valid        = u_pool.in_valid_q;
+  assign pool.in_data         = u_pool.in_flit_q;
+  assign pool.out_valid       = out_valid;
+  assign pool.out_data        = out_data;
+  assign pool.limit_out       = pool_if.limit;
+  assign pool.in_use_out      = pool_if.in_use;
+  assign pool.rejoin_out      = pool_if.rejoin;
+  assign pool.events          = pool_if.events;
+  assign pool.state           = pool_if.state;
+  assign pool.idle            = u_pool.idle_q;
+  assign pool.lease_seen      = u_pool.lease_seen_q;
+  assign pool.restore_seen    = u_pool.restore_seen_q;
+  assign pool.rejoin          = u_pool.rejoin_q;
+  assign pool.first_dropped_q = u_pool.first_dropped_q;
+  assign pool.issued          = u_pool.issued_q;
+  assign pool.enable_q        = u_pool.enable_q;
+  assign pool.master_q        = u_pool.master_q;
+  assign pool.borrowed        = u_pool.borrowed_q;
+  assign pool.lent            = u_pool.lent_q;
+  assign pool.claim           = u_pool.claim_q;
+  assign pool.limit           = u_pool.limit;
+  assign pool.take            = u_pool.take;
+  assign pool.issue           = u_pool.issue;
+  assign pool.dropped         = u_pool.dropped;
+  assign pool.stage1_valid    = u_pool.stage1_valid_q;
+  assign pool.stage1_visit    = u_pool.stage1_visit_q;
+  assign pool.stage1_flit     = u_pool.stage1_flit_q;
+  assign pool.stage2_valid    = u_pool.stage2_valid_q;
+  assign pool.stage2_flit     = u_pool.stage2_flit_q;
+  assign pool.out_valid_q     = u_pool.out_valid_q;
+  assign pool.out_flit        = u_pool.out_flit_q;
+  assign pool.write           = u_pool.visit_write;
+  assign pool.visit_borrowed  = u_pool.u_visit.borrowed_q;
+  assign pool.visit_lent      = u_pool.u_visit.lent_q;
+  assign pool.visit_claim     = u_pool.u_visit.claim_q;
+  assign pool.visit_free      = u_pool.u_visit.free_q;
+  assign pool.visit_recall    = u_pool.u_visit.recall_q;
+  assign pool.borrowed_next   = u_pool.borrowed_next;
+  assign pool.lent_next       = u_pool.lent_next;
+  assign pool.claim_next      = u_pool.claim_next;
+  assign pool.free_next       = u_pool.free_next;
+  assign pool.lend            = u_pool.lend;
+  assign pool.borrow          = u_pool.borrow;
+  assign pool.recall          = u_pool.recall_raised;
+  assign pool.expiry          = u_pool.expiry;
+  assign pool.issue_epoch     = u_pool.new_token.epoch;
+
+  assign excess      = pool.excess;
+  assign excess_next = pool.excess_next;
+  assign write       = u_pool.visit_write;
+
   tq_formal_pool_unit u_check (
-      .clk            (clk),
-      .started        (started),
-      .rst_n          (rst_n),
-      .base           (base),
-      .floor          (floor),
-      .max_borrow     (max_borrow),
-      .enable         (enable),
-      .active_master  (enable && master),
-      .lease          (lease),
-      .round          (round),
-      .in_valid       (u_pool.in_valid_q),
-      .in_data        (u_pool.in_flit_q),
-      .out_valid      (out_valid),
-      .out_data       (out_data),
-      .limit_out      (pool_if.limit),
-      .in_use_out     (pool_if.in_use),
-      .rejoin_out     (pool_if.rejoin),
-      .events         (pool_if.events),
-      .state          (pool_if.state),
-      .idle           (u_pool.idle_q),
-      .lease_seen     (u_pool.lease_seen_q),
-      .restore_seen   (u_pool.restore_seen_q),
-      .rejoin         (u_pool.rejoin_q),
-      .first_dropped_q(u_pool.first_dropped_q),
-      .issued         (u_pool.issued_q),
-      .enable_q       (u_pool.enable_q),
-      .master_q       (u_pool.master_q),
-      .borrowed       (u_pool.borrowed_q),
-      .lent           (u_pool.lent_q),
-      .claim          (u_pool.claim_q),
-      .limit          (u_pool.limit),
-      .take           (u_pool.take),
-      .issue          (u_pool.issue),
-      .dropped        (u_pool.dropped),
-      .stage1_valid   (u_pool.stage1_valid_q),
-      .stage1_visit   (u_pool.stage1_visit_q),
-      .stage1_flit    (u_pool.stage1_flit_q),
-      .stage2_valid   (u_pool.stage2_valid_q),
-      .stage2_flit    (u_pool.stage2_flit_q),
-      .out_valid_q    (u_pool.out_valid_q),
-      .out_flit       (u_pool.out_flit_q),
-      .write          (u_pool.visit_write),
-      .visit_borrowed (u_pool.u_visit.borrowed_q),
-      .visit_lent     (u_pool.u_visit.lent_q),
-      .visit_claim    (u_pool.u_visit.claim_q),
-      .visit_free     (u_pool.u_visit.free_q),
-      .visit_recall   (u_pool.u_visit.recall_q),
-      .borrowed_next  (u_pool.borrowed_next),
-      .lent_next      (u_pool.lent_next),
-      .claim_next     (u_pool.claim_next),
-      .free_next      (u_pool.free_next),
-      .excess         (excess),
-      .excess_next    (excess_next)
+      .clk    (clk),
+      .started(started),
+      .rst_n  (rst_n),
+      .pool   (pool)
   );
 
-  assign write = u_pool.visit_write;
-
   tq_formal_pool_ports u_ports (
-      .clk            (clk),
-      .started        (started),
-      .rst_n          (rst_n),
-      .ring_valid     (in_valid),
-      .ring_data      (in_data),
-      .base           (base),
-      .floor          (floor),
-      .max_borrow     (max_borrow),
-      .enable         (enable),
-      .active_master  (enable && master),
-      .lease          (lease),
-      .round          (round),
-      .in_valid       (u_pool.in_valid_q),
-      .in_data        (u_pool.in_flit_q),
-      .out_valid      (out_valid),
-      .out_data       (out_data),
-      .limit_out      (pool_if.limit),
-      .in_use_out     (pool_if.in_use),
-      .rejoin_out     (pool_if.rejoin),
-      .events         (pool_if.events),
-      .state          (pool_if.state),
-      .idle           (u_pool.idle_q),
-      .lease_seen     (u_pool.lease_seen_q),
-      .restore_seen   (u_pool.restore_seen_q),
-      .rejoin         (u_pool.rejoin_q),
-      .first_dropped_q(u_pool.first_dropped_q),
-      .issued         (u_pool.issued_q),
-      .enable_q       (u_pool.enable_q),
-      .master_q       (u_pool.master_q),
-      .borrowed       (u_pool.borrowed_q),
-      .lent           (u_pool.lent_q),
-      .claim          (u_pool.claim_q),
-      .limit          (u_pool.limit),
-      .take           (u_pool.take),
-      .issue          (u_pool.issue),
-      .dropped        (u_pool.dropped),
-      .stage1_valid   (u_pool.stage1_valid_q),
-      .stage1_visit   (u_pool.stage1_visit_q),
-      .stage1_flit    (u_pool.stage1_flit_q),
-      .stage2_valid   (u_pool.stage2_valid_q),
-      .stage2_flit    (u_pool.stage2_flit_q),
-      .out_valid_q    (u_pool.out_valid_q),
-      .out_flit       (u_pool.out_flit_q),
-      .write          (u_pool.visit_write),
-      .visit_borrowed (u_pool.u_visit.borrowed_q),
-      .visit_lent     (u_pool.u_visit.lent_q),
-      .visit_claim    (u_pool.u_visit.claim_q),
-      .visit_free     (u_pool.u_visit.free_q),
-      .visit_recall   (u_pool.u_visit.recall_q),
-      .borrowed_next  (u_pool.borrowed_next),
-      .lent_next      (u_pool.lent_next),
-      .claim_next     (u_pool.claim_next),
-      .free_next      (u_pool.free_next),
-      .lend           (u_pool.lend),
-      .borrow         (u_pool.borrow),
-      .recall         (u_pool.recall_raised),
-      .expiry         (u_pool.expiry),
-      .issue_epoch    (u_pool.new_token.epoch)
+      .clk    (clk),
+      .started(started),
+      .rst_n  (rst_n),
+      .pool   (pool)
   );
 
 endmodule
