@@ -2,7 +2,11 @@
 module tq_formal_cfg
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
-(
+#(
+    parameter bit          BUDGET         = 1'b0,  // commit the budget fields too
+    parameter int unsigned MAX_BUCKET_LEN = 0,     // longest bucket in cycles, 0 for no bound
+    localparam int unsigned AGE_W = (MAX_BUCKET_LEN > 1) ? $clog2(MAX_BUCKET_LEN) : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,31 +15,35 @@ module tq_formal_cfg
     input logic window_end,
     input logic period_end,
     input logic commit_request,
+    input cfg_t commit_value,  // free, of which a commit takes the fields below
 
-    // Free values a commit may bring
-    input logic [DIST_W-1:0] tfaw,
-    input logic [DIST_W-1:0] trrd_s,
-    input logic [DIST_W-1:0] trrd_l,
-    input logic [BOUND_W-1:0] starve_bound,
-    input logic [TREFI_W-1:0] trefi,
-    input logic [REF_LIMIT_W-1:0] postpone_limit,
-    input logic [REF_LIMIT_W-1:0] pullin_limit,
-    input logic [TIMEOUT_W-1:0] pullin_timeout,
-    input logic [RAA_W-1:0] raaimt,
-    input logic [RAA_W-1:0] raammt,
-    input logic [RAA_W-1:0] raa_ref_dec,
-    input logic [TEMP_W-1:0] temp_high,
-
-    tq_cfg_if.csr cfg_if
+    output logic             started,     // past the first cycle, which is in reset
+    output logic [AGE_W-1:0] bucket_age,  // cycles since the last bucket end
+    tq_cfg_if.csr            cfg_if
 );
 
   localparam int unsigned BUCKET_W = $clog2(NUM_BUCKETS);
 
   // SANITIZED RANGES
+  // A tenant limit is at most 4C, which is never above 4 x 16 x 256
   localparam logic [DIST_W-1:0] TRRD_S_MIN = 8;
   localparam logic [BOUND_W-1:0] STARVE_MIN = 16;
   localparam logic [TREFI_W-1:0] TREFI_MIN = 64;
   localparam logic [REF_LIMIT_W-1:0] REF_LIMIT_MAX = 8;
+  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MIN = 4;
+  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MAX = 256;
+  localparam logic [ACT_LIMIT_W-1:0] TENANT_LIMIT_MAX = 16384;
+
+  // INITIAL RESET
+  logic past_first = 1'b0;
+
+  always_ff @(posedge clk) past_first <= 1'b1;
+
+  assign started = past_first;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
 
   // TIMEBASE
   // Bucket ends are left free, which covers every BUCKET_LEN. The units under proof read none of
@@ -56,6 +64,19 @@ module tq_formal_cfg
     else if (bucket_end) bucket <= bucket + 1'b1;
   end
 
+  // BUCKETS OF AT MOST MAX_BUCKET_LEN CYCLES
+  // Bucket ends stay free otherwise, so every BUCKET_LEN and every commit of it is covered
+  always_ff @(posedge clk) begin
+    if (!rst_n || bucket_end) bucket_age <= '0;
+    else bucket_age <= bucket_age + 1'b1;
+  end
+
+  if (MAX_BUCKET_LEN != 0) begin : g_bucket_bound
+    always_comb begin
+      if (rst_n && bucket_age == AGE_W'(MAX_BUCKET_LEN - 1)) assume (bucket_end);
+    end
+  end
+
   // ACTIVE REGISTERS
   // Reset to the register reset values. A commit replaces the free fields at the end of its
   // bucket, and every other field keeps its reset value.
@@ -65,18 +86,27 @@ module tq_formal_cfg
     if (!rst_n) begin
       active <= CFG_RESET;
     end else if (commit) begin
-      active.tfaw           <= tfaw;
-      active.trrd_s         <= trrd_s;
-      active.trrd_l         <= trrd_l;
-      active.starve_bound   <= starve_bound;
-      active.trefi          <= trefi;
-      active.postpone_limit <= postpone_limit;
-      active.pullin_limit   <= pullin_limit;
-      active.pullin_timeout <= pullin_timeout;
-      active.raaimt         <= raaimt;
-      active.raammt         <= raammt;
-      active.raa_ref_dec    <= raa_ref_dec;
-      active.temp_high      <= temp_high;
+      active.tfaw           <= commit_value.tfaw;
+      active.trrd_s         <= commit_value.trrd_s;
+      active.trrd_l         <= commit_value.trrd_l;
+      active.starve_bound   <= commit_value.starve_bound;
+      active.trefi          <= commit_value.trefi;
+      active.postpone_limit <= commit_value.postpone_limit;
+      active.pullin_limit   <= commit_value.pullin_limit;
+      active.pullin_timeout <= commit_value.pullin_timeout;
+      active.raaimt         <= commit_value.raaimt;
+      active.raammt         <= commit_value.raammt;
+      active.raa_ref_dec    <= commit_value.raa_ref_dec;
+      active.temp_high      <= commit_value.temp_high;
+      if (BUDGET) begin
+        active.mode             <= commit_value.mode;
+        active.bucket_len       <= commit_value.bucket_len;
+        active.ramp_act         <= commit_value.ramp_act;
+        active.min_share        <= commit_value.min_share;
+        active.emer_act_limit   <= commit_value.emer_act_limit;
+        active.tenant_map       <= commit_value.tenant_map;
+        active.tenant_act_limit <= commit_value.tenant_act_limit;
+      end
     end
   end
 
@@ -93,6 +123,17 @@ module tq_formal_cfg
     assume (active.raaimt != '0);
     assume (active.raammt >= active.raaimt);
     assume (active.raa_ref_dec <= active.raammt);
+  end
+
+  if (BUDGET) begin : g_budget
+    always_comb begin
+      assume (active.bucket_len >= BUCKET_LEN_MIN && active.bucket_len <= BUCKET_LEN_MAX);
+      assume (active.ramp_act != '0);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        assume (active.tenant_act_limit[t] != '0);
+        assume (active.tenant_act_limit[t] <= TENANT_LIMIT_MAX);
+      end
+    end
   end
 
   assign cfg_if.cfg        = active;

@@ -15,22 +15,11 @@ module tq_formal_faw
     input cmd_class_e [NUM_SUBCH-1:0][NUM_PASS-1:0] lane_other,  // class when not an activate
 
     // Free timebase and commits
-    input logic                   bucket_end,
-    input logic                   window_end,
-    input logic                   period_end,
-    input logic                   commit_request,
-    input logic [     DIST_W-1:0] tfaw,
-    input logic [     DIST_W-1:0] trrd_s,
-    input logic [     DIST_W-1:0] trrd_l,
-    input logic [    BOUND_W-1:0] starve_bound,
-    input logic [    TREFI_W-1:0] trefi,
-    input logic [REF_LIMIT_W-1:0] postpone_limit,
-    input logic [REF_LIMIT_W-1:0] pullin_limit,
-    input logic [  TIMEOUT_W-1:0] pullin_timeout,
-    input logic [      RAA_W-1:0] raaimt,
-    input logic [      RAA_W-1:0] raammt,
-    input logic [      RAA_W-1:0] raa_ref_dec,
-    input logic [     TEMP_W-1:0] temp_high
+    input logic bucket_end,
+    input logic window_end,
+    input logic period_end,
+    input logic commit_request,
+    input cfg_t commit_value
 );
 
   localparam int unsigned FAW_DEPTH = 4;
@@ -42,15 +31,6 @@ module tq_formal_faw
   // Reset stands for four activates at slot 0 of offer 1 with every timing at 255. Offer 1 is
   // decided two cycles after reset, so the entries start at age 0 with a gap of 255 + 16.
   localparam logic [GAP_W-1:0] RESET_GAP = GAP_W'(255 + 2 * NUM_SLOTS);
-
-  // INITIAL RESET
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
 
   // UNIT
   tq_cfg_if cfg_if ();
@@ -64,18 +44,9 @@ module tq_formal_faw
       .window_end    (window_end),
       .period_end    (period_end),
       .commit_request(commit_request),
-      .tfaw          (tfaw),
-      .trrd_s        (trrd_s),
-      .trrd_l        (trrd_l),
-      .starve_bound  (starve_bound),
-      .trefi         (trefi),
-      .postpone_limit(postpone_limit),
-      .pullin_limit  (pullin_limit),
-      .pullin_timeout(pullin_timeout),
-      .raaimt        (raaimt),
-      .raammt        (raammt),
-      .raa_ref_dec   (raa_ref_dec),
-      .temp_high     (temp_high),
+      .commit_value  (commit_value),
+      .started       (),
+      .bucket_age    (),
       .cfg_if        (cfg_if)
   );
 

@@ -18,32 +18,12 @@ module tq_formal_ref
     input logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_raw,
 
     // Free timebase and commits
-    input logic                   bucket_end,
-    input logic                   window_end,
-    input logic                   period_end,
-    input logic                   commit_request,
-    input logic [     DIST_W-1:0] tfaw,
-    input logic [     DIST_W-1:0] trrd_s,
-    input logic [     DIST_W-1:0] trrd_l,
-    input logic [    BOUND_W-1:0] starve_bound,
-    input logic [    TREFI_W-1:0] trefi,
-    input logic [REF_LIMIT_W-1:0] postpone_limit,
-    input logic [REF_LIMIT_W-1:0] pullin_limit,
-    input logic [  TIMEOUT_W-1:0] pullin_timeout,
-    input logic [      RAA_W-1:0] raaimt,
-    input logic [      RAA_W-1:0] raammt,
-    input logic [      RAA_W-1:0] raa_ref_dec,
-    input logic [     TEMP_W-1:0] temp_high
+    input logic bucket_end,
+    input logic window_end,
+    input logic period_end,
+    input logic commit_request,
+    input cfg_t commit_value
 );
-
-  // INITIAL RESET
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
 
   // UNIT
   tq_cfg_if cfg_if ();
@@ -58,18 +38,9 @@ module tq_formal_ref
       .window_end    (window_end),
       .period_end    (period_end),
       .commit_request(commit_request),
-      .tfaw          (tfaw),
-      .trrd_s        (trrd_s),
-      .trrd_l        (trrd_l),
-      .starve_bound  (starve_bound),
-      .trefi         (trefi),
-      .postpone_limit(postpone_limit),
-      .pullin_limit  (pullin_limit),
-      .pullin_timeout(pullin_timeout),
-      .raaimt        (raaimt),
-      .raammt        (raammt),
-      .raa_ref_dec   (raa_ref_dec),
-      .temp_high     (temp_high),
+      .commit_value  (commit_value),
+      .started       (),
+      .bucket_age    (),
       .cfg_if        (cfg_if)
   );
 

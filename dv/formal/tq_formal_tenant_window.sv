@@ -1,7 +1,6 @@
 // Formal harness of the tenant windows of tq_tenant alone, with the permit step rule assumed.
 module tq_formal_tenant_window
   import tq_pkg::*;
-  import tq_csr_pkg::CFG_RESET;
 #(
     parameter int unsigned MAX_BUCKET_LEN = 256  // longest bucket, in cycles
 ) (
@@ -21,13 +20,11 @@ module tq_formal_tenant_window
     input logic   [NUM_SUBCH-1:0][   TENANT_W-1:0]                  reserve_tenant,
 
     // Free timebase and commits
-    input logic                                                 bucket_end,
-    input logic                                                 commit_request,
-    input logic [   NUM_MODES-1:0]                              mode,
-    input logic [BUCKET_LEN_W-1:0]                              bucket_len,
-    input logic [ ACT_LIMIT_W-1:0]                              ramp_act,
-    input logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0]             tenant_map,
-    input logic [    NUM_TENANTS-1:0][ACT_LIMIT_W-1:0]          tenant_act_limit
+    input logic bucket_end,
+    input logic window_end,
+    input logic period_end,
+    input logic commit_request,
+    input cfg_t commit_value
 );
 
   localparam int unsigned BUCKET_W = $clog2(NUM_BUCKETS);
@@ -37,88 +34,35 @@ module tq_formal_tenant_window
   localparam int unsigned COUNT_W = $clog2(MAX_ADD * 256 + 1);
   localparam int unsigned SUM_W = TENANT_SUM_W;
   localparam int unsigned ROOM_W = ACT_LIMIT_W + 1;
-  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MIN = 4;
-  localparam logic [BUCKET_LEN_W-1:0] BUCKET_LEN_MAX = 256;
-  localparam logic [ACT_LIMIT_W-1:0] TENANT_LIMIT_MAX = 16384;
 
-  // INITIAL RESET
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  // TENANT UNDER PROOF
-  logic [TENANT_W-1:0] tenant_q;
-
-  always_ff @(posedge clk) tenant_q <= tenant;
-
-  always_comb begin
-    assume (32'(tenant) < NUM_TENANTS);
-    if (started) assume (tenant == tenant_q);
-  end
-
-  // TIMEBASE AND ACTIVE REGISTERS
+  // ACTIVE REGISTERS
   // Buckets of 1 to MAX_BUCKET_LEN cycles, and commits of the budget fields at bucket ends
+  tq_cfg_if cfg_if ();
+  logic             started;
   logic [AGE_W-1:0] bucket_age;
-  logic [BUCKET_W-1:0] bucket;
-  logic commit;
-  cfg_t active;
 
-  assign commit = rst_n && bucket_end && commit_request;
-
-  always_comb begin
-    if (!rst_n) assume (!bucket_end);
-    if (rst_n && bucket_age == AGE_W'(MAX_BUCKET_LEN - 1)) assume (bucket_end);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || bucket_end) bucket_age <= '0;
-    else bucket_age <= bucket_age + 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) bucket <= '0;
-    else if (bucket_end) bucket <= bucket + 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active <= CFG_RESET;
-    end else if (commit) begin
-      active.mode             <= mode;
-      active.bucket_len       <= bucket_len;
-      active.ramp_act         <= ramp_act;
-      active.tenant_map       <= tenant_map;
-      active.tenant_act_limit <= tenant_act_limit;
-    end
-  end
-
-  always_comb begin
-    assume (active.bucket_len >= BUCKET_LEN_MIN && active.bucket_len <= BUCKET_LEN_MAX);
-    assume (active.ramp_act != '0);
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      assume (active.tenant_act_limit[t] != '0);
-      assume (active.tenant_act_limit[t] <= TENANT_LIMIT_MAX);
-    end
-  end
+  tq_formal_cfg #(
+      .BUDGET        (1'b1),
+      .MAX_BUCKET_LEN(MAX_BUCKET_LEN)
+  ) u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_end    (bucket_end),
+      .window_end    (window_end),
+      .period_end    (period_end),
+      .commit_request(commit_request),
+      .commit_value  (commit_value),
+      .started       (started),
+      .bucket_age    (bucket_age),
+      .cfg_if        (cfg_if)
+  );
 
   // UNIT
-  tq_cfg_if cfg_if ();
   tq_issue_if issue_if ();
   tq_cand_if cand_if ();
   tq_tenant_if tenant_if ();
 
   always_comb begin
-    cfg_if.cfg               = active;
-    cfg_if.commit            = commit;
-    cfg_if.bucket_end        = bucket_end;
-    cfg_if.window_end        = 1'b0;
-    cfg_if.period_end        = 1'b0;
-    cfg_if.bucket            = bucket;
-
     issue_if.lane            = '0;
     issue_if.outcome         = '0;
     issue_if.stalled         = '0;
@@ -176,27 +120,26 @@ module tq_formal_tenant_window
 
   // STEP RULE, AS PROVED BY THE STEP TASK
   // In a cycle after one in which the tenant is bound, plain(t + 1) <= max(0, L(t) - S(t)).
-  logic [ACT_LIMIT_W-1:0] limit;
-  logic [ACT_LIMIT_W+1:0] ceiling;
-  logic                   bound;
   logic                   was_high;
   logic [ACT_LIMIT_W-1:0] limit_q;
   logic                   bound_q;
   logic [      SUM_W-1:0] window_sum;
   logic [     ROOM_W-1:0] room;
 
-  assign limit      = u_tenant.limit[tenant];
-  assign ceiling    = (ACT_LIMIT_W + 2)'(active.bucket_len) << 6;
-  assign bound      = active.mode[MODE_TENANT] || (ACT_LIMIT_W + 2)'(limit) < ceiling;
-  assign window_sum = tenant_if.sum[tenant];
-  assign room = (ROOM_W'(limit_q) > ROOM_W'(window_sum)) ?
-      ROOM_W'(limit_q) - ROOM_W'(window_sum) : '0;
-
-  always_ff @(posedge clk) begin
-    was_high <= rst_n;
-    limit_q  <= limit;
-    bound_q  <= bound;
-  end
+  tq_formal_tenant_room u_room (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .started   (started),
+      .tenant    (tenant),
+      .cfg       (cfg_if.cfg),
+      .limits    (u_tenant.limit),
+      .sums      (tenant_if.sum),
+      .was_high  (was_high),
+      .limit_q   (limit_q),
+      .bound_q   (bound_q),
+      .window_sum(window_sum),
+      .room      (room)
+  );
 
   always_comb begin
     if (rst_n && was_high && bound_q) assume (ROOM_W'(plain) <= room);
@@ -254,7 +197,7 @@ module tq_formal_tenant_window
 
   always_comb begin
     for (int i = 0; i < NUM_BUCKETS; i++) begin
-      unit_by_age[i] = unit_count[tenant][bucket-BUCKET_W'(i)];
+      unit_by_age[i] = unit_count[tenant][cfg_if.bucket-BUCKET_W'(i)];
     end
   end
 
