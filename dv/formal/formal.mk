@@ -45,12 +45,18 @@ formal_pool:
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; $(formal_pool_runs); exit $$status
 
-# The tenant reach run is a bounded check that must fail its one assertion, like the pool's
+# The tenant reach runs are bounded checks that must fail their one assertion, like the pool's.
+# Each rule runs on the four-tenant build and on the default build of eight tenants.
+formal_tenant_reach = { rm -rf $(FORMAL_BUILD)/tenant_$(1); \
+                        scripts/run_test.sh $(TEST_LOGS) formal_tenant_$(1) \
+                          $(SBY) -f -d $(FORMAL_BUILD)/tenant_$(1) dv/formal/tenant.sby $(1); }
+
 formal_tenant_runs = $(call formal_run,tenant_step,dv/formal/tenant.sby step) || status=1; \
 	$(call formal_run,tenant_window,dv/formal/tenant.sby window) || status=1; \
-	{ rm -rf $(FORMAL_BUILD)/tenant_reach; \
-	  scripts/run_test.sh $(TEST_LOGS) formal_tenant_reach \
-	    $(SBY) -f -d $(FORMAL_BUILD)/tenant_reach dv/formal/tenant.sby reach; } || status=1
+	$(call formal_tenant_reach,reach) || status=1; \
+	$(call formal_run,tenant_step_eight,dv/formal/tenant.sby step_eight) || status=1; \
+	$(call formal_run,tenant_window_eight,dv/formal/tenant.sby window_eight) || status=1; \
+	$(call formal_tenant_reach,reach_eight) || status=1
 
 formal_tenant:
 	@mkdir -p $(FORMAL_BUILD)
