@@ -695,6 +695,11 @@ copy of tq_csr:
 - The sanitized ranges are assumed on the active registers themselves, so the induction never
   starts from a value out of range. Fields outside the table keep their reset values. None of the
   units under proof reads them.
+- The first cycle is in reset. ``tq_formal_cfg`` assumes it and gives the harness a ``started``
+  flag for the cycles after it.
+- The free values of a commit come in one ``cfg_t`` input, of which only the fields of the table
+  are taken. The tenant harnesses set ``BUDGET`` to take the budget fields as well (see
+  `Tenant windows`_) and ``MAX_BUCKET_LEN`` to bound the length of a bucket.
 
 .. list-table::
    :header-rows: 1
@@ -1149,17 +1154,19 @@ Tenant windows
 
 The tenant proof (``make formal_tenant``, also part of ``make formal``) shows the permit rule of
 the interface specification, section "Tenant activate budgets (tq_tenant)", on the units that
-hold it together: tq_cmd_tap, tq_act_budget, tq_tenant and tq_gate, connected as in tq_decide.
-The harness ``tq_formal_tenant`` drives the scheduler offers at the tap, request classes
-included, every permit of the other throttles and guards (``first_slot``, the read and write
-credits, the energy credit, ``col_exempt``, ``act_block`` and the emergency level) and the
-ramped rank, subchannel and channel limits of the loop, all freely. It is built with two ranks
-per subchannel and four tenants (``-D TQ_TENANTS=4``, as in the reduced layout build), and proves
-the property for a tenant chosen freely in the first cycle and then held, so one proof covers every
-tenant of the build.
+hold it together: tq_cmd_tap, tq_act_budget, tq_tenant and tq_gate. The harness
+``tq_formal_tenant`` instantiates tq_decide itself, and tenant.sby cuts the outputs of its tFAW
+tracker, refresh guard, CAS limiter and energy credit (``cutpoint``), so the gate takes
+``first_slot``, the read and write credits, the energy credit, ``col_exempt`` and ``act_block``
+freely in every cycle. The script asserts that exactly eight wires are cut, so a rename inside
+tq_decide stops the proof build. The harness drives the scheduler offers at the tap, request
+classes included, the emergency level and the ramped rank, subchannel and channel limits of the
+loop, all freely. Every rule is proved on two builds with two ranks per subchannel: four tenants
+(``-D TQ_TENANTS=4``, as in the reduced layout build) and eight, the default. Each proof is for a
+tenant chosen freely in the first cycle and then held, so it covers every tenant of its build.
 
-The active registers come from ``tq_formal_cfg`` as in the other proofs, and the harness commits
-the budget fields with the same pulse, so a commit at any bucket end may bring any of them:
+The active registers come from ``tq_formal_cfg`` as in the other proofs, with ``BUDGET`` set, so
+a commit at any bucket end may also bring any of the budget fields:
 
 .. list-table::
    :header-rows: 1
@@ -1180,7 +1187,7 @@ the budget fields with the same pulse, so a commit at any bucket end may bring a
    * - TENANT_MAP
      - any
      - tq_cmd_tap, tq_tenant
-   * - TENANT_ACT_LIMIT0 to 3
+   * - TENANT_ACT_LIMIT0 to 3, or 0 to 7
      - 1 to 16384, which holds every sanitized value (at most ``4C``)
      - tq_tenant
    * - MIN_SHARE, EMER_ACT_LIMIT
@@ -1199,7 +1206,10 @@ lane) nor under its rank's minimum share (``min_share_ok`` of its rank set in th
 decision). ``L(t)`` is the ramped limit of the tenant in force in cycle ``t`` (``limit`` of
 tq_tenant, which includes the restart on a gained class), ``S(t)`` the window sum after cycle
 ``t``, which ``tenant_if.sum`` shows in cycle ``t + 1``, and the tenant is bound in cycle ``t``
-unless MODE.TENANT is clear and ``L(t) >= 4W``. The tasks of dv/formal/tenant.sby are:
+unless MODE.TENANT is clear and ``L(t) >= 4W``. The harnesses share the tenant under proof,
+its limit and its headroom through ``tq_formal_tenant_room``. The tasks of dv/formal/tenant.sby
+are below. ``step_eight``, ``window_eight`` and ``reach_eight`` are the same on the eight-tenant
+build.
 
 .. list-table::
    :header-rows: 1
@@ -1243,8 +1253,8 @@ readout.
 Results
 ^^^^^^^
 
-Times are the CPU seconds of one run of ``make formal_tenant`` (``build/logs/*.time``) on the
-shared machine at a load of about 14 on eight cores.
+Times are the CPU seconds of one run of ``make formal`` (``build/logs/*.time``) on the shared
+machine, with two layouts running on its eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -1257,24 +1267,40 @@ shared machine at a load of about 14 on eight cores.
    * - ``formal_tenant_step``
      - k-induction
      - 1
-     - 17
+     - 8
      - proved
    * - ``formal_tenant_window``
      - k-induction
      - 1
-     - 75
+     - 13
      - proved
    * - ``formal_tenant_reach``
      - bounded, must fail
      - 16
-     - 56
+     - 24
+     - failed at step 6, as required
+   * - ``formal_tenant_step_eight``
+     - k-induction
+     - 1
+     - 11
+     - proved
+   * - ``formal_tenant_window_eight``
+     - k-induction
+     - 1
+     - 30
+     - proved
+   * - ``formal_tenant_reach_eight``
+     - bounded, must fail
+     - 16
+     - 28
      - failed at step 6, as required
 
 Each broken copy below failed the task that its row names: the first three in the induction step
 of ``step``, the next two in that of ``window``, and the last in a bounded run of ``window``. The
 first was also run as a bounded check from reset and failed at step 3: a commit in step 1 gives the
 tenant a class with the tenant mode set, its limit restarts at its window sum (0) in step 2, and
-the permits of step 3 still come from the old limit.
+the permits of step 3 still come from the old limit. These copies were run on the four-tenant
+build, before the harness was built on tq_decide, and have not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -1300,8 +1326,8 @@ the permits of step 3 still come from the old limit.
 Limits
 ^^^^^^
 
-- The proof covers every tenant of a four-tenant build with two ranks per subchannel. The
-  eight-tenant build is not proved.
+- The proof covers every tenant of the four-tenant and eight-tenant builds with two ranks per
+  subchannel. Builds of other tenant counts are not proved.
 - ``L(t)`` is the unit's own ramped limit. The proof shows that the permits and the passes
   respect it, not that the ramp follows the specification. The ramp is checked in simulation by
   tq_tenant_chk, the unit bench test_tenant and the directed top-level tests.
