@@ -92,19 +92,7 @@ module tb_budget;
   int unsigned headroom_seen[5];  // cycles by channel headroom 0, 1, 2, 3, 4 or more
   int unsigned older_seen;  // both flags held, one older
 
-  // Timebase as tq_timebase builds it
-  int bucket_cycle;
-  longint bucket_count;
-  bit commit_pending;
-  cfg_t pending_cfg;
-
-  function automatic int below(int limit);
-    return int'($urandom_range(limit - 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "budget_tb_common.svh"
 
   function automatic int checker_flags();
     int flags;
@@ -152,12 +140,6 @@ module tb_budget;
     limit_if.chan_act_limit = ACT_LIMIT_W'(4096);
     commit_pending = 1'b0;
     emergency = 1'b0;
-  endtask
-
-  // A commit lands at the next bucket end, as from tq_csr
-  task automatic request_commit(cfg_t next);
-    pending_cfg    = next;
-    commit_pending = 1'b1;
   endtask
 
   function automatic cfg_t random_cfg();
@@ -346,13 +328,6 @@ module tb_budget;
   endtask
 
   // COMPARE
-  task automatic mismatch(string name, int expected, int seen);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT) begin
-      $display("[%0d] %s expected %0d seen %0d", cycle, name, expected, seen);
-    end
-  endtask
-
   task automatic compare();
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -392,15 +367,6 @@ module tb_budget;
     end
   endtask
 
-  // A value worked out by hand from the specification
-  task automatic expect_value(string label, int seen, int expected);
-    checks++;
-    if (seen != expected) begin
-      tb_errors++;
-      $display("[%0d] %s: expected %0d seen %0d", cycle, label, expected, seen);
-    end
-  endtask
-
   // CYCLE
   // Inputs are driven after the falling edge. The outputs in force are compared, the models take
   // the cycle's bus, and the rising edge closes it.
@@ -413,19 +379,12 @@ module tb_budget;
     int rd_depth[NUM_SUBCH];
     int wr_depth[NUM_SUBCH];
 
-    cfg_if.bucket_end = rst_n && (bucket_cycle == int'(cfg_if.cfg.bucket_len) - 1);
-    cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
-    cfg_if.bucket     = 4'(bucket_count % NUM_BUCKETS);
-    cfg_if.commit     = cfg_if.bucket_end && commit_pending;
+    drive_timebase();
     show_demand();
     decide();
     #1;
     in_reset = !rst_n;
-    if (started) begin
-      compare();
-      checker_fires += checker_flags();
-    end
-    if (mismatches + checker_fires + tb_errors > FAIL_LIMIT) finish_run();
+    score_cycle();
 
     if (in_reset) begin
       act_model.reset();
@@ -456,32 +415,8 @@ module tb_budget;
     end
 
     @(negedge clk);
-    started = 1'b1;
-    cycle++;
-    if (in_reset) begin
-      bucket_cycle = 0;
-      bucket_count = 0;
-    end else if (cfg_if.bucket_end) begin
-      bucket_cycle = 0;
-      bucket_count++;
-      if (commit_pending) begin
-        cfg_if.cfg = pending_cfg;
-        commit_pending = 1'b0;
-        commits++;
-      end
-    end else begin
-      bucket_cycle++;
-    end
+    advance_timebase(in_reset);
     clear_cands();
-  endtask
-
-  task automatic quiet(int cycles);
-    repeat (cycles) tick();
-  endtask
-
-  // Runs until the start of the given cycle of the given bucket
-  task automatic run_to(longint bucket, int offset);
-    while (!(bucket_count == bucket && bucket_cycle == offset)) tick();
   endtask
 
   // RESET
@@ -1097,14 +1032,7 @@ module tb_budget;
           split_contested
       )
     };
-    if (mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0) begin
-      $display("tb_budget %s checks=%0d mismatches=0 PASS", stats, checks);
-      $finish;
-    end else begin
-      $display("tb_budget %s checks=%0d mismatches=%0d checker=%0d directed=%0d FAIL", stats,
-               checks, mismatches, checker_fires, tb_errors);
-      $fatal(1, "tb_budget failed");
-    end
+    report_verdict("tb_budget", stats);
   endtask
 
   // MAIN

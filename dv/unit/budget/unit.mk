@@ -3,7 +3,7 @@ BUDGET_RTL      := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv -f rtl/bu
                    -f rtl/cas/cas.f
 BUDGET_CHK      := rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv \
                    rtl/chk/tq_cas_limit_chk.sv rtl/chk/tq_cas_limit_bind.sv
-BUDGET_TB       := dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
+BUDGET_TB       := +incdir+dv/unit/budget dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
 BUDGET_SEEDS    := 1 2 3
 
 # The generated code takes about 260 s of CPU to compile at -O1 and a mutant recompiles nearly all

@@ -96,19 +96,7 @@ module tb_tenant;
   int unsigned resets;
   int unsigned commits;
 
-  // Timebase as tq_timebase builds it
-  int bucket_cycle;
-  longint bucket_count;
-  bit commit_pending;
-  cfg_t pending_cfg;
-
-  function automatic int below(int limit);
-    return int'($urandom_range(limit - 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "budget_tb_common.svh"
 
   function automatic int checker_flags();
     int flags;
@@ -139,12 +127,6 @@ module tb_tenant;
     flag_drive = 1'b0;
     reserve = '{default: 0};
     reserve_tenant = '{default: 0};
-  endtask
-
-  // A commit lands at the next bucket end, as from tq_csr
-  task automatic request_commit(cfg_t next);
-    pending_cfg    = next;
-    commit_pending = 1'b1;
   endtask
 
   function automatic cfg_s model_cfg();
@@ -291,13 +273,6 @@ module tb_tenant;
   endtask
 
   // COMPARE
-  task automatic mismatch(string name, int expected, int seen);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT) begin
-      $display("[%0d] %s expected %0d seen %0d", cycle, name, expected, seen);
-    end
-  endtask
-
   task automatic compare();
     for (int u = 0; u < NUM_TENANTS; u++) begin
       checks += 4;
@@ -312,24 +287,12 @@ module tb_tenant;
     end
   endtask
 
-  // A value worked out by hand from the specification
-  task automatic expect_value(string label, int seen, int expected);
-    checks++;
-    if (seen != expected) begin
-      tb_errors++;
-      $display("[%0d] %s: expected %0d seen %0d", cycle, label, expected, seen);
-    end
-  endtask
-
   // CYCLE
   // Inputs are driven after the falling edge. The outputs in force are compared, the model takes
   // the cycle, and the rising edge closes it. The limit in force is compared after the model step.
   task automatic tick();
     bit in_reset;
-    cfg_if.bucket_end = rst_n && (bucket_cycle == int'(cfg_if.cfg.bucket_len) - 1);
-    cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
-    cfg_if.bucket     = 4'(bucket_count % NUM_BUCKETS);
-    cfg_if.commit     = cfg_if.bucket_end && commit_pending;
+    drive_timebase();
     bus.bucket_end = cfg_if.bucket_end;
     bus.commit = cfg_if.commit;
     drive_reserve();
@@ -341,11 +304,7 @@ module tb_tenant;
     tenant_if.split_priority = lead[0];
     bus.lead = lead;
     #1;
-    if (started) begin
-      compare();
-      checker_fires += checker_flags();
-    end
-    if (mismatches + checker_fires + tb_errors > FAIL_LIMIT) finish_run();
+    score_cycle();
 
     if (in_reset) begin
       model.reset();
@@ -359,35 +318,11 @@ module tb_tenant;
     end
 
     @(negedge clk);
-    started = 1'b1;
-    cycle++;
-    if (in_reset) begin
-      bucket_cycle = 0;
-      bucket_count = 0;
-    end else if (cfg_if.bucket_end) begin
-      bucket_cycle = 0;
-      bucket_count++;
-      if (commit_pending) begin
-        cfg_if.cfg = pending_cfg;
-        commit_pending = 1'b0;
-        commits++;
-      end
-    end else begin
-      bucket_cycle++;
-    end
+    advance_timebase(in_reset);
     cand = ahead;
     clear_ahead();
     // Lets the new configuration settle, so a check after the tick reads this cycle's limit
     #1;
-  endtask
-
-  task automatic quiet(int cycles);
-    repeat (cycles) tick();
-  endtask
-
-  // Runs until the start of the given cycle of the given bucket
-  task automatic run_to(longint bucket, int offset);
-    while (!(bucket_count == bucket && bucket_cycle == offset)) tick();
   endtask
 
   // Runs until a commit requested now has landed, and the cycle after it
@@ -856,14 +791,7 @@ module tb_tenant;
           model.reached_count
       )
     };
-    if (mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0) begin
-      $display("tb_tenant %s checks=%0d mismatches=0 PASS", stats, checks);
-      $finish;
-    end else begin
-      $display("tb_tenant %s checks=%0d mismatches=%0d checker=%0d directed=%0d FAIL", stats,
-               checks, mismatches, checker_fires, tb_errors);
-      $fatal(1, "tb_tenant failed");
-    end
+    report_verdict("tb_tenant", stats);
   endtask
 
   // MAIN

@@ -1,7 +1,7 @@
 TENANT_BUILD    := $(BUILD)/unit_tenant
 TENANT_RTL      := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv -f rtl/budget/budget.f
 TENANT_CHK      := rtl/chk/tq_tenant_chk.sv
-TENANT_TB       := dv/unit/tenant/tenant_ref_pkg.sv dv/unit/tenant/tb_tenant.sv
+TENANT_TB       := +incdir+dv/unit/budget dv/unit/tenant/tenant_ref_pkg.sv dv/unit/tenant/tb_tenant.sv
 TENANT_SEEDS    := 1 2 3
 
 # Assertion errors are counted by the testbench, so every run goes on to its summary line
