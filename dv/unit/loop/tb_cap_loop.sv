@@ -45,6 +45,8 @@ module tb_cap_loop;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  `include "tb_loop_inputs.svh"
+
   // TESTBENCH STATE
   loop_ref                model;
   int unsigned            seed;
@@ -383,34 +385,7 @@ module tb_cap_loop;
     pool_if.limit = cfg.pwr_limit;
     pool_if.in_use = 1'b0;
     pool_if.rejoin = 1'b0;
-    cfg_if.commit = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket = '0;
-    telem_if.pwr_valid = 1'b0;
-    telem_if.pwr_mw = '0;
-    telem_if.pwr_raw = '0;
-    telem_if.pwr_src = SRC_NONE;
-    telem_if.src_switch = 1'b0;
-    telem_if.temp_valid = '0;
-    telem_if.temp = '0;
-    telem_if.temp_raw = '0;
-    telem_if.temp_lost = '0;
-    telem_if.pt_reject = '0;
-    telem_if.tt_reject = '0;
-    telem_if.fallback = 1'b0;
-    energy_if.est_valid = 1'b0;
-    energy_if.est_mw = '0;
-    energy_if.est_cmd_mw = '0;
-    ecredit_if.credit_held = '0;
-    ecredit_if.permit = 1'b1;
-    ecredit_if.level = '0;
-    therm_if.emergency = 1'b0;
-    therm_if.emergency_rise = 1'b0;
-    therm_if.step = '0;
-    therm_if.step_change = '0;
-    therm_if.pd_req = '0;
+    idle_inputs(1'b1);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -2,7 +2,7 @@ LOOP_BUILD      := $(BUILD)/unit_loop
 LOOP_RTL        := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv rtl/lib/tq_mult.sv \
                    -f rtl/loop/loop.f
 LOOP_CHK        := rtl/chk/tq_cap_loop_chk.sv rtl/chk/tq_cap_loop_bind.sv
-LOOP_TB         := dv/unit/loop/tb_cap_loop_pkg.sv dv/unit/loop/tb_cap_loop.sv
+LOOP_TB         := +incdir+dv/unit/loop dv/unit/loop/tb_cap_loop_pkg.sv dv/unit/loop/tb_cap_loop.sv
 LOOP_SEEDS      := 1 2 3
 
 # Assertion errors are counted by the testbench, so every run goes on to its summary line

@@ -1,6 +1,6 @@
 LOOPCHK_BUILD := $(BUILD)/unit_loopchk
 LOOPCHK_FILES := rtl/pkg/tq_pkg.sv -f rtl/if/if.f -f rtl/lib/lib.f rtl/csr/tq_csr_pkg.sv -f rtl/loop/loop.f \
-                 dv/unit/loopchk/tb_loopchk.sv
+                 +incdir+dv/unit/loop dv/unit/loopchk/tb_loopchk.sv
 LOOPCHK_SEEDS := 1 2 3 4 5 6
 
 UNIT_TESTS += test_loopchk
