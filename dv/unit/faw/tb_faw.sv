@@ -143,6 +143,14 @@ module tb_faw;
     end
   endtask
 
+  task automatic expect_first_everywhere(int expected, string label);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int g = 0; g < NUM_BG; g++) expect_first(s, r, g, expected, label);
+      end
+    end
+  endtask
+
   // CYCLE
   // Lanes are driven after the falling edge. The cycle's outputs are compared, its activates go
   // into the reference, and the rising edge closes it.
@@ -216,13 +224,7 @@ module tb_faw;
   task automatic check_reset_rule(string label);
     set_timing(32, 8, 13);
     while (since_reset < 2 + 32) begin
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          for (int g = 0; g < NUM_BG; g++) begin
-            expect_first(s, r, g, reset_rule_first(since_reset - 2), label);
-          end
-        end
-      end
+      expect_first_everywhere(reset_rule_first(since_reset - 2), label);
       tick();
     end
 
@@ -574,13 +576,7 @@ module tb_faw;
 
       random_traffic(RANDOM_CYCLES / 2);
       quiet(IDLE_GAP);
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          for (int g = 0; g < NUM_BG; g++) begin
-            expect_first(s, r, g, 0, "after a long idle gap");
-          end
-        end
-      end
+      expect_first_everywhere(0, "after a long idle gap");
       random_traffic(RANDOM_CYCLES / 2);
 
       // Reset in the middle of traffic, then the reset rule again
