@@ -329,13 +329,21 @@ module tb_pool;
     rst_n = 1'b1;
   endtask
 
+  function automatic bit expectations_left();
+    return exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0;
+  endfunction
+
+  task automatic drop_expectations();
+    exp_flit.delete();
+    exp_event.delete();
+    exp_state.delete();
+  endtask
+
   task automatic begin_test(string name, bit master = 1'b0);
     test_name = name;
-    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
+    if (expectations_left()) begin
       fail("expectations left over from the last test");
-      exp_flit.delete();
-      exp_event.delete();
-      exp_state.delete();
+      drop_expectations();
     end
     defaults();
     cfg.pool_master = master;
@@ -344,16 +352,14 @@ module tb_pool;
 
   task automatic end_test(int settle = 6);
     tick(settle);
-    if (exp_flit.size() != 0 || exp_event.size() != 0 || exp_state.size() != 0) begin
+    if (expectations_left()) begin
       fail($sformatf(
            "%0d flits, %0d events and %0d states expected but never due",
            exp_flit.size(),
            exp_event.size(),
            exp_state.size()
            ));
-      exp_flit.delete();
-      exp_event.delete();
-      exp_state.delete();
+      drop_expectations();
     end
   endtask
 
