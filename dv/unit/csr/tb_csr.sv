@@ -113,6 +113,16 @@ module tb_csr;
   assign loop_if.safe       = status_safe;
   assign loop_if.in_force   = status_in_force;
 
+  task automatic status_at_rest();
+    status_src       = 2'd2;
+    status_lost      = 2'b11;
+    status_emergency = 1'b0;
+    status_step0     = '0;
+    status_step1     = '0;
+    status_safe      = 1'b0;
+    status_in_force  = 1'b0;
+  endtask
+
   function automatic bit [31:0] status_inputs();
     return {
       15'h0,
@@ -2031,13 +2041,7 @@ module tb_csr;
       apb_read(REG_STATUS, data, err);
     end
     next_cycle();
-    status_src       = 2'd2;
-    status_lost      = 2'b11;
-    status_emergency = 1'b0;
-    status_step0     = '0;
-    status_step1     = '0;
-    status_safe      = 1'b0;
-    status_in_force  = 1'b0;
+    status_at_rest();
   endtask
 
   initial begin
@@ -2048,13 +2052,7 @@ module tb_csr;
     void'($value$plusargs("commits=%d", random_commits));
     void'($urandom(seed));
     ref_model        = new();
-    status_src       = 2'd2;
-    status_lost      = 2'b11;
-    status_emergency = 1'b0;
-    status_step0     = '0;
-    status_step1     = '0;
-    status_safe      = 1'b0;
-    status_in_force  = 1'b0;
+    status_at_rest();
     rst_n            = 1'b0;
     bus_idle();
     wait_cycles(5);
