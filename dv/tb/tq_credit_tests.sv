@@ -99,7 +99,7 @@ package tq_credit_test_pkg;
     longint n_closed_pass;           // throttled-class passes outside U and M with the permit 0
     longint n_open_left;             // reads left out with the permit 1, in credit-only runs
     bit credit_only;                 // no throttle but the credit can refuse a read
-    longint left_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+    tq_leave_rules rules = new();
     bit floor_reached;
 
     // starvation tracker of the aliasing test
@@ -108,7 +108,6 @@ package tq_credit_test_pkg;
     function new(tq_cmd_env env, virtual tq_cmd_if vif);
       this.env = env;
       this.vif = vif;
-      foreach (left_at[s, r, b]) left_at[s][r][b] = -100;
       foreach (n_decisions[k]) n_decisions[k] = 0;
     endfunction
 
@@ -318,41 +317,25 @@ package tq_credit_test_pkg;
     // Leave-outs of the offer decided in d, with the hold, order and width rules
     function void responses(longint d, tq_offer o, int j);
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        int passes = 0;
-        logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
-        logic [NUM_BANKS-1:0] arm[NUM_RANKS];
-        foreach (left_scope[r]) begin
-          left_scope[r] = '0;
-          arm[r] = '0;
-        end
+        rules.start_offer();
         for (int k = 0; k < NUM_CAND; k++) begin
           cmd_class_e cls;
-          logic [NUM_BANKS-1:0] scope;
           int r;
-          bit acc, held = 1'b0, order, width;
+          bit acc, explained;
           if (!o.valid[s][k]) continue;
           cls = tq_decode(o.ca0[s][k]);
-          scope = tq_scope(cls, o.ca0[s][k]);
           r = int'(o.cs[s][k]);
           acc = vif.sched_accept[s][k] === 1'b1;
-          for (int b = 0; b < NUM_BANKS; b++)
-            if (scope[b] && left_at[s][r][b] >= d - 3 && left_at[s][r][b] < d) held = 1'b1;
-          order = (left_scope[r] & scope) != '0;
-          width = passes >= NUM_PASS;
-          if (acc) passes++;
-          else begin
-            left_scope[r] |= scope;
-            arm[r] |= scope;
-          end
+          explained = rules.take(s, r, tq_scope(cls, o.ca0[s][k]), acc, d);
           if (starve != null && cls == CLS_RD && o.cmd[s][k] != null)
-            starve.offer(d, s, o.cmd[s][k], acc, held || order || width, permit[j], urgent[j][s][r] === 1'b1);
-          if (credit_only && cls == CLS_RD && !acc && !held && !order && !width && permit[j] == PERMIT_OPEN) begin
+            starve.offer(d, s, o.cmd[s][k], acc, explained, permit[j], urgent[j][s][r] === 1'b1);
+          if (credit_only && cls == CLS_RD && !acc && !explained && permit[j] == PERMIT_OPEN) begin
             n_open_left++;
             err(d + 1, $sformatf("read sub%0d r%0d bank %0d left out in decision %0d with the credit permit 1 (credit %0d..%0d)",
                                  s, r, int'(o.ca0[s][k][CA_BA_LSB+:BA_W+BG_W]), d, c_lo[j], c_hi[j]));
           end
         end
-        foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_at[s][r][b] = d;
+        rules.end_offer(s, d);
       end
     endfunction
 

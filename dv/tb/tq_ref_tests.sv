@@ -17,7 +17,7 @@ package tq_ref_test_pkg;
 
     longint released = -1;
     bit synced;
-    int left_n[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+    tq_leave_rules rules = new();
 
     // configuration and temperature from a given cycle on
     tq_active_cfg next_cfg;
@@ -52,10 +52,8 @@ package tq_ref_test_pkg;
     endfunction
 
     function void clear_history();
-      foreach (left_n[s, r, b]) begin
-        left_n[s][r][b] = -100;
-        col_stall_at[s][r][b] = -1;
-      end
+      rules.clear();
+      foreach (col_stall_at[s, r, b]) col_stall_at[s][r][b] = -1;
       pre_urgent_offers.delete();
       foreach (last_rise[s, r]) begin
         last_rise[s][r] = -1;
@@ -156,18 +154,12 @@ package tq_ref_test_pkg;
     endfunction
 
     function void outcomes(longint c, int s, tq_offer o, int n);
-      int passes = 0;
-      logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
-      logic [NUM_BANKS-1:0] arm[NUM_RANKS];
-      foreach (left_scope[r]) begin
-        left_scope[r] = '0;
-        arm[r] = '0;
-      end
+      rules.start_offer();
       for (int j = 0; j < NUM_CAND; j++) begin
         cmd_class_e cls;
         logic [NUM_BANKS-1:0] scope;
         int r, bank;
-        bit acc, held = 1'b0, order, width, urgent;
+        bit acc, explained, urgent;
         if (!o.valid[s][j]) continue;
         cls = tq_decode(o.ca0[s][j]);
         scope = tq_scope(cls, o.ca0[s][j]);
@@ -175,15 +167,7 @@ package tq_ref_test_pkg;
         bank = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
         acc = vif.sched_accept[s][j] === 1'b1;
         urgent = m.urgent(s, r);
-        for (int b = 0; b < NUM_BANKS; b++)
-          if (scope[b] && left_n[s][r][b] >= n - 3 && left_n[s][r][b] < n) held = 1'b1;
-        order = (left_scope[r] & scope) != '0;
-        width = passes >= NUM_PASS;
-        if (acc) passes++;
-        else begin
-          left_scope[r] |= scope;
-          arm[r] |= scope;
-        end
+        explained = rules.take(s, r, scope, acc, n);
         if (cls inside {CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB} && urgent && o.cmd[s][j] != null)
           pre_urgent_offers[o.cmd[s][j].id] = pre_urgent_offers.exists(o.cmd[s][j].id) ?
                                               pre_urgent_offers[o.cmd[s][j].id] + 1 : 1;
@@ -210,7 +194,7 @@ package tq_ref_test_pkg;
           end
           continue;
         end
-        if (n <= 3 || held || order || width || !(cls inside {CLS_ACT, CLS_RD, CLS_WR})) continue;
+        if (n <= 3 || explained || !(cls inside {CLS_ACT, CLS_RD, CLS_WR})) continue;
         if (cls == CLS_ACT && 8 * (n - 1) + int'(o.slot[s][j]) < 255) continue;
         if (cls == CLS_ACT && m.raa[s][r][bank] >= m.raammt) begin
           n_raa_left++;
@@ -227,7 +211,7 @@ package tq_ref_test_pkg;
                              cls.name(), s, r, m.pullin_req(s, r)));
         end
       end
-      foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_n[s][r][b] = n;
+      rules.end_offer(s, n);
     endfunction
 
     function void compare(longint c);

@@ -10,6 +10,7 @@ package tq_cmd_env_pkg;
   typedef class tq_permits;
   `include "tq_ref_guard_model.svh"
   `include "tq_cmd_ref_model.svh"
+  `include "tq_leave_rules.svh"
   `include "tq_dram_model.svh"
   `include "tq_sched_model.svh"
   `include "tq_cmd_scoreboard.svh"

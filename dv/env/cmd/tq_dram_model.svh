@@ -70,7 +70,6 @@ class tq_dram_model;
       col_last[s] = T_PAST;
     end
     foreach (count[s, k]) count[s][k] = 0;
-    foreach (left_n[s, r, b]) left_n[s][r][b] = -100;
     max_debt = 0;
     max_raa = 0;
     min_debt = 0;
@@ -264,48 +263,32 @@ class tq_dram_model;
   // Fed with every offer in order, with its responses and its number since the last release (0 for
   // an offer the gate never saw). A left-out exempt candidate must be explained by the reset
   // window, a hold, an earlier overlapping leave-out or the width.
-  int left_n[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  tq_leave_rules rules = new();
   longint exempt_offered, exempt_explained;
 
   function void exempt_check(longint cycle, tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept,
                              int offer_n);
-    if (offer_n == 1) foreach (left_n[s, r, b]) left_n[s][r][b] = -100;
+    if (offer_n == 1) rules.clear();
     if (offer_n < 1) return;
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      int passes = 0;
-      logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
-      logic [NUM_BANKS-1:0] arm[NUM_RANKS];
-      foreach (left_scope[r]) begin
-        left_scope[r] = '0;
-        arm[r] = '0;
-      end
+      rules.start_offer();
       for (int j = 0; j < NUM_CAND; j++) begin
         cmd_class_e cls;
-        logic [NUM_BANKS-1:0] scope;
         int r;
-        bit held = 1'b0, order, width;
+        bit explained;
         if (!o.valid[s][j]) continue;
         cls = tq_decode(o.ca0[s][j]);
-        scope = tq_scope(cls, o.ca0[s][j]);
         r = int'(o.cs[s][j]);
-        for (int b = 0; b < NUM_BANKS; b++)
-          if (scope[b] && left_n[s][r][b] >= offer_n - 3 && left_n[s][r][b] < offer_n) held = 1'b1;
-        order = (left_scope[r] & scope) != '0;
-        width = passes >= NUM_PASS;
-        if (accept[s][j]) passes++;
-        else begin
-          left_scope[r] |= scope;
-          arm[r] |= scope;
-        end
+        explained = rules.take(s, r, tq_scope(cls, o.ca0[s][j]), accept[s][j], offer_n);
         if (!tq_exempt_class(cls)) continue;
         exempt_offered++;
         if (accept[s][j]) continue;
-        if (offer_n <= 3 || held || order || width) exempt_explained++;
+        if (offer_n <= 3 || explained) exempt_explained++;
         else err(s, r, 8 * longint'(o.cycle) + longint'(o.slot[s][j]),
                  $sformatf("%s candidate %0d of offer %0d withheld with no hold, order or width reason",
                            cls.name(), j, offer_n));
       end
-      foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_n[s][r][b] = offer_n;
+      rules.end_offer(s, offer_n);
     end
   endfunction
 
