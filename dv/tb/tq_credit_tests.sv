@@ -676,6 +676,15 @@ package tq_credit_test_pkg;
       reg_read(REG_THROTTLED_CYCLES, throttled_start);
     endtask
 
+    // The closed passes are taken before FORCED_PASSES is read, and the traffic stops after
+    task counters_end(output longint closed, output bit [31:0] forced_end, throttled_end);
+      closed = mon.n_closed_pass;
+      reg_read(REG_FORCED_PASSES, forced_end);
+      reg_read(REG_THROTTLED_CYCLES, throttled_end);
+      env.stop = 1'b1;
+      wait_traffic();
+    endtask
+
     // Result of the interval check over the whole run, with E_F at most W per forced pass. closed
     // is the count of passes with the permit 0 taken before FORCED_PASSES was read.
     function void close_bound(longint forced, longint closed);
@@ -836,11 +845,7 @@ package tq_credit_test_pkg;
       check_in_force();
       $display("MEASURED %s credit_in_force_reads=%0d", name, in_force_reads);
 
-      closed = mon.n_closed_pass;
-      reg_read(REG_FORCED_PASSES, forced_end);
-      reg_read(REG_THROTTLED_CYCLES, throttled_end);
-      env.stop = 1'b1;
-      wait_traffic();
+      counters_end(closed, forced_end, throttled_end);
 
       $display("MEASURED %s forced_passes=%0d throttled_cycles=%0d", name, forced_end - forced_start,
                throttled_end - throttled_start);
@@ -1076,11 +1081,7 @@ package tq_credit_test_pkg;
       reg_read(REG_EST_POWER, est);
       if (est[15:0] != 0) fail("an estimation period completed during the run, so the source was not SRC_NONE throughout");
 
-      closed = mon.n_closed_pass;
-      reg_read(REG_FORCED_PASSES, forced_end);
-      reg_read(REG_THROTTLED_CYCLES, throttled_end);
-      env.stop = 1'b1;
-      wait_traffic();
+      counters_end(closed, forced_end, throttled_end);
 
       $display("MEASURED %s forced_passes=%0d throttled_cycles=%0d of %0d under the cap and the safe level, %0d after the exit, credit_in_force_reads=%0d",
                name, forced_end - forced_start, throttled_safe - throttled_start, end_safe - entry,
