@@ -4,6 +4,16 @@
   bit commit_pending;
   cfg_t pending_cfg;
 
+  task automatic timebase_at_rest();
+    bucket_cycle      = 0;
+    bucket_count      = 0;
+    cfg_if.commit     = 1'b0;
+    cfg_if.bucket_end = 1'b0;
+    cfg_if.window_end = 1'b0;
+    cfg_if.period_end = 1'b0;
+    cfg_if.bucket     = '0;
+  endtask
+
   task automatic drive_timebase();
     cfg_if.bucket_end = rst_n && (bucket_cycle == int'(cfg_if.cfg.bucket_len) - 1);
     cfg_if.window_end = cfg_if.bucket_end && (bucket_count % NUM_BUCKETS == NUM_BUCKETS - 1);
@@ -82,7 +92,11 @@
   endtask
 
   // SUMMARY
-  task automatic report_verdict(string bench, string stats);
+  // The bench's own counts follow the common ones in the summary line
+  task automatic report_verdict(string bench, string counts);
+    string stats;
+    stats = $sformatf("seed=%0d cycles=%0d resets=%0d commits=%0d", seed, cycle, resets, commits);
+    stats = {stats, counts};
     if (mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0) begin
       $display("%s %s checks=%0d mismatches=0 PASS", bench, stats, checks);
       $finish;

@@ -1017,22 +1017,16 @@ module tb_budget;
 
   // SUMMARY
   task automatic finish_run();
-    string stats;
-    stats = $sformatf("seed=%0d cycles=%0d resets=%0d commits=%0d", seed, cycle, resets, commits);
-    stats = {
-      stats,
-      $sformatf(
-          " acts=%0d/%0d withheld cols=%0d/%0d withheld forced=%0d share=%0d split=%0d",
-          acts_passed,
-          acts_withheld,
-          cols_passed,
-          cols_withheld,
-          forced_passes,
-          min_share_passes,
-          split_contested
-      )
-    };
-    report_verdict("tb_budget", stats);
+    report_verdict("tb_budget", $sformatf(
+                   " acts=%0d/%0d withheld cols=%0d/%0d withheld forced=%0d share=%0d split=%0d",
+                   acts_passed,
+                   acts_withheld,
+                   cols_passed,
+                   cols_withheld,
+                   forced_passes,
+                   min_share_passes,
+                   split_contested
+                   ));
   endtask
 
   // MAIN
@@ -1056,15 +1050,9 @@ module tb_budget;
     split_contested   = 0;
     resets            = 0;
     commits           = 0;
-    bucket_cycle      = 0;
-    bucket_count      = 0;
     lookahead         = 1'b0;
 
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
+    timebase_at_rest();
     issue_if.outcome  = '{default: OUT_NONE};
     set_defaults();
     clear_cands();

@@ -776,22 +776,16 @@ module tb_tenant;
 
   // SUMMARY
   task automatic finish_run();
-    string stats;
-    stats = $sformatf("seed=%0d cycles=%0d resets=%0d commits=%0d", seed, cycle, resets, commits);
-    stats = {
-      stats,
-      $sformatf(
-          " acts=%0d/%0d withheld forced=%0d share=%0d restarts=%0d contests=%0d reached=%0d",
-          acts_passed,
-          acts_withheld,
-          forced_passes,
-          share_passes,
-          model.restarts,
-          model.contests,
-          model.reached_count
-      )
-    };
-    report_verdict("tb_tenant", stats);
+    report_verdict("tb_tenant", $sformatf(
+                   " acts=%0d/%0d withheld forced=%0d share=%0d restarts=%0d contests=%0d reached=%0d",
+                   acts_passed,
+                   acts_withheld,
+                   forced_passes,
+                   share_passes,
+                   model.restarts,
+                   model.contests,
+                   model.reached_count
+                   ));
   endtask
 
   // MAIN
@@ -811,14 +805,8 @@ module tb_tenant;
     share_passes   = 0;
     resets         = 0;
     commits        = 0;
-    bucket_cycle   = 0;
-    bucket_count   = 0;
 
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
+    timebase_at_rest();
     cand_if.cand      = '0;
     cand_if.now       = '0;
     cand_if.demand_act = '0;
