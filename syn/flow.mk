@@ -134,7 +134,7 @@ mutants:
 # The targets of the rows that make ci runs are run in the tree first and are the baselines of their
 # mutants, so they run without the known-issue list. Their models are then built, and the mutant
 # copies compile through the ccache of this build, which spares the files a mutant leaves unchanged.
-# Most mutants change the model's shared header, so they still recompile nearly all of it.
+# A mutant that changes a header of the model, as about a quarter of the rows do, recompiles all of it.
 MUTANT_CI_TARGETS := $(sort $(shell awk -F '\t' 'NR == FNR { if ($$1 !~ /^\#/ && NF) units[$$1]; next } \
                        ($$2 in units) { print $$8 }' dv/mutants/ci_units.txt dv/mutants/table.tsv))
 

@@ -6,9 +6,12 @@ BUDGET_CHK      := rtl/chk/tq_act_budget_chk.sv rtl/chk/tq_act_budget_bind.sv \
 BUDGET_TB       := dv/unit/budget/budget_ref_pkg.sv dv/unit/budget/tb_budget.sv
 BUDGET_SEEDS    := 1 2 3
 
-# The generated code takes about 260 s of CPU to compile at -O1 and a mutant recompiles nearly all
-# of it, while a run takes 1 s, so the model is compiled at -O0 (about 140 s to build and 20 s a run).
-BUDGET_VL_FLAGS  = $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+# The generated code takes about 260 s of CPU to compile at -O1 and a mutant recompiles much of
+# it, while a run takes 1 s, so the model is compiled at -O0 (about 140 s to build and 20 s a run).
+# The DFG pass is off for the same reason as in the gate bench. A mutant such as M017 renumbers
+# its temporaries in the shared header, and its copy then recompiles every file (62 CPU s against
+# 12 s without DFG, scripts/mutants_run.py). A run is about 10 % slower without DFG.
+BUDGET_VL_FLAGS  = $(patsubst -O1,-O0,$(VL_SIM_FLAGS)) -fno-dfg
 
 # Assertion errors are counted by the testbench, so every run goes on to its summary line
 BUDGET_RUN_ARGS  = +verilator+error+limit+1000 +verilator+coverage+file+$(BUDGET_BUILD)/coverage_$(1).dat

@@ -9,10 +9,13 @@ GATE_CASES      := $(wildcard dv/tests/cases/protocol_*.txt) \
                    $(wildcard $(addprefix dv/tests/cases/,top_hold_alternates.txt top_hold_order.txt \
                      top_reset_rd_pre.txt top_faw_reset.txt top_decode_classes.txt))
 
-# The model takes about 300 s of CPU to compile at -O1 and a mutant that ties a lane field to zero
-# recompiles nearly all of it, while a run takes 7 s, so it is compiled at -O0 (about 190 s to
-# build and 40 s a run).
-GATE_VL_FLAGS    = $(patsubst -O1,-O0,$(VL_SIM_FLAGS))
+# The model takes about 300 s of CPU to compile at -O1 and a run takes 7 s, so it is compiled at
+# -O0 (about 190 s to build and 40 s a run).
+# The DFG pass is off. Its temporaries are numbered over the whole design and declared in the
+# shared header, so a mutant that ties a lane field to zero renumbers them and its copy recompiles
+# every file. Without DFG the copy of M008 recompiles three files and takes 28 CPU s instead of 94
+# (scripts/mutants_run.py), while a run is up to 5 % slower.
+GATE_VL_FLAGS    = $(patsubst -O1,-O0,$(VL_SIM_FLAGS)) -fno-dfg
 
 # Assertion errors are counted by the testbench, so every run goes on to its summary line
 GATE_RUN_ARGS    = +verilator+error+limit+1000 +verilator+coverage+file+$(GATE_BUILD)/coverage_$(1).dat
