@@ -263,10 +263,16 @@ if it starts to pass.
   proofs), 5,623 in the 48 mutant runs with their builds, and about 2,350 in the model builds. At
   two cores that is about 105 minutes. A run pinned to two cores of this machine, beside the
   layouts and on an earlier commit, was stopped after 92 minutes with 185 checks done, so no full
-  two-core time was measured. The mutants are the largest cost: their copies hit little of the
-  build's ccache, because a mutant changes the generated model's shared header, so most rows
-  rebuild their whole bench (the gate and csr rows 220 to 280 CPU seconds each, the budget rows
-  170 to 250 at -O0), and the top-level row M031 rebuilds the whole block (445).
+  two-core time was measured. The mutants are the largest cost. A mutant copy compiles through the
+  build's ccache, but a copy whose mutant changes the model's shared header recompiles every file.
+  Since that run the gate and budget benches are built without Verilator's DFG pass, whose
+  numbered temporaries sit in that header, so rows M008, M009 and M017 took 28, 26 and 12 CPU
+  seconds instead of 94, 97 and 62 (one row at a time through `scripts/mutants_run.py`, two cores
+  of a loaded machine), while a gate run is up to 5 % slower and a budget run about 10 % slower.
+  Twelve rows still change a header, because their mutant removes or adds a signal (M005, M016,
+  M018, M020, M026, M028, M031, M034, M035, M037, M049 and M052), and M031 rebuilds the whole
+  block. Lower C++ optimization for the unit benches or for the run-once code saved at most 3 %
+  of a build or made the runs slower, so it was left out.
 - The layout of `tq_decide` on main misses setup by −502.8 ps at WC and −241.4 ps at BC, on 16
   port-to-port paths only: from `cfg_if.cfg` (the tenant map) through the tap's C1 demand decode to
   the `cand_out.demand_act` and `cand_out.demand_tenant` outputs. `tq_decide` exports the whole
