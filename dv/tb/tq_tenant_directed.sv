@@ -23,6 +23,7 @@ package tq_tenant_directed_pkg;
     int tenant[NUM_SUBCH][NUM_CAND];
     bit act[NUM_SUBCH][NUM_CAND];
     bit accepted[NUM_SUBCH][NUM_CAND];
+    int limit[NUM_TENANTS];  // ramped tenant limits of the model, those of the next permits
 
     // Activates of subchannel s and tenant u (every tenant for u < 0)
     function bit mine(int s, int j, int u);
@@ -134,6 +135,7 @@ package tq_tenant_directed_pkg;
       r.offer = o;
       foreach (r.sum[u]) r.sum[u] = window(u, r.bucket);
       r.chan_sum = window(-1, r.bucket);
+      foreach (r.limit[u]) r.limit[u] = env.model.tenant.limit[u];
       saved = env.model.offer_n;
       env.model.fill_permits();
       env.model.offer_n = saved + 1;
@@ -512,8 +514,17 @@ package tq_tenant_directed_pkg;
   // number, and the shared split gives their last units to one subchannel. With a flag of its own
   // per split the plan gave the channel's last unit to one subchannel and the tenant's to the other,
   // so with demand on both sides neither passed; such a wasted unit is an error here.
+  // Splits with flags of their own that see the same headroom and demand set and clear them
+  // together, so with their alternation in phase the fault forms only where the flags were set
+  // apart before. After a first part at the channel limit, each round therefore holds the tenant
+  // one or two activates below it for a short time, where the tenant split withholds at every
+  // replay and the channel split only when both subchannels offer at once, and then returns it to
+  // the channel limit. A unit is wasted whenever both headrooms have room and nothing passes.
   class test_tenant_last_unit extends tq_tenant_directed_test;
     localparam int SPAN = 3 * NUM_BUCKETS;
+    localparam int ROUNDS = 48;
+    localparam int TIGHT_CYCLES = 40;  // beside the commit's own wait
+    localparam int LOOSE_CYCLES = 120;
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -521,8 +532,8 @@ package tq_tenant_directed_pkg;
 
     virtual task body();
       int limit = 32 + 8 * $urandom_range(2);
-      longint c, first, last;
-      int last_units = 0, checked = 0, wasted = 0, fewest[NUM_SUBCH], windows = 0;
+      longint c, first, last, rounds_from;
+      int last_units[2], checked[2], wasted[2], below = 0, fewest[NUM_SUBCH], windows = 0;
       int per_bucket[NUM_SUBCH][longint];
       foreach (tenant_limit[u]) tenant_limit[u] = ceiling_4w();
       set_all_limits(ceiling_c(), 2 * ceiling_c(), limit, 1);
@@ -532,34 +543,58 @@ package tq_tenant_directed_pkg;
       check_clamp_flag(0, 1'b1);
       start_watch();
       env.start_traffic();
-      run_for(16000 + $urandom_range(500));
+      run_for(6000 + $urandom_range(500));
+
+      // ROUNDS BELOW AND AT THE CHANNEL LIMIT
+      rounds_from = env.cycle;
+      repeat (ROUNDS) begin
+        reg_write(REG_TENANT_ACT_LIMIT0, limit - 1 - $urandom_range(1));
+        reg_commit();
+        run_for(TIGHT_CYCLES + $urandom_range(TIGHT_CYCLES));
+        reg_write(REG_TENANT_ACT_LIMIT0, ceiling_4w());
+        reg_commit();
+        run_for(LOOSE_CYCLES + $urandom_range(LOOSE_CYCLES / 2));
+      end
       last = env.model.tb.bucket - 2;
       env.drain_traffic();
+      check_active_limit(0, limit);
 
+      // WASTED UNITS
+      // The tenant limit of a decision is taken only where the model's ramped limit is the same
+      // for it and the decision before, so a step of the limit is never misread by a cycle.
       first = c + 2 * window_len();
       foreach (fewest[s]) fewest[s] = 1 << 30;
+      foreach (checked[k]) begin
+        checked[k] = 0;
+        last_units[k] = 0;
+        wasted[k] = 0;
+      end
       foreach (watch.log[i]) begin
         tq_tenant_decision r = watch.log[i];
-        int h = limit - r.chan_sum, other = 0;
+        int h = limit - r.chan_sum, other = 0, part = r.cycle >= rounds_from;
+        int tenant_limit_now = r.limit[0];
         bit all_free = 1'b1;
         if (r.cycle < first) continue;
-        for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int s = 0; s < NUM_SUBCH; s++)
           per_bucket[s][r.bucket] = tq_tenant_watch::at(per_bucket[s], r.bucket) + r.passed(s) - r.beyond(s);
+        if (i == 0 || watch.log[i-1].cycle != r.cycle - 1 || watch.log[i-1].limit[0] != tenant_limit_now) continue;
+        for (int s = 0; s < NUM_SUBCH; s++)
           for (int j = 0; j < NUM_CAND; j++) begin
             if (!r.act[s][j]) continue;
             if (!r.free[s][j]) all_free = 1'b0;
             if (r.res[s][j] == OUT_THROTTLE && (r.cause[s][j] & ~(CAUSE_CHAN | CAUSE_TENANT)) != 0) other++;
           end
-        end
+        if (tenant_limit_now - r.sum[0] < h) h = tenant_limit_now - r.sum[0];
         if (h > 4) h = 4;
         if (h < 1 || !all_free || other > 0 || r.offered(0) == 0 || r.offered(1) == 0) continue;
-        checked++;
-        if (h == 1) last_units++;
+        checked[part]++;
+        if (tenant_limit_now < limit) below++;
+        if (h == 1) last_units[part]++;
         if (r.passed(0) + r.passed(1) == 0) begin
-          wasted++;
-          if (wasted <= 10)
-            fail($sformatf("decision %0d: channel and tenant headroom %0d, activates offered free on both subchannels, none passed",
-                           r.cycle, h));
+          wasted[part]++;
+          if (wasted[0] + wasted[1] <= 10)
+            fail($sformatf("decision %0d: channel headroom %0d and tenant headroom %0d, activates offered free on both subchannels, none passed",
+                           r.cycle, limit - r.chan_sum, tenant_limit_now - r.sum[0]));
         end
       end
 
@@ -573,9 +608,13 @@ package tq_tenant_directed_pkg;
           if (n < fewest[s]) fewest[s] = n;
         end
       end
-      $display("MEASURED %s seed=%0d limit=%0d decisions_with_headroom_and_demand_on_both=%0d with_the_last_unit=%0d wasted_units=%0d spans=%0d fewest_per_three_windows sub0=%0d sub1=%0d",
-               name, seed, limit, checked, last_units, wasted, windows, fewest[0], fewest[1]);
-      if (last_units == 0) fail("no decision met the last unit with demand on both subchannels");
+      $display("MEASURED %s seed=%0d limit=%0d at_the_channel_limit: decisions_with_headroom_and_demand_on_both=%0d with_the_last_unit=%0d wasted_units=%0d rounds=%0d: decisions=%0d with_the_tenant_below=%0d with_the_last_unit=%0d wasted_units=%0d spans=%0d fewest_per_three_windows sub0=%0d sub1=%0d",
+               name, seed, limit, checked[0], last_units[0], wasted[0], ROUNDS, checked[1], below, last_units[1], wasted[1],
+               windows, fewest[0], fewest[1]);
+      foreach (last_units[k])
+        if (last_units[k] == 0)
+          fail($sformatf("no decision %s met the last unit with demand on both subchannels", k > 0 ? "in the rounds" : "before the rounds"));
+      if (below == 0) fail("no decision with the tenant below the channel limit was judged");
       if (windows == 0) fail("no whole window to measure");
       foreach (fewest[s])
         if (fewest[s] < 1) fail($sformatf("subchannel %0d passed nothing beyond its shares in three windows", s));
