@@ -12,11 +12,13 @@ TOP_SEEDS_tenant_credit       := 1 2
 TOP_SEEDS_tenant_starve       := 1 2
 TOP_SEEDS_tenant_pwr_step     := 1
 TOP_SEEDS_tenant_pwr_windup   := 1 2
+TOP_SEEDS_tenant_reserve_wait := 1 2
 TOP_SEEDS_stats_tenant        := 1 2
 
 TENANT_DIRECTED_NAMES   := tenant_zero_limit tenant_mode_clear tenant_remap tenant_last_unit \
                            tenant_split_demand tenant_rank_limits tenant_emergency tenant_credit \
-                           tenant_starve tenant_pwr_step tenant_pwr_windup stats_tenant
+                           tenant_starve tenant_pwr_step tenant_pwr_windup tenant_reserve_wait \
+                           stats_tenant
 TENANT_DIRECTED_TARGETS := $(addprefix test_top_,$(TENANT_DIRECTED_NAMES))
 TOP_TESTS               += $(TENANT_DIRECTED_TARGETS)
 

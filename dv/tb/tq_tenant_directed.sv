@@ -24,6 +24,9 @@ package tq_tenant_directed_pkg;
     bit act[NUM_SUBCH][NUM_CAND];
     bit accepted[NUM_SUBCH][NUM_CAND];
     int limit[NUM_TENANTS];  // ramped tenant limits of the model, those of the next permits
+    int chan_head;  // channel headroom behind the permits in force
+    int priority_subch;
+    bit reserve[NUM_SUBCH];
 
     // Activates of subchannel s and tenant u (every tenant for u < 0)
     function bit mine(int s, int j, int u);
@@ -136,6 +139,9 @@ package tq_tenant_directed_pkg;
       foreach (r.sum[u]) r.sum[u] = window(u, r.bucket);
       r.chan_sum = window(-1, r.bucket);
       foreach (r.limit[u]) r.limit[u] = env.model.tenant.limit[u];
+      r.chan_head = env.model.budget.head;
+      r.priority_subch = env.model.budget.first_sub;
+      r.reserve = env.model.budget.reserve;
       saved = env.model.offer_n;
       env.model.fill_permits();
       env.model.offer_n = saved + 1;
@@ -1055,6 +1061,185 @@ package tq_tenant_directed_pkg;
     endtask
   endclass
 
+  // RESERVED UNIT: a subchannel that holds its split flag keeps one unit of the channel headroom
+  // and of its tenant's headroom until it passes an activate. Subchannel 0 holds the flag while it
+  // cannot pass, first under a rank limit of 2 on the only rank it serves, then with its scheduler
+  // stopped. Subchannel 1 saturates the channel. The unit can stay kept for as long as the owner
+  // cannot pass, so only the starvation guard bounds the other subchannel's waits. Its activates
+  // must pass within STARVE_BOUND, one replay and the activate timing of their first throttle
+  // leave-out.
+  class test_tenant_reserve_wait extends tq_tenant_directed_test;
+    localparam int OWNER = 0;
+    localparam int OTHER = 1;
+    localparam int STOPS = 4;
+    localparam int REPLAY = 8;
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    // Leave-outs of the other subchannel's free activates by the split alone in a decision where the
+    // owner has priority, reserves and passes nothing, while the channel has a unit left
+    function int kept_refusals(tq_tenant_decision r);
+      int n = 0;
+      if (!r.reserve[OWNER] || r.priority_subch != OWNER || r.chan_head < 1 || r.passed(OWNER) > 0) return 0;
+      for (int j = 0; j < NUM_CAND; j++)
+        n += r.act[OTHER][j] && r.free[OTHER][j] && !r.accepted[OTHER][j] && r.res[OTHER][j] == OUT_THROTTLE &&
+             (r.cause[OTHER][j] & ~(CAUSE_CHAN | CAUSE_TENANT)) == 0;
+      return n;
+    endfunction
+
+    // FIGURES OF ONE FORM
+    // Decisions from..to: refusals on a kept unit, the longest reservation and the longest span
+    // between the first and last such refusal in it, and the longest wait of the other
+    // subchannel's activates from their first throttle leave-out to their pass. The bound assumes
+    // that the scheduler offers the command again within a replay, so it is checked on the
+    // activates whose offers after that leave-out were never further apart.
+    task measure(string form, longint from, longint to, int bound);
+      int refusals = 0, forced = 0, passes = 0, late_offers = 0;
+      longint held = 0, span = 0, wait_most = 0, wait_prompt = 0;
+      longint run_start = -1, kept_first = -1, kept_last = -1, prev = -1;
+      longint seen[longint], gap[longint];  // by command sequence number
+      tq_cmd longest, longest_prompt;
+      foreach (watch.log[i]) begin
+        tq_tenant_decision r = watch.log[i];
+        int n;
+
+        // offers of the other subchannel's activates since their first throttle leave-out
+        for (int j = 0; j < NUM_CAND; j++) begin
+          tq_cmd x = r.offer.cmd[OTHER][j];
+          if (!r.act[OTHER][j] || x == null || x.first_throttle < 0 || r.offer.cycle < x.first_throttle) continue;
+          if (seen.exists(x.seq) && (!gap.exists(x.seq) || r.offer.cycle - seen[x.seq] > gap[x.seq]))
+            gap[x.seq] = r.offer.cycle - seen[x.seq];
+          seen[x.seq] = r.offer.cycle;
+        end
+        if (r.cycle < from || r.cycle > to) continue;
+
+        // reservations of the owner and refusals on its unit
+        if (r.reserve[OWNER] && run_start >= 0 && prev == r.cycle - 1) begin
+          if (r.cycle - run_start + 1 > held) held = r.cycle - run_start + 1;
+        end else begin
+          run_start = r.reserve[OWNER] ? r.cycle : -1;
+          kept_first = -1;
+        end
+        prev = r.cycle;
+        n = kept_refusals(r);
+        refusals += n;
+        if (n > 0) begin
+          if (kept_first < 0) kept_first = r.cycle;
+          kept_last = r.cycle;
+          if (kept_last - kept_first + 1 > span) span = kept_last - kept_first + 1;
+        end
+
+        // waits of the other subchannel's passes
+        forced += r.forced(OTHER);
+        for (int j = 0; j < NUM_CAND; j++) begin
+          tq_cmd x = r.offer.cmd[OTHER][j];
+          longint w;
+          bit prompt;
+          if (!r.act[OTHER][j] || !r.accepted[OTHER][j] || x == null) continue;
+          passes++;
+          if (x.first_throttle < 0) continue;
+          w = r.offer.cycle - x.first_throttle;
+          prompt = !gap.exists(x.seq) || gap[x.seq] <= REPLAY;
+          if (w > wait_most) begin
+            wait_most = w;
+            longest = x;
+          end
+          if (prompt && w > wait_prompt) begin
+            wait_prompt = w;
+            longest_prompt = x;
+          end
+          if (!prompt && w > bound) late_offers++;
+        end
+      end
+      $display("MEASURED %s seed=%0d form=%s cycles=%0d starve_bound=%0d bound=%0d refusals_on_a_kept_unit=%0d longest_reservation=%0d longest_span_of_refusals=%0d other_activates_passed=%0d forced=%0d longest_wait_from_first_throttle=%0d offered_within_a_replay=%0d beyond_the_bound_with_a_later_offer=%0d",
+               name, seed, form, to - from + 1, starve, bound, refusals, held, span, passes, forced, wait_most, wait_prompt,
+               late_offers);
+      if (longest != null)
+        $display("INFO %s %s: longest wait %s, offers (cycle:position:outcome)%s", name, form, longest.image(), longest.trace);
+      if (longest_prompt != null && longest_prompt != longest)
+        $display("INFO %s %s: longest wait offered within a replay %s, offers%s", name, form, longest_prompt.image(),
+                 longest_prompt.trace);
+      if (refusals == 0) fail($sformatf("%s: no activate of subchannel %0d was left out on a unit kept for subchannel %0d", form, OTHER, OWNER));
+      if (passes == 0) fail($sformatf("%s: no activate of subchannel %0d passed", form, OTHER));
+      if (wait_prompt > bound)
+        fail($sformatf("%s: an activate of subchannel %0d offered within a replay passed %0d cycles after its first throttle leave-out, bound %0d",
+                       form, OTHER, wait_prompt, bound));
+    endtask
+
+    virtual task body();
+      int limit = 24 + 8 * $urandom_range(1), bound, kept_stops = 0;
+      int rank_lim[NUM_SUBCH][NUM_RANKS];
+      longint from, stop_at[$], resume_at[$];
+      tq_cmd_cfg owner_cfg = new env.sched[OWNER].cfg;
+      starve = 32 * $urandom_range(3, 6);
+      foreach (tenant_limit[u]) tenant_limit[u] = ceiling_4w();
+      foreach (rank_lim[s, r]) rank_lim[s][r] = ceiling_c();
+      rank_lim[OWNER][0] = 2;
+      set_all_limits(ceiling_c(), 2 * ceiling_c(), limit, 1);
+      set_rank_limits(rank_lim);
+      owner_cfg.rank_mask = 1;
+      env.sched[OWNER].cfg = owner_cfg;
+      setup_tenants((1 << MODE_BUDGET) | (1 << MODE_TENANT));
+      check_active_limit(0, limit);
+      bound = starve + REPLAY + (regs.shadow_field(REG_TIMING, "TFAW") + 7) / 8;
+      start_watch();
+      env.start_traffic();
+
+      // OWNER HELD BY ITS RANK LIMIT
+      run_for(window_len());
+      from = env.cycle;
+      run_for(4000 + $urandom_range(500));
+      measure("rank_limit", from, env.cycle - 1, bound);
+
+      // OWNER'S SCHEDULER STOPPED
+      // Every rank of the owner is served again under the ceiling. Each stop starts in the cycle
+      // after the model shows the owner's flag set, and lasts well beyond the guard's bound.
+      rank_lim[OWNER][0] = ceiling_c();
+      set_rank_limits(rank_lim);
+      reg_commit();
+      owner_cfg = new env.sched[OWNER].cfg;
+      owner_cfg.rank_mask = (1 << NUM_RANKS) - 1;
+      env.sched[OWNER].cfg = owner_cfg;
+      run_for(window_len());
+      from = env.cycle;
+      repeat (STOPS) begin
+        int waited = 0;
+        while (!env.model.budget.flag[OWNER] && waited < 4000) begin
+          run_for(1);
+          waited++;
+        end
+        if (!env.model.budget.flag[OWNER]) begin
+          fail($sformatf("subchannel %0d held no split flag within %0d cycles", OWNER, waited));
+          break;
+        end
+        env.sched[OWNER].enabled = 1'b0;
+        stop_at.push_back(env.cycle);
+        run_for(2 * starve + 200);
+        env.sched[OWNER].enabled = 1'b1;
+        resume_at.push_back(env.cycle);
+        run_for(300 + $urandom_range(200));
+      end
+      measure("scheduler_stopped", from, env.cycle - 1, bound);
+      foreach (stop_at[k]) begin
+        bit kept = 1'b1;
+        foreach (watch.log[i])
+          if (watch.log[i].cycle >= stop_at[k] + LATENCY + 1 && watch.log[i].cycle < resume_at[k] && !watch.log[i].reserve[OWNER])
+            kept = 1'b0;
+        kept_stops += kept;
+      end
+      env.drain_traffic();
+      $display("MEASURED %s seed=%0d limit=%0d stops=%0d stop_cycles=%0d stops_with_the_unit_kept_throughout=%0d throttled_again_after_bound=%0d",
+               name, seed, limit, stop_at.size(), 2 * starve + 200, kept_stops, env.over_bound);
+      if (kept_stops == 0) fail($sformatf("no stop of subchannel %0d's scheduler kept its unit throughout", OWNER));
+      if (env.over_bound > 0)
+        fail($sformatf("%0d commands throttled again %0d cycles or more after their first throttle leave-out", env.over_bound,
+                       starve));
+      check_activity();
+    endtask
+  endclass
+
   // ABSENT TENANTS: a build with fewer tenants than the register map. Half the classes name a
   // tenant the build does not have, and a map field keeps only its low log2(TQ_TENANTS) bits, so
   // those classes are charged to the tenant that the low bits name. The registers and bits of the
@@ -1256,6 +1441,7 @@ package tq_tenant_directed_pkg;
     test_tenant_pwr_step t10;
     test_tenant_absent t11;
     test_tenant_pwr_windup t12;
+    test_tenant_reserve_wait t13;
     case (name)
       "tenant_zero_limit": begin t1 = new(name, vif, avif, seed); return t1; end
       "tenant_mode_clear": begin t2 = new(name, vif, avif, seed); return t2; end
@@ -1269,6 +1455,7 @@ package tq_tenant_directed_pkg;
       "tenant_pwr_step": begin t10 = new(name, vif, avif, seed); return t10; end
       "tenant_absent": begin t11 = new(name, vif, avif, seed); return t11; end
       "tenant_pwr_windup": begin t12 = new(name, vif, avif, seed); return t12; end
+      "tenant_reserve_wait": begin t13 = new(name, vif, avif, seed); return t13; end
       default: return null;
     endcase
   endfunction
