@@ -506,15 +506,31 @@ seeds for comparison. The bound checkers and the reference model state the new r
 
 How the tests fail on the plan as first written, from those second runs:
 
-- ``test_top_tenant_last_unit`` (T1), read as a flag of its own for every split with every
-  alternation in the same phase: both seeds ran cycle for cycle as on main, with 219 and 128
-  decisions that had headroom and demand on both subchannels and no unit wasted. With tenant 0 alone
-  and its limit equal to the channel limit, both splits see the same headroom and demand, so their
-  flags rise and fall together and the fault cannot form. With the tenant's alternation in the
-  opposite phase the test fails. The tenant checker (``a_split_contest``) stops seeds 1 and 2 in
-  cycles 607 and 604, and the test then counts 630 and 302 wasted units, the first at decisions 1715
-  and 868. Both subchannels still passed at least 38 and 31 activates beyond their shares in every
-  three windows (43 and 34 on main), so only the check for wasted units catches it.
+- ``test_top_tenant_last_unit`` (T1), read as a flag of its own for every split and every tenant,
+  each set by its own split's withholds (``split_out`` set for a channel withhold only) and cleared
+  by a pass of the subchannel, with the tenant's alternation in the same phase as the channel's and
+  in the opposite phase. With tenant 0 alone and its limit equal to the channel limit both splits
+  see the same headroom and demand, so in phase their flags rise and fall together and the fault
+  cannot form. The first version of the test had only that case and ran cycle for cycle as on main
+  in phase, with no unit wasted. The test now goes on with 48 rounds that step the tenant limit one
+  or two below the channel limit for a short time and then back. Below the limit the tenant split
+  withholds at every replay and the channel split only when both subchannels offer at once, so the
+  flags part, and back at the limit the two splits give their last units to different
+  subchannels until both subchannels pass in one cycle. A unit counts as wasted whenever the channel
+  and the tenant both have room, both subchannels offer free activates and none passes.
+
+  - In phase, the gate checker (``a_split_out``, which holds the shared definition) stops seeds 1
+    and 2 in cycles 6955 and 6953, in the first round. Run on, the test counts 4 and 8 wasted
+    units, all in the rounds, and the scoreboard 21 and 85 mismatches. Seeds 3 to 8 of the same
+    copy waste 4, 4, 3, 139, 5 and 12 units, so every seed fails, though with a small margin on
+    most.
+  - In the opposite phase the tenant checker (``a_split_contest``) stops seeds 1 and 2 in cycles
+    607 and 604. The test counts 214 and 90 wasted units at the channel limit and 474 and 456 in
+    the rounds.
+  - On main no unit is wasted in 48 and 28 judged decisions at the channel limit and 209 and 180 in
+    the rounds, and both subchannels pass at least 41 and 34 activates beyond their shares in every
+    three windows.
+
 - ``test_top_tenant_pwr_step`` (T2), with the E3 rule (freeze when the credit withheld nothing or
   the other throttles withheld more): the run passes. The step from 935 to 1,131 mW settled in
   24,576 cycles with an overshoot of 0.90 % and a worst error after settling of 2.24 %, against
@@ -543,10 +559,11 @@ How the tests fail on the plan as first written, from those second runs:
   542. The test then counts 67 and 74 misses among 810 and 618 decisions whose headroom covered
   tenant 2's free activates, the first at decisions 783 and 541, where two activates had a headroom
   of 2 or 3 and one passed. Main had no miss in 746 and 640 such decisions.
-- T5, with the demand rule alone: the checkers stop ``test_top_tenant_last_unit`` in cycles 1350
-  and 1348 (``a_split_demand`` of ``tq_tenant``) and ``test_top_split_r4`` in cycles 1286 and 1284
-  (``a_split_demand`` of ``tq_act_budget``). Run on, ``test_top_tenant_last_unit`` is cycle for
-  cycle the same as on main. ``test_top_split_r4`` passes its own checks (7,894 and 6,744 splits to
+- T5, with the demand rule alone (run on the first version of ``test_top_tenant_last_unit``): the
+  checkers stop ``test_top_tenant_last_unit`` in cycles 1350 and 1348 (``a_split_demand`` of
+  ``tq_tenant``) and ``test_top_split_r4`` in cycles 1286 and 1284 (``a_split_demand`` of
+  ``tq_act_budget``). Run on, ``test_top_tenant_last_unit`` is cycle for cycle the same as on
+  main. ``test_top_split_r4`` passes its own checks (7,894 and 6,744 splits to
   the light subchannel by its flag, no forced activate), while the scoreboard counts 97 and 120
   mismatches from cycles 4523 and 2729. At the top level only the checkers and the reference model
   catch T5.

@@ -355,7 +355,10 @@ outcome.
      - 1-2
      - Design-review case T1: the channel limit and one tenant's limit bind together with replays
        on both subchannels. The last units go to one subchannel, no unit is wasted and both
-       subchannels make progress.
+       subchannels make progress. After a first part with the tenant limit at the channel limit,
+       48 rounds step the tenant limit one or two below it and back. A unit is wasted when the
+       channel and the tenant both have room, both subchannels offer free activates and none
+       passes, below the channel limit as well as at it.
      - withheld flags (one, both, older)
    * - tenant_split_demand
      - 1-2
@@ -372,6 +375,16 @@ outcome.
      - 1-2
      - Tenant 1 at limit 1 with a short STARVE_BOUND: the guard forces the oldest activate within
        the bound and the forced pass is charged to the tenant.
+     -
+   * - tenant_reserve_wait
+     - 1-2
+     - A subchannel that holds its split flag and cannot pass keeps a unit of the channel and
+       tenant headroom: subchannel 0 serves one rank with a rank limit of 2, then its scheduler
+       stops for 2 x STARVE_BOUND + 200 cycles, four times, each stop starting with its flag set.
+       Subchannel 1 saturates the channel. Activates of subchannel 1 must be left out on the kept
+       unit in both parts, and those that the scheduler offered again within a replay must pass
+       within STARVE_BOUND + 8 cycles + tFAW of their first throttle leave-out. No command is
+       throttled STARVE_BOUND cycles or more after its first throttle leave-out.
      -
    * - tenant_pwr_step
      - 1

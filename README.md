@@ -233,17 +233,27 @@ if it starts to pass.
 - A subchannel that holds its split flag reserves one unit of the channel headroom and of one
   tenant's headroom until it passes an activate. If a rank, subchannel or emergency limit then
   holds it, or its scheduler stops offering, the unit stays reserved and the other subchannel's
-  activates wait for that pass or for the starvation guard. No test measures how long.
+  activates wait for that pass or for the starvation guard. `test_top_tenant_reserve_wait` builds
+  both cases while the other subchannel saturates the channel. On seeds 1 and 2 (STARVE_BOUND 192)
+  the unit stayed reserved for up to 334 and 300 cycles under a rank limit and 804 and 858 cycles
+  with the owner's scheduler stopped for 584 cycles. The other subchannel's activates that the
+  scheduler offered again within a replay passed at most 148 and 146 cycles after their first
+  throttle leave-out, inside the specification's bound of STARVE_BOUND, one replay and tFAW (204
+  cycles). Activates offered again later waited up to 200 and 182 cycles, and on seed 6 of a run
+  outside `make ci` three of them passed later than the bound of 108, the latest after 120 cycles,
+  as in `test_top_starve` below. Only the guard bounds these waits.
 - The tenant proof (`make formal_tenant`) proves the step rule and its window form unbounded for
   every tenant of the four-tenant build, on the block's own ramped limit, so the ramp itself is
   proved only by the unit bench and the bound checker. The eight-tenant build is not proved. The
   checker and the coverage probe read `u_tenant.limit` by its hierarchical name.
 - On scratch copies with the plan's earlier rules, `test_top_tenant_remap` (T3) and
   `test_top_tenant_split_demand` (T4) fail on both seeds through their own checks.
-  `test_top_tenant_last_unit` (T1) fails only when the tenant split alternates in the opposite
-  phase to the channel split, because with one tenant at the channel limit both splits see the
-  same headroom and demand. T5 is caught at the top level only by the bound checkers and the
-  reference model. `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of
+  `test_top_tenant_last_unit` (T1) fails on both seeds whether the tenant split alternates in
+  phase with the channel split or in the opposite phase. In phase it fails only in its rounds that
+  step the tenant limit below the channel limit and back, because with one tenant at the channel
+  limit both splits see the same headroom and demand, and the margin is small: 4 and 8 wasted
+  units, and 3 to 139 over seeds 1 to 8. T5 is caught at the top level only by the bound checkers
+  and the reference model. `test_top_tenant_isolation` cannot fail while a free tenant keeps a headroom of
   4, which it checks, so it only counts withholds by cause.
 - `make test_top_reduced` runs every tenant test at two ranks, two bank groups and four tenants,
   with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
