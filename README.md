@@ -130,7 +130,7 @@ Every check keeps its wall-clock and CPU seconds beside its log (`build/logs/<na
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 28 random and directed runs and a replay of each of the 13 protocol-model cases), top-level tests (`test_top_*`, 161 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 28 random and directed runs and a replay of each of the 13 protocol-model cases), top-level tests (`test_top_*`, 163 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
 | `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them. The target of every row first runs in the tree without the known-issue list and is the baseline of its mutants, so no unmodified copy is run (`make mutants` still runs one per target) | yes |
@@ -174,7 +174,8 @@ if it starts to pass.
 | Power of a borrowing channel, a recall and a token loss | within 3 % of base plus borrowed (or of the base) within 64,000 cycles of the last borrow | met by every seed: the borrow, the recall and the loss each on 3 of 3 seeds (the borrow settled in 24,576 cycles, overshoot 0.79 %) | `make test` (`test_top_pool_*`) |
 | Tenant activates per rolling window, one tenant far over its budget | its limit plus its counted minimum-share and forced passes | never above it in 858 windows on each of 4 seeds (limits 29 to 46, worst margin 0 to 3); the other seven tenants were never withheld by a tenant budget | `make test` (`test_top_tenant_window`) |
 | Delay by a tenant budget of a tenant under its budget, and transparency with tenant mode on and limits above demand | 0 | 0 tenant withholds of a free tenant (`tenant_isolation`, 2 seeds), and 0 commands delayed over 6 seeds of `tenant_path_random`, compared cycle for cycle | `make test` (`test_top_tenant_isolation`, `test_top_tenant_path_random`, `test_top_delayed`) |
-| Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel: no unit wasted, at least 43 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions. On scratch copies with the plan's earlier rules the T3 and T4 tests fail on both seeds through their own checks (5 and 10 activates of the remapped tenant in its first bucket against a bound of 0; 67 and 74 misses), and the T1 test fails when the tenant split alternates in the opposite phase to the channel split (630 and 302 wasted units), `doc/design_review.rst` | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
+| Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel, at the channel limit and in 48 rounds with the tenant limit one or two below it: no unit wasted (48 + 209 and 28 + 180 judged decisions on seeds 1 and 2), at least 41 and 34 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions. On scratch copies with the plan's earlier rules the T3 and T4 tests fail on both seeds through their own checks (5 and 10 activates of the remapped tenant in its first bucket against a bound of 0; 67 and 74 misses), and the T1 test fails on both seeds with the tenant split's alternation in phase with the channel split (4 and 8 wasted units) and in the opposite phase (214 + 474 and 90 + 456), `doc/design_review.rst` | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
+| Wait of the other subchannel while a flagged subchannel keeps a unit it cannot use | within STARVE_BOUND, one replay and tFAW (204 cycles at STARVE_BOUND 192) | unit kept up to 334 and 300 cycles under a rank limit and 804 and 858 with the owner's scheduler stopped; activates offered again within a replay passed within 148 and 146 cycles of their first throttle leave-out, those offered later within 200 and 182; none throttled past STARVE_BOUND (seeds 1 and 2) | `make test` (`test_top_tenant_reserve_wait`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +262.3 ps on main with tenant budgets (+300.0 ps before them) | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
