@@ -533,6 +533,18 @@ review finding T2 and the registered ring input, two partitions at a time:
 
 ``tq_csr`` and ``tq_stats`` were not laid out on this RTL.
 
+The fifth attempt ran on main with the ``fwd`` and ``stats`` modports (commit 81ebb2e), two
+partitions at a time on an otherwise lightly loaded machine:
+
+- ``tq_decide``: +90.5 ps setup and +23.8 ps hold at WC, +797.6 ps and +7.5 ps at BC, 54,053
+  cells, 0 DRC violations. The router brought 14,826 violations after its first pass to 0 in four
+  passes (56 minutes), and the flow took 1.44 h with 14.1 GB at most. No port of the partition
+  carries the demand any more. The worst setup path at WC runs from ``rst_n`` to the issue bus
+  output ``issue_out.charged``.
+- ``tq_stats``: +276.0 ps and +6.3 ps at WC, +730.7 ps and +0.9 ps at BC, 34,914 cells, 0 DRC
+  violations. Four router passes from 8,535 violations to 0 (64 minutes), 1.38 h of flow and
+  10.1 GB at most.
+
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
 an idle machine. The figures come from ``make pnr``'s report script on each finished partition:
