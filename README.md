@@ -183,7 +183,7 @@ if it starts to pass.
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB. On main with the tenant budgets, the credit cap, the loop rules and the ring input register, `tq_pool` passes every criterion (+125.9 ps setup and +36.7 ps hold at WC, +869.7 and +13.4 ps at BC, 0 DRC violations, 7,447 cells, 1.16 h, 2.9 GB), and so does `tq_cap_loop` (+397.2/+18.8 ps at WC, +840.7/+7.2 ps at BC, 15,232 cells, 1.05 h, 5.6 GB). `tq_decide` is routed with no DRC violation and meets hold (+16.4 ps WC, +7.1 ps BC, 53,454 cells, 3.56 h, 15.4 GB), but misses setup by −502.8 ps at WC and −241.4 ps at BC on 16 paths, all from `cfg_if.cfg` through the tap's demand decode to the `cand_out.demand_act` and `cand_out.demand_tenant` ports, which no other partition reads (known issues). Every other endpoint meets setup (worst +57.3 ps at WC). `tq_csr` and `tq_stats` are not laid out on main's RTL (known issues). | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
-| Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 161 top-level runs on main in the last `.ci/run` | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build and of the default eight-tenant build, on `tq_decide` with its tFAW tracker, refresh guard, CAS limiter and energy credit cut to free permits, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (CPU seconds beside two layouts: four tenants step 11 s, window 15 s, reach 26 s; eight tenants step 11 s, window 31 s, reach 32 s) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows, all run by the last `.ci/run` on main: 45 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M052 (a source-switch step that adds the integral term again) is killed by `test_loop`. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
