@@ -97,8 +97,9 @@ PNR_TOP_pool    := tq_pool
 PNR_TARGETS     := $(addprefix pnr_,$(PNR_PARTS))
 
 # The thermal unit is small and has the configuration bus on its ports, so at the usual
-# utilization its die is too small for its pins.
-PNR_UTIL_thermal := 20
+# utilization its die is too small for its pins. The tenant map and limits widened the bus to
+# 1,688 pins, more than the 1,668 places of the die at 20 %.
+PNR_UTIL_thermal := 15
 
 # $(call pnr_sources,top,list) writes the files slang parsed for a top, in order, so the flow gets
 # the same sources as the .f lists. A partition's interface ports become ports of its own.
