@@ -544,6 +544,9 @@ partitions at a time on an otherwise lightly loaded machine:
 - ``tq_stats``: +276.0 ps and +6.3 ps at WC, +730.7 ps and +0.9 ps at BC, 34,914 cells, 0 DRC
   violations. Four router passes from 8,535 violations to 0 (64 minutes), 1.38 h of flow and
   10.1 GB at most.
+- ``tq_csr`` (commit 52d8930, whose RTL is that of 81ebb2e): +533.6 ps and +23.1 ps at WC,
+  +754.6 ps and +8.4 ps at BC, 31,588 cells, 0 DRC violations. Four router passes from 10,119
+  violations to 0 (45 minutes), 0.96 h of flow and 10.5 GB at most.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
