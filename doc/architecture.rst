@@ -547,6 +547,16 @@ partitions at a time on an otherwise lightly loaded machine:
 - ``tq_csr`` (commit 52d8930, whose RTL is that of 81ebb2e): +533.6 ps and +23.1 ps at WC,
   +754.6 ps and +8.4 ps at BC, 31,588 cells, 0 DRC violations. Four router passes from 10,119
   violations to 0 (45 minutes), 0.96 h of flow and 10.5 GB at most.
+- ``tq_thermal`` stopped at pin placement at 20 % utilization. The tenant map and limits widen the
+  configuration bus, so the partition has 1,688 pins against 1,668 places on the die's edge. At
+  15 % it passed: +163.6 ps and +43.3 ps at WC, +244.3 ps and +23.4 ps at BC, 2,474 cells.
+- ``tq_telem`` (+747.2 ps and +13.0 ps at WC, +856.0 ps and +5.0 ps at BC, 13,250 cells),
+  ``tq_energy_est`` (+348.8 and +37.2 ps, +486.0 and +14.1 ps, 7,499 cells), ``tq_cap_loop``
+  (+397.2 and +18.8 ps, +840.7 and +7.2 ps, 15,232 cells) and ``tq_pool`` (+125.9 and +36.7 ps,
+  +869.7 and +13.4 ps, 7,447 cells) passed as well. The last two give the same figures as in the
+  fourth attempt, because their RTL and the flow are unchanged.
+
+With that, every partition passes on main's RTL, and the README has the table.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on

@@ -180,7 +180,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 238,458 on main with tenant budgets (210,294 before them); `tq_tenant` alone 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all seven partitions on the release RTL (tag v1.0, commit fa84c21), each in a run of its own: `tq_decide` (+198.6 ps setup and +17.1 ps hold at WC, +817.4 ps and +3.6 ps at BC, 41,393 cells, 3.3 h, 12.7 GB), `tq_telem` (+743.6/+14.2 and +852.5/+6.1 ps), `tq_energy_est` (+312.5/+36.5 and +471.8/+12.9 ps), `tq_thermal` (+167.0/+47.1 and +246.4/+22.1 ps) and `tq_cap_loop` (+563.3/+20.5 and +840.8/+9.5 ps, 15,371 cells, 3.2 h), `tq_csr` (+515.3/+24.7 and +730.2/+10.5 ps, 27,441 cells, 4.3 h of flow steps, 9.5 GB) and `tq_stats` (+399.8/+13.3 and +776.6/+2.7 ps, 25,789 cells, 3.7 h, 10.1 GB), the last two resumed at detailed routing from their earlier attempt (`doc/architecture.rst`). The first layout of the new `tq_pool` partition (not part of the release) missed setup by −1043.9 ps at WC and −486.3 ps at BC, from `cfg_if.cfg` to `pool_if.events`. With the unit's event and state records registered it passes every criterion on main's RTL (commit 6715d07, only whitespace changed since): +318.9 ps setup and +40.9 ps hold at WC, +868.7 and +15.7 ps at BC, 0 DRC violations, 7,532 cells, 0.65 h, 2.9 GB. On main with the tenant budgets, the credit cap, the loop rules and the ring input register, `tq_pool` passes every criterion (+125.9 ps setup and +36.7 ps hold at WC, +869.7 and +13.4 ps at BC, 0 DRC violations, 7,447 cells, 1.16 h, 2.9 GB), and so does `tq_cap_loop` (+397.2/+18.8 ps at WC, +840.7/+7.2 ps at BC, 15,232 cells, 1.05 h, 5.6 GB). `tq_decide` is routed with no DRC violation and meets hold (+16.4 ps WC, +7.1 ps BC, 53,454 cells, 3.56 h, 15.4 GB), but misses setup by −502.8 ps at WC and −241.4 ps at BC on 16 paths, all from `cfg_if.cfg` through the tap's demand decode to the `cand_out.demand_act` and `cand_out.demand_tenant` ports, which no other partition reads (known issues). Every other endpoint meets setup (worst +57.3 ps at WC). `tq_csr` and `tq_stats` are not laid out on main's RTL (known issues). | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all eight partitions on main's RTL (table below): 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC), one report of `scripts/pnr_report.py` over the eight build folders. The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
@@ -189,6 +189,28 @@ if it starts to pass.
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 48 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 30 minutes on eight cores, a clean clone with an empty HOME: 354 checks passed and 0 failed, 12,575 CPU seconds, so about 105 minutes on two cores (known issues) | `.ci/run` |
+
+### Layout by partition
+
+Each partition ran in a flow of its own, at most two at a time, on the RTL of commit 81ebb2e (the
+later commits named change no RTL file, only `tq_thermal`'s utilization in `syn/flow.mk`). Slack is
+from `syn/pnr_sta.tcl` on the routed design, and the run time and memory are those of the whole
+flow and its largest process.
+
+| Partition | Commit | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
+|---|---|---|---|---|---|---|
+| `tq_decide` | 81ebb2e | +90.5 / +23.8 | +797.6 / +7.5 | 54,053 | 1.44 | 14.1 |
+| `tq_stats` | 81ebb2e | +276.0 / +6.3 | +730.7 / +0.9 | 34,914 | 1.38 | 10.1 |
+| `tq_csr` | 52d8930 | +533.6 / +23.1 | +754.6 / +8.4 | 31,588 | 0.96 | 10.5 |
+| `tq_cap_loop` | b36c7c8 | +397.2 / +18.8 | +840.7 / +7.2 | 15,232 | 0.36 | 5.9 |
+| `tq_telem` | b36c7c8 | +747.2 / +13.0 | +856.0 / +5.0 | 13,250 | 0.30 | 4.7 |
+| `tq_pool` | b36c7c8 | +125.9 / +36.7 | +869.7 / +13.4 | 7,447 | 0.20 | 3.1 |
+| `tq_energy_est` | 560454f | +348.8 / +37.2 | +486.0 / +14.1 | 7,499 | 0.18 | 3.8 |
+| `tq_thermal` | b36c7c8 | +163.6 / +43.3 | +244.3 / +23.4 | 2,474 | 0.09 | 2.3 |
+
+Every partition has 0 unrouted nets and 0 DRC violations, and every port has its minimum and
+maximum delay. `tq_thermal` runs at 15 % utilization, because at 20 % its die has 1,668 pin places
+for the 1,688 pins that the tenant fields of the configuration bus bring.
 
 ## Known issues
 
@@ -262,12 +284,10 @@ if it starts to pass.
   with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
   tenants 4 to 7 under traffic. `tenant_rank_limits` and `tenant_credit` scale their tenant limits
   and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
-- The release layouts of `tq_csr` and `tq_stats` continued the flows of their earlier attempt from
-  its global routing, on the same RTL and flow settings, because a flow from synthesis did not fit
-  in the time left. The seven partitions passed in separate runs, and the
-  build folders of `tq_decide`, `tq_telem` and `tq_energy_est` are no longer on the machine, so no
-  single `make pnr` report covers all seven. Budget pooling and the tenant budgets changed the RTL
-  of every partition but the telemetry, energy and thermal ones after the release (below).
+- The layouts on main ran as single-partition `make pnr_<partition>` runs in four clones, two at
+  a time, and `scripts/pnr_report.py` then read the eight build folders in one report. No single
+  `make pnr` invocation has run all eight. The worst hold slack is +0.9 ps (`tq_stats`, BC), with
+  no margin beyond the criterion.
 - `make ci` is not well inside two hours on a two-core machine. The last `.ci/run` on main took
   12,575 CPU seconds: 4,602 in the checks (2,689 of them in the 43 long power-cap, pooling and
   tenant power runs, 722 in the other top-level runs, 611 in the unit benches and 398 in the
@@ -284,22 +304,6 @@ if it starts to pass.
   M018, M020, M026, M028, M031, M034, M035, M037, M049 and M052), and M031 rebuilds the whole
   block. Lower C++ optimization for the unit benches or for the run-once code saved at most 3 %
   of a build or made the runs slower, so it was left out.
-- The layout of `tq_decide` on main misses setup by −502.8 ps at WC and −241.4 ps at BC, on 16
-  port-to-port paths only: from `cfg_if.cfg` (the tenant map) through the tap's C1 demand decode to
-  the `cand_out.demand_act` and `cand_out.demand_tenant` outputs. `tq_decide` exports the whole
-  candidate interface, and the partition's port budgets (30 % of the cycle at an input, 70 % at an
-  output) leave no time for a path that goes straight through. Inside the block nothing reads these
-  outputs, because `tq_stats` takes the candidate interface but not its demand fields, and
-  `make synth` of the whole block meets timing. The fix is a modport of `tq_cand_if` without the
-  demand fields for the partition's output and for `tq_stats`, and a new layout of `tq_decide`.
-  Every other endpoint of the layout meets setup, the worst at +57.3 ps (WC).
-- `tq_csr` and `tq_stats` are not laid out on main's RTL. Their layouts on the tenant RTL were
-  stopped in detailed routing in an earlier attempt, after global routing had found no setup or
-  hold violation. Since then `tq_stats` takes the candidate interface through the `stats` modport
-  of `tq_cand_if`, which leaves out the demand fields it never read, and no other file of their
-  hierarchy has changed. The only other changed interface, `tq_ecredit_if`, kept the modport that
-  `tq_stats` uses (read from the git history, not run). At most two layouts run at a time, and the
-  three to four hours each takes did not fit beside `tq_decide`, `tq_cap_loop` and `tq_pool`.
 - The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
