@@ -188,7 +188,7 @@ if it starts to pass.
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows, all run by the last `.ci/run` on main: 45 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M052 (a source-switch step that adds the integral term again) is killed by `test_loop`. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 48 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | 30 minutes on eight cores, a clean clone with an empty HOME: 354 checks passed and 0 failed, 12,575 CPU seconds, so about 105 minutes on two cores (known issues) | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | on main (commit 52d8930), each a clean clone with an empty HOME, beside layouts pinned to other cores: 18 minutes on eight cores and 53 minutes pinned to two cores (`taskset -c 0,1`, so `nproc` gave 2), 359 checks passed and 0 failed in each, 6,365 and 6,264 CPU seconds. In the two-core run the checks took 2,811 CPU seconds and the 48 mutant rows 2,214 with their builds | `.ci/run` |
 
 ### Layout by partition
 
@@ -288,22 +288,13 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   a time, and `scripts/pnr_report.py` then read the eight build folders in one report. No single
   `make pnr` invocation has run all eight. The worst hold slack is +0.9 ps (`tq_stats`, BC), with
   no margin beyond the criterion.
-- `make ci` is not well inside two hours on a two-core machine. The last `.ci/run` on main took
-  12,575 CPU seconds: 4,602 in the checks (2,689 of them in the 43 long power-cap, pooling and
-  tenant power runs, 722 in the other top-level runs, 611 in the unit benches and 398 in the
-  proofs), 5,623 in the 48 mutant runs with their builds, and about 2,350 in the model builds. At
-  two cores that is about 105 minutes. A run pinned to two cores of this machine, beside the
-  layouts and on an earlier commit, was stopped after 92 minutes with 185 checks done, so no full
-  two-core time was measured. The mutants are the largest cost. A mutant copy compiles through the
-  build's ccache, but a copy whose mutant changes the model's shared header recompiles every file.
-  Since that run the gate and budget benches are built without Verilator's DFG pass, whose
-  numbered temporaries sit in that header, so rows M008, M009 and M017 took 28, 26 and 12 CPU
-  seconds instead of 94, 97 and 62 (one row at a time through `scripts/mutants_run.py`, two cores
-  of a loaded machine), while a gate run is up to 5 % slower and a budget run about 10 % slower.
-  Twelve rows still change a header, because their mutant removes or adds a signal (M005, M016,
-  M018, M020, M026, M028, M031, M034, M035, M037, M049 and M052), and M031 rebuilds the whole
-  block. Lower C++ optimization for the unit benches or for the run-once code saved at most 3 %
-  of a build or made the runs slower, so it was left out.
+- The `.ci/run` before this one took 12,575 CPU seconds, about twice the last two runs. Building
+  the gate and budget benches without Verilator's DFG pass saves a few hundred seconds of mutant
+  builds (rows M008, M009 and M017 took 28, 26 and 12 CPU seconds instead of 94, 97 and 62), and
+  we put the rest down to the load of the machine in that run, which was not measured. Twelve
+  mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
+  the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
+  M052), and M031 rebuilds the whole block.
 - The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
