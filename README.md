@@ -295,6 +295,14 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
   the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
   M052), and M031 rebuilds the whole block.
+- `tq_act_split`, `tq_act_budget` and `tq_tenant` each hold a copy of the same clipped difference
+  of a limit and a window sum (`headroom`, `allow_of` and `near`, with different widths and
+  ceilings). One shared function in `tq_pkg` would serve all three. They were left as they are
+  while the decision partition was being laid out, so that the layout matches main's RTL.
+- `make synth` was last run on the tenant RTL before the `fwd` and `stats` modports of
+  `tq_cand_if`. The modports change no logic, and the flow's netlist of the whole block has the
+  same 157,383 cells before and after (`make gate_netlist`), but the synthesis figures above were
+  not measured again.
 - The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
