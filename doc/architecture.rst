@@ -337,7 +337,7 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (238,458 cells in the last run). The hierarchical total is higher because no logic is
+quote (238,159 cells in the last run). The hierarchical total is higher because no logic is
 merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the

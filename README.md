@@ -176,10 +176,10 @@ if it starts to pass.
 | Delay by a tenant budget of a tenant under its budget, and transparency with tenant mode on and limits above demand | 0 | 0 tenant withholds of a free tenant (`tenant_isolation`, 2 seeds), and 0 commands delayed over 6 seeds of `tenant_path_random`, compared cycle for cycle | `make test` (`test_top_tenant_isolation`, `test_top_tenant_path_random`, `test_top_delayed`) |
 | Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel, at the channel limit and in 48 rounds with the tenant limit one or two below it: no unit wasted (48 + 209 and 28 + 180 judged decisions on seeds 1 and 2), at least 41 and 34 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions. On scratch copies with the plan's earlier rules the T3 and T4 tests fail on both seeds through their own checks (5 and 10 activates of the remapped tenant in its first bucket against a bound of 0; 67 and 74 misses), and the T1 test fails on both seeds with the tenant split's alternation in phase with the channel split (4 and 8 wasted units) and in the opposite phase (214 + 474 and 90 + 456), `doc/design_review.rst` | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
 | Wait of the other subchannel while a flagged subchannel keeps a unit it cannot use | within STARVE_BOUND, one replay and tFAW (204 cycles at STARVE_BOUND 192) | unit kept up to 334 and 300 cycles under a rank limit and 804 and 858 with the owner's scheduler stopped; activates offered again within a replay passed within 148 and 146 cycles of their first throttle leave-out, those offered later within 200 and 182; none throttled past STARVE_BOUND (seeds 1 and 2) | `make test` (`test_top_tenant_reserve_wait`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +262.3 ps on main with tenant budgets (+300.0 ps before them) | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1112.2 ps into the permit flops and +1253.2 ps into the energy credit on main with tenant budgets (+1171.4 and +1292.7 ps before them) | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +289.9 ps on main (commit de09335), +262.3 ps on the tenant RTL before the candidate modports and +300.0 ps before the tenant budgets | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1210.4 ps into the permit flops and +1313.3 ps into the energy credit on main (commit de09335); +1112.2 and +1253.2 ps on the tenant RTL before the candidate modports, +1171.4 and +1292.7 ps before the tenant budgets | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 238,458 on main with tenant budgets (210,294 before them); `tq_tenant` alone 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 238,159 on main (commit de09335, 238,458 before the candidate modports, 210,294 before the tenant budgets); `tq_tenant` 19,124 in the hierarchical run and 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all eight partitions on main's RTL (table below): 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC), one report of `scripts/pnr_report.py` over the eight build folders. The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
@@ -299,11 +299,7 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   of a limit and a window sum (`headroom`, `allow_of` and `near`, with different widths and
   ceilings). One shared function in `tq_pkg` would serve all three. They were left as they are
   while the decision partition was being laid out, so that the layout matches main's RTL.
-- `make synth` was last run on the tenant RTL before the `fwd` and `stats` modports of
-  `tq_cand_if`. The modports change no logic, and the flow's netlist of the whole block has the
-  same 157,383 cells before and after (`make gate_netlist`), but the synthesis figures above were
-  not measured again.
-- The whole block is 238,458 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
+- The whole block is 238,159 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
