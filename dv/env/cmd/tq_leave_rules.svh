@@ -7,7 +7,6 @@ class tq_leave_rules;
   longint left_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   int passes;
   logic [NUM_BANKS-1:0] left_scope[NUM_RANKS];
-  logic [NUM_BANKS-1:0] arm[NUM_RANKS];
 
   function new();
     clear();
@@ -19,10 +18,7 @@ class tq_leave_rules;
 
   function void start_offer();
     passes = 0;
-    foreach (left_scope[r]) begin
-      left_scope[r] = '0;
-      arm[r] = '0;
-    end
+    foreach (left_scope[r]) left_scope[r] = '0;
   endfunction
 
   // Returns whether a leave-out of the candidate would be explained
@@ -33,14 +29,12 @@ class tq_leave_rules;
     order = (left_scope[r] & scope) != '0;
     width = passes >= NUM_PASS;
     if (accepted) passes++;
-    else begin
-      left_scope[r] |= scope;
-      arm[r] |= scope;
-    end
+    else left_scope[r] |= scope;
     return held || order || width;
   endfunction
 
   function void end_offer(int s, longint offer);
-    foreach (arm[r]) for (int b = 0; b < NUM_BANKS; b++) if (arm[r][b]) left_at[s][r][b] = offer;
+    foreach (left_scope[r])
+      for (int b = 0; b < NUM_BANKS; b++) if (left_scope[r][b]) left_at[s][r][b] = offer;
   endfunction
 endclass
