@@ -112,6 +112,11 @@ gated only with ``rst_n``.
      - out
      - 2x4
      - Under a power or thermal cap the rank has been idle for PD_IDLE cycles.
+   * - ``hint_rh_hot_o``
+     - out
+     - 2x4x32
+     - Hot-bank mask, bit ``4*BG + BA`` of each rank: the bank's RAA count is at or above RH_HOT in
+       force (see `Row-hammer steering (tq_rh_steer)`_). Driven in every mode.
    * - ``phy_valid_o``
      - out
      - 2x2
@@ -341,6 +346,8 @@ input checker in the testbench and the bound checker of the gate assert them:
    refresh. The scheduler may offer a refresh or refresh management to the rank before it offers the
    activate again, and it must do so when the rank is urgent or its refresh management is requested.
    The commands queued behind the activate on its bank go behind the refresh with it.
+6. An offer never holds an activate to a bank to which an activate passed in the offer before. tRC
+   forbids it, and the RAA flags rely on it (see `RAA counts`_).
 
 Rule 1 reaches across the offer boundary. A two-cycle candidate in slot 7 is still in flight when
 the next offer is made, and its second word takes slot 0 of that offer, so the next offer of the
@@ -398,9 +405,9 @@ fails gives the outcome. A candidate is eligible when it passes all of them.
      - An activate to a bank at RAAMMT.
    * - ``THROTTLE``
      - A throttled candidate (see below) that a throttle does not permit, unless the starvation guard
-       forces it. The throttles are the activate budget, the tenant budget, the read and write
-       credits, the energy credit and, while the qualified emergency level is high, the emergency
-       permits.
+       forces it. The throttles are the activate budget, the tenant budget, row-hammer steering, the
+       read and write credits, the energy credit and, while the qualified emergency level is high,
+       the emergency permits.
    * - ``PASS``, ``PASS_FORCED``
      - Passed. ``PASS_FORCED`` marks a pass that only the starvation guard allowed.
 
@@ -424,7 +431,8 @@ forced ones included, plus one for the candidate itself.
 
 - An activate of tenant ``u`` is permitted when ``min_share_ok`` of its rank is set, or when
   ``rank_ok`` of its rank is set, ``subch_allow >= n``, ``chan_allow >= n``,
-  ``tenant_if.allow[s][u] >= m`` and the energy credit permit ``ecredit_if.permit`` is 1. ``m``
+  ``tenant_if.allow[s][u] >= m``, the steering permit ``rh_if.permit`` of its rank is 1 or its
+  bank is not hot (``ref_if.hot``), and the energy credit permit ``ecredit_if.permit`` is 1. ``m``
   counts the activates of tenant ``u`` of the subchannel that passed earlier in the same offer, forced
   ones included, plus one for the candidate itself.
 - A read is permitted when ``rd_allow >= n`` and the energy credit permit is 1, and a write when
@@ -454,15 +462,29 @@ bits can be set for one candidate.
        candidate (a read, a write, or an activate whose rank has ``min_share_ok`` clear).
    * - ``other_out[s][c]``
      - The outcome is ``THROTTLE`` and the candidate would still be refused with the energy credit
-       permit at 1. That is, the activate budget, the tenant budget, the read or write credit or, in
-       emergency, an emergency permit refuses it on its own, with the same ``n`` and ``m``.
+       permit at 1. That is, the activate budget, the tenant budget, steering, the read or write
+       credit or, in emergency, an emergency permit refuses it on its own, with the same ``n`` and
+       ``m``.
    * - ``tenant_out[s][c]``
      - The outcome is ``THROTTLE``, the candidate is an activate whose rank has ``min_share_ok``
        clear, and ``tenant_if.allow[s][u] < m`` for its tenant ``u``.
    * - ``split_out[s][c]``
      - The outcome is ``THROTTLE``, the candidate is an activate whose rank has ``min_share_ok``
-       clear, and ``chan_allow < n`` or ``tenant_if.allow[s][u] < m``. This is a withhold on a
-       channel-wide headroom, which sets the subchannel's split flag.
+       clear, ``chan_allow < n`` or ``tenant_if.allow[s][u] < m``, and no throttle other than these
+       two and the energy credit refuses it (``rank_ok`` set, ``subch_allow >= n``, steering
+       permits it, and the emergency permit holds while the level is high). This is a withhold on a
+       channel-wide headroom alone, which sets the subchannel's split flag.
+   * - ``split_clear[s][c]``
+     - The candidate is an activate with outcome ``TIMING`` or ``RAA``, or with outcome ``THROTTLE``
+       and refused by the rank budget (``rank_ok`` clear), the subchannel budget
+       (``subch_allow < n``), steering or an emergency permit, with ``min_share_ok`` of its rank
+       clear for the first three. No channel-wide headroom would let it pass.
+   * - ``hot_pass[s][r]``
+     - An activate to a bank of rank ``r`` that is hot in this cycle passes, forced and minimum-share
+       passes included.
+   * - ``steered[s][r]``
+     - An activate of rank ``r`` has outcome ``THROTTLE``, its bank is hot, the steering permit of
+       the rank is 0 and ``min_share_ok`` of the rank is clear.
 
 Passes beyond the caps
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -557,6 +579,14 @@ reached, the next tick falls at once.
 - An activate, read or write to an expired bank that would get ``THROTTLE`` passes instead, with
   outcome ``PASS_FORCED``.
 - The age returns to 0 when an activate, read or write to the bank passes, forced or not.
+- At a tick in cycle ``j``, an age from 1 to 4 returns to 0 instead when no candidate whose scope
+  covers the bank was offered in cycles after the previous tick up to and including ``j`` (after
+  reset, from cycle 1). A candidate counts whatever its outcome.
+
+The guard thus bounds the wait of a command that the scheduler keeps offering, at least once every
+E cycles. A scheduler that follows the hot mask and defers a hot bank's activate for longer finds
+the age started again when it offers the activate anew, so the activate is not forced past
+steering.
 
 A bank whose first throttle leave-out is in cycle ``j`` is therefore expired from a cycle between
 ``j + 2E + 2`` and ``j + 3E + 1``, which is at most STARVE_BOUND cycles later. A command
@@ -694,11 +724,18 @@ after the update at the end of cycle ``t``. The outputs in cycle ``t+1`` are:
    * - ``col_exempt``
      - ``urgent`` of the same cycle. The pull-in request plays no part in it.
    * - ``act_block[b]``
-     - ``raa[b](t+1) >= RAAMMT``.
+     - ``raa[b](t) >= RAAMMT``.
    * - ``rfm_req``
-     - 1 when ``raa[b](t+1) >= RAAIMT`` for any of the 32 banks of the rank.
+     - 1 when ``raa[b](t) >= RAAIMT`` for any of the 32 banks of the rank.
+   * - ``hot[b]``
+     - ``raa[b](t) >= H(t)``, RH_HOT in force from tq_rh_steer (``rh_if.hot_level``).
+   * - ``mmt_reach``, ``mmt_bank``
+     - ``mmt_reach`` is 1 when ``act_block[b]`` is 1 in ``t+1`` and was 0 in ``t`` for some bank
+       ``b``, and ``mmt_bank`` is the lowest such ``b`` (0 when there is none).
 
-POSTPONE, RAAMMT and RAAIMT are the values on ``cfg_if.cfg`` in cycle ``t``.
+POSTPONE, RAAMMT, RAAIMT and ``H`` are the values in cycle ``t``. The three RAA flags are formed
+from the count of cycle ``t``, which holds the passes up to cycle ``t - 1``, so they are one cycle
+late (see `RAA counts`_).
 
 State per rank
 ~~~~~~~~~~~~~~
@@ -865,9 +902,12 @@ Every other class leaves the counts alone. The scheduler never places two comman
 overlapping scopes in one offer, so with legal traffic a bank sees at most one of these per cycle.
 If it sees more than one, the update highest in the table is applied and the others are dropped.
 
-Because ``act_block`` is formed from the count after the update, an activate that passes in cycle
-``t`` to a bank at RAAMMT - 1 blocks the bank in cycle ``t+1``. A blocked bank stays blocked until
-a refresh or refresh management that covers it passes (or RAAMMT is raised).
+The flags are formed once per bank from the registered count of cycle ``t``, so an activate that
+passes in cycle ``t`` to a bank at RAAMMT - 1 blocks the bank from cycle ``t+2``. Two activates to
+one bank are at least tRC apart, many cycles, so the block stays exact for legal offers (scheduler
+rule 6), and a refresh that lowers a count unblocks the bank one cycle later, which is the safe
+direction. A blocked bank stays blocked until a refresh or refresh management that covers it passes
+(or RAAMMT is raised).
 
 After reset every count is 96, so every bank is blocked and every rank requests refresh management
 (with RAAIMT and RAAMMT at their reset values) until a refresh or refresh management lowers it.
@@ -1084,9 +1124,16 @@ cycle go to the same subchannel:
 
 - The flag of subchannel ``s`` is set in cycle ``t`` when ``issue_if.split_out[s][c]`` is set for
   some candidate ``c``, that is when an activate of ``s`` is withheld on the channel headroom or on
-  its tenant's headroom.
+  its tenant's headroom and on nothing else. The flag remembers the rank and bank of its activate,
+  the first such candidate in offer order.
 - It is cleared in cycle ``t`` when an activate of ``s`` passes. A pass wins over a withhold in the
   same cycle.
+- It is cleared in cycle ``t`` when its activate is left out by a rule that no headroom frees, that
+  is when ``issue_if.split_clear[s][c]`` is set for a candidate ``c`` to the remembered rank and
+  bank, unless some candidate has ``split_out`` set in the same cycle. In that case the flag stays
+  set and remembers the rank, bank and tenant of the first candidate with ``split_out``. A unit is
+  thus never reserved for an activate that steering, a rank or subchannel budget, emergency,
+  ``TIMING`` or ``RAA`` holds.
 - A flag is older when it was set in an earlier cycle than the other subchannel's flag and has been
   held since.
 
@@ -1259,6 +1306,129 @@ possible number of passes of a tenant in the cycle (0 to 4) the next sum, its he
 for either priority are formed ahead, and the demand comes from the tap's C1 decode, which does not
 depend on the decision. The issue bus then only counts each tenant's lanes and selects among the
 results before the output flops.
+
+Row-hammer steering (tq_rh_steer)
+---------------------------------
+
+A bank that takes activates faster than refresh lowers its RAA count reaches RAAIMT, asks for
+refresh management, and at RAAMMT blocks every activate until that refresh management passes. A
+request stream that hammers one bank therefore drives it into the block, and the bank's queue
+stalls there. Steering limits the rate of activates into banks whose count is already high, so a
+hammered bank approaches RAAMMT slowly enough for the scheduler's refresh management to catch up,
+and it tells the scheduler which banks are hot. Nothing tracks rows: the RAA count of
+`RAA counts`_ is the measure.
+
+Hot banks
+~~~~~~~~~
+
+Bank ``b`` of rank ``r`` of subchannel ``s`` is hot in cycle ``t + 1`` when ``raa[b](t) >= H(t)``,
+where ``raa[b](t)`` is the count in cycle ``t`` (after the updates of the passes up to cycle
+``t - 1``) and ``H`` is RH_HOT in force (below). The hot mask is registered and drives
+``hint_rh_hot_o`` and ``ref_if.hot`` in every mode, monitor only included. After reset every count
+is RAAMMT, so every bank is hot (and blocked) until its first refresh or refresh management. While
+``rst_n`` is low the mask reads 0.
+
+The mask is one cycle late, like the RAAMMT block and the refresh-management request (see
+`RAA counts`_). A legal scheduler never activates one bank twice within tRC, which is many cycles,
+so no second activate to a bank can meet a mask that misses the first.
+
+Settings in force
+~~~~~~~~~~~~~~~~~
+
+Steering is enabled by MODE bit 5 and set by RH_HOT, RH_GAP and RH_BURST. Three registers hold the
+settings in force: the mode ``M``, the hot threshold ``H`` and the gap ``G``. RH_BURST applies as
+it stands in the active registers. Tighter settings apply within two cycles, and looser ones ramp
+through the gap, so neither a commit nor leaving the mode releases a burst of hot activates.
+
+In the rules below ``Mc``, ``Hc`` and ``Gc`` are MODE bit 5, RH_HOT and RH_GAP on ``cfg_if.cfg`` in
+cycle ``t``, and a release is pending in cycle ``t`` when ``M(t) = 1`` and either ``Mc = 0`` or
+``Hc > H(t)``. The registers are updated at the end of cycle ``t`` by the first row that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition in cycle ``t``
+     - Values in cycle ``t + 1``
+   * - ``M(t) = 0``
+     - ``M = Mc``, ``H = Hc``, ``G = Gc``. Out of force every setting applies at once, because
+       nothing is held by steering.
+   * - a release is pending and ``G(t) = 1``
+     - ``M = Mc``, ``H = Hc``, ``G`` unchanged. The release completes.
+   * - a release is pending
+     - ``M = 1``, ``H = min(H(t), Hc)``, and at a bucket end (``cfg_if.bucket_end``)
+       ``G = max(1, G(t) >> 1)``, otherwise ``G`` unchanged.
+   * - otherwise
+     - ``M = 1``, ``H = min(H(t), Hc)``, and ``G = Gc`` when ``Gc >= G(t)``, else at a bucket end
+       ``G = max(Gc, G(t) >> 1)``, otherwise ``G`` unchanged.
+
+So a longer RH_GAP, a lower RH_HOT and entry into the mode apply at once, and a shorter RH_GAP
+halves the gap per bucket down to its new value. Leaving the mode and raising RH_HOT first halve
+the gap per bucket down to one cycle with the old threshold still in force, and only then stop
+steering or apply the new threshold. A gap of one cycle allows an activate per rank per cycle,
+which tRRD_S allows anyway, so the last step releases nothing. After a completed release the gap
+goes back to RH_GAP by the last row, which is a tightening. Reset sets ``M = 0`` and ``H``, ``G`` to
+the reset values of RH_HOT and RH_GAP.
+
+Hot-activate buckets
+~~~~~~~~~~~~~~~~~~~~
+
+Every rank has a signed token bucket ``T``, reset to 0. One refill timer serves every rank: a count
+``Q`` that is 0 after reset, and a refill falls in cycle ``t`` when ``Q(t) + 1 >= G(t)``, after which
+``Q`` returns to 0, and otherwise ``Q`` rises by one. A rank is charged in cycle ``t`` when
+``issue_if.hot_pass[s][r]`` is set, that is when an activate to a bank of the rank that is hot in
+cycle ``t`` passes, whatever let it pass (minimum share and forcing included). At most one activate
+per rank passes in a cycle. With ``B`` the value of RH_BURST in cycle ``t``, the floor is ``-B``
+while ``M(t) = 1`` and 0 otherwise, and with ``a = T(t) + 1`` on a refill and ``a = T(t)`` otherwise:
+
+- a charge with ``a - 1`` at or above the floor gives ``T(t + 1) = min(a - 1, B)``;
+- a charge with ``a - 1`` below the floor is dropped and gives ``T(t + 1) = min(a, B)``;
+- no charge gives ``T(t + 1) = min(a, B)``.
+
+A dropped charge while ``M(t) = 1`` raises ``rh_if.dropped[s][r]`` in cycle ``t + 1`` and counts in
+RH_DROPPED. A smaller RH_BURST therefore clamps the tokens in the next cycle, and a larger one adds
+none. Out of force the bucket is still refilled and charged, so entering the mode finds the recent
+hot rate.
+
+The permit of rank ``r`` in cycle ``t + 1`` is ``rh_if.permit[s][r] = (M(t + 1) = 0) or
+(T(t + 1) > 0)``, registered. It is 1 in the first cycle after reset.
+
+At the gate
+~~~~~~~~~~~
+
+An activate to a bank that is hot in cycle ``t`` is refused by steering when the permit of its rank
+is 0 in cycle ``t``. This is one more throttle on activates (see `Exempt and throttled classes`_):
+the minimum share of the rank and the starvation guard pass the activate anyway, and its pass is
+charged. A refused activate gets ``THROTTLE`` and is a root withhold like any other, so it holds its
+bank scope, is counted in WITHHELD and in the throttled cycles, stalls its rank and starts the
+starvation age of its bank. Activates to cold banks and every other class are never refused by
+steering.
+
+Bound
+~~~~~
+
+With ``M = 1`` in every cycle of an interval of ``t`` cycles, the activates that pass to hot banks
+of one rank, apart from minimum-share and forced passes, are at most
+``RH_BURST + ceil((t - 1) / G)``, where ``G`` is the smallest gap in force in the interval and
+RH_BURST its largest value there. The bucket holds at most RH_BURST tokens when the interval starts,
+and only the refills of the first ``t - 1`` cycles can serve a pass inside it. While a bank stays
+hot its count therefore rises by at most that many above RH_HOT in force, plus its minimum-share and
+forced passes. The bound checker of tq_rh_steer asserts the bound over every interval, the floor
+and the hot mask against the counts, and ``make formal`` proves the bound.
+
+Statistics and events
+~~~~~~~~~~~~~~~~~~~~~
+
+tq_stats counts, per subchannel and rank, the cycles in which an activate of the rank was left out
+by steering (RH_WITHHELD), the dropped charges (RH_DROPPED), and per subchannel the activates left
+out with outcome ``RAA`` (RAA_LEFT_OUT). RH_HOT_BANKS gives the number of hot banks of each rank and
+RH_FORCE the settings in force. When a bank's RAAMMT block rises while ``M = 1`` (steering did not
+keep it below RAAMMT), RH_STATUS.MMT_REACHED is set, the RH_MMT interrupt cause is raised and the
+event log records code 10 with the rank and bank. tq_ref_guard gives the rise as a one-cycle pulse
+of ``ref_if.mmt_reach[s][r]`` in the cycle in which the block flag of some bank of the rank rises,
+with the lowest such bank in ``ref_if.mmt_bank[s][r]``, and the event counts when
+``rh_if.in_force`` (``M``) is 1 in that cycle. A lower RAAMMT can raise many flags at once, and the
+record then names the lowest bank.
 
 Read and write credits (tq_cas_limit)
 -------------------------------------
@@ -3231,13 +3401,14 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,LOOP_SAFE,15,RO,0,Power loop at its safe level
    0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
-   0x010,CLAMP_FLAGS1,FLAGS,30:0,W1C,0,Clamp flags 32 to 62
+   0x010,CLAMP_FLAGS1,FLAGS,31:0,W1C,0,Clamp flags 32 to 63
    0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
-   0x018,INT_STATUS,CAUSE,12:0,W1C,0,Interrupt causes (see the interrupt table)
-   0x01C,INT_ENABLE,ENABLE,12:0,RW,0,Interrupt enables
+   0x018,INT_STATUS,CAUSE,13:0,W1C,0,Interrupt causes (see the interrupt table)
+   0x01C,INT_ENABLE,ENABLE,13:0,RW,0,Interrupt enables
    0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
    0x024,TENANT_INT_ENABLE,ENABLE,7:0,RW,0,Tenants whose TENANT_AT_LIMIT flag raises the TENANT_LIMIT cause; one bit per tenant
-   0x100,MODE,MODE,4:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal; bit 4 tenant budget. None set is monitor only
+   0x028,CLAMP_FLAGS2,FLAGS,2:0,W1C,0,Clamp flags 64 to 66
+   0x100,MODE,MODE,5:0,RW,0,Bit 0 static budget; bit 1 bandwidth cap; bit 2 power cap; bit 3 thermal; bit 4 tenant budget; bit 5 row-hammer steering. None set is monitor only
    0x104,WINDOW,BUCKET_LEN,8:0,RW,64,Bucket length in cycles. Below 4 becomes 4 and above 256 becomes 256
    0x108,EST_PERIOD,PERIOD,19:0,RW,16384,Estimation period in cycles. Rounded up to a multiple of W; zero becomes W; above 0xFFFFF the largest multiple of W that fits
    0x10C,TIMING,TFAW,7:0,RW,32,tFAW in DRAM clocks. Below TRRD_L becomes TRRD_L
@@ -3316,6 +3487,9 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x210,POOL_ROUND,ROUND,15:0,RW,128,Bound in cycles on one trip of a flit round the ring. Below 8 becomes 8
    0x214,TENANT_MAP0..1,CLASS,31:0,RW,0,Tenant of each request class; class 8i+k of register i in bits 4k+2:4k; the other bits read 0
    0x21C,TENANT_ACT_LIMIT0..7,LIMIT,15:0,RW,4096,Activates per window of a tenant (register index tenant). Zero becomes 1; above 4C becomes 4C; while MODE bit 0 is set above CHAN_ACT_LIMIT becomes CHAN_ACT_LIMIT
+   0x23C,RH_HOT,HOT,8:0,RW,64,RAA count at which a bank is hot. Zero becomes 1; at or above RAAMMT becomes RAAMMT - 1 (at least 1)
+   0x240,RH_GAP,GAP,15:0,RW,64,Cycles per hot-activate token of a rank. Zero becomes 1
+   0x244,RH_BURST,BURST,7:0,RW,4,Largest hot-activate token count of a rank; its debt floor is minus this value. Zero becomes 1
    0x800,THROTTLED_CYCLES,COUNT,31:0,RW,0,Cycles with at least one throttle leave-out
    0x804,FORCED_PASSES,COUNT,31:0,RW,0,Passes forced by the starvation guard
    0x808,UNRECOGNIZED,COUNT,31:0,RW,0,Passed commands of class UNKNOWN
@@ -3348,6 +3522,14 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x900,TENANT_WITHHELD0..7,COUNT,31:0,RW,0,Activates of a tenant left out by its tenant budget (register index tenant)
    0x920,TENANT_SUM0..7,SUM,14:0,RO,0,Window sum of a tenant's activates
    0x940,TENANT_AT_LIMIT,FLAGS,7:0,W1C,0,Tenant reached its limit since the flag was cleared; one bit per tenant
+   0x960,RH_WITHHELD0..7,COUNT,31:0,RW,0,Cycles in which an activate of a rank was left out by steering (register index subchannel*4+rank)
+   0x980,RH_DROPPED,COUNT,31:0,RW,0,Hot-activate charges dropped below the floor while steering was in force
+   0x984,RAA_LEFT_OUT0..1,COUNT,31:0,RW,0,Activates left out with outcome RAA (register index subchannel)
+   0x98C,RH_HOT_BANKS0..1,RANKS,29:0,RO,0,Hot banks of rank r of the subchannel (register index) in bits 8r+5:8r; 0 to 32 each
+   0x994,RH_STATUS,MMT_REACHED,0,W1C,0,A bank reached RAAMMT while steering was in force since the flag was cleared
+   0x998,RH_FORCE,GAP,15:0,RO,64,RH_GAP in force
+   0x998,RH_FORCE,HOT,24:16,RO,64,RH_HOT in force
+   0x998,RH_FORCE,MODE,31,RO,0,Steering in force
    0xC00,LOG_STATUS,COUNT,6:0,WC,0,Entries in the event log (0 to 64). A write with any byte strobe set empties the log
    0xC00,LOG_STATUS,OVERFLOW,8,WC,0,An event was lost since the log was last emptied
    0xC04,LOG_INDEX,INDEX,5:0,RW,0,Entry selected for reading; 0 is the oldest
@@ -3359,7 +3541,8 @@ a reset column with several values gives them in register order. The sanitizer a
 this order: BUCKET_LEN, TIMING (TRRD_S, then TRRD_L, then TFAW), EST_PERIOD, the channel, subchannel
 and rank limits in that order, MIN_SHARE, and then the rest. Every rule that changes a value sets the
 field's clamp flag. Within the rest, a rule that names another field uses that field's sanitized
-value: BUDGET_MAX is taken before BUDGET_MIN and SAFE_BUDGET, RAAIMT before RAAMMT and REF_DEC, and
+value: BUDGET_MAX is taken before BUDGET_MIN and SAFE_BUDGET, RAAIMT before RAAMMT and REF_DEC,
+RAAMMT before RH_HOT, and
 each THERM_UP after the one below it. The energy weights have no rule, so the DEPTH rule of
 CREDIT_CFG takes them as written. MIN_SHARE is compared with the smallest rank limit of the ranks
 present (all eight at the full size). Temperatures, and so THERM_UP, TEMP_HIGH and TT_RANGE, are compared as signed numbers. The "previous
@@ -3507,6 +3690,10 @@ Clamp flags
      - POOL_LEASE
    * - 55 to 62
      - TENANT_ACT_LIMIT0 to 7
+   * - 63, 64, 65
+     - RH_HOT, RH_GAP, RH_BURST written as zero
+   * - 66
+     - RH_HOT at or above RAAMMT
 
 CLAMP_COUNT counts fields, so a commit that clamps three rank limits adds 3 even though the flags
 of a shared bit are set once. A field changed by the rule of its own row and by a consistency rule
@@ -3589,6 +3776,12 @@ Counters
    * - TENANT_WITHHELD\ *u*
      - every candidate of tenant ``u`` with ``issue_if.tenant_out`` set. Every candidate of both
        subchannels can be such an activate, one to each rank, so up to eight in one cycle
+   * - RH_WITHHELD\ *i*
+     - every cycle in which ``issue_if.steered[s][r]`` is set, with ``i = 4s + r``
+   * - RH_DROPPED
+     - every ``rh_if.dropped[s][r]`` pulse, so up to eight in one cycle
+   * - RAA_LEFT_OUT\ *s*
+     - every candidate of subchannel ``s`` with outcome ``RAA``, up to four in one cycle
    * - PT_REJECT\ *j*, TT_REJECT\ *j*
      - every power (temperature) sample rejected or clamped for reason ``j``, and every stale
        time-out, as the telemetry unit reports them
@@ -3626,7 +3819,7 @@ Interrupt causes
 ~~~~~~~~~~~~~~~~
 
 The statistics unit raises FALLBACK, EMERGENCY, TELEM_REJECT, THERM_STEP, REF_URGENT, STARVE,
-COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE, POOL_REGEN and TENANT_LIMIT. Each sets its INT_STATUS bit two cycles after the event
+COUNTER_WRAP, LOG_OVERFLOW, POOL_LEASE, POOL_REGEN, TENANT_LIMIT and RH_MMT. Each sets its INT_STATUS bit two cycles after the event
 (``irq_o`` follows in the same cycle when enabled), except COUNTER_WRAP, which takes three. For the
 two pool causes the event is the pulse on the pool's ``events`` record, one cycle after the pool's
 own event (see `Statistics and events`_).
@@ -3661,6 +3854,9 @@ own event (see `Statistics and events`_).
      - a pulse of ``tenant_if.reached[u]`` for a tenant ``u`` whose TENANT_INT_ENABLE bit is set.
        The event is the pulse, one cycle after the decision cycle in which the tenant reached its
        limit
+   * - RH_MMT
+     - a pulse of ``ref_if.mmt_reach[s][r]`` for some rank in a cycle with ``rh_if.in_force`` set.
+       The same event sets RH_STATUS.MMT_REACHED, whatever the enable
 
 Event log
 ~~~~~~~~~
@@ -3731,10 +3927,14 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - Tenant reached its limit
      - tenant ``u``
      - ``tenant_if.sum[u]`` in the cycle of the pulse
+   * - 10
+     - Bank reached RAAMMT with steering in force
+     - ``4s + r``
+     - the bank, ``ref_if.mmt_bank[s][r]``
 
 Several events can arrive in one cycle. Each source (commit, power source, emergency, each DIMM's
 step, each rank's urgent flag, each of the four PHY lanes' forced pass, the pool's lease expiry and
-its token issue, each tenant's limit) keeps one pending event,
+its token issue, each tenant's limit, each rank's RAAMMT event) keeps one pending event,
 and one pending event is written per cycle in round-robin order, so entries of one cycle may be
 written over several cycles and keep their time. A second event of a source that arrives before
 its pending one is written is lost, and sets OVERFLOW.
@@ -3745,6 +3945,17 @@ and the loss of one says nothing about the other.
 
 Changes from the plan
 ---------------------
+
+- Row-hammer steering: out of force, every steering setting applies at once, since nothing is held
+  by steering, and the ramp through the gap applies only while steering is in force. A release
+  completes in the cycle after the gap in force reaches one cycle.
+- The split flag remembers the rank and bank of the activate that set it, so a leave-out of that
+  activate by steering, a rank or subchannel budget, emergency, ``TIMING`` or ``RAA`` clears it
+  (design-review case H1). ``split_out`` is set only when a channel-wide headroom alone refuses
+  the activate, so a steered activate never sets the flag.
+- A starvation age restarts at a tick without an offer to its bank, expired ages included (case
+  H4).
+- RH_WITHHELD counts cycles per rank, as WITHHELD does, not activates.
 
 - The channel headroom split and every tenant split follow the demand of the next offer, so a
   subchannel whose demand the headroom covers is never held back by the split. A subchannel that

@@ -7,6 +7,7 @@ rtl/pkg/tq_pkg.sv
 -f rtl/gate/gate.f
 -f rtl/ref/ref.f
 -f rtl/budget/budget.f
+-f rtl/rh/rh.f
 -f rtl/cas/cas.f
 -f rtl/loop/loop.f
 -f rtl/pool/pool.f

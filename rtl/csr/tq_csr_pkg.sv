@@ -3,7 +3,7 @@ package tq_csr_pkg;
   import tq_pkg::*;
 
   localparam int unsigned WORD_W = APB_DATA_W;
-  localparam int unsigned NUM_WORDS = 79;  // 0x100 to 0x238
+  localparam int unsigned NUM_WORDS = 82;  // 0x100 to 0x244
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
   localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 90
@@ -73,9 +73,15 @@ package tq_csr_pkg;
   localparam int unsigned W_POOL_ROUND = 68;
   localparam int unsigned W_TENANT_MAP0 = 69;
   localparam int unsigned W_TENANT_ACT_LIMIT0 = 71;
+  localparam int unsigned W_RH_HOT = 79;
+  localparam int unsigned W_RH_GAP = 80;
+  localparam int unsigned W_RH_BURST = 81;
 
   // RESET VALUES
   localparam words_t RESET_WORDS = {
+    32'h0000_0004,  // RH_BURST
+    32'h0000_0040,  // RH_GAP
+    32'h0000_0040,  // RH_HOT
     32'h0000_1000,  // TENANT_ACT_LIMIT7
     32'h0000_1000,  // TENANT_ACT_LIMIT6
     32'h0000_1000,  // TENANT_ACT_LIMIT5
@@ -257,6 +263,9 @@ package tq_csr_pkg;
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       c.tenant_act_limit[t] = w[W_TENANT_ACT_LIMIT0+t][15:0];
     end
+    c.rh_hot            = w[W_RH_HOT][8:0];
+    c.rh_gap            = w[W_RH_GAP][15:0];
+    c.rh_burst          = w[W_RH_BURST][7:0];
     c.tenant_int_enable = '0;
     return c;
   endfunction
@@ -359,6 +368,9 @@ package tq_csr_pkg;
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       w[W_TENANT_ACT_LIMIT0+t][15:0] = c.tenant_act_limit[t];
     end
+    w[W_RH_HOT][8:0]    = c.rh_hot;
+    w[W_RH_GAP][15:0]   = c.rh_gap;
+    w[W_RH_BURST][7:0]  = c.rh_burst;
     return w;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

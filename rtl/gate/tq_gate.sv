@@ -13,6 +13,7 @@ module tq_gate
            tq_therm_if.unit                                            therm_if,
            tq_ecredit_if.gate                                          ecredit_if,
            tq_tenant_if.gate                                           tenant_if,
+           tq_rh_if.gate                                               rh_if,
            tq_issue_if.gate                                            issue_if,
     output logic             [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept,
     output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid,
@@ -144,6 +145,9 @@ module tq_gate
 
   assign issue_if.lane    = lane;
   assign issue_if.outcome = outcome;
+  assign issue_if.split_clear = '0;  // PLACEHOLDER
+  assign issue_if.hot_pass    = '0;  // PLACEHOLDER
+  assign issue_if.steered     = '0;  // PLACEHOLDER
 
   // RESPONSES AND PHY LANES
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             accept_q;
@@ -189,6 +193,6 @@ module tq_gate
   assign unused_inputs = ^{cand_if.now, cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
                            cfg_if.period_end, cfg_if.bucket, cfg_if.cfg.starve_bound[1:0],
                            therm_if.emergency_rise, therm_if.step, therm_if.step_change,
-                           therm_if.pd_req};
+                           therm_if.pd_req, rh_if.permit, ref_if.hot};
 
 endmodule

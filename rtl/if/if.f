@@ -11,6 +11,7 @@ rtl/if/tq_loop_if.sv
 rtl/if/tq_pool_if.sv
 rtl/if/tq_ref_if.sv
 rtl/if/tq_regbus_if.sv
+rtl/if/tq_rh_if.sv
 rtl/if/tq_telem_if.sv
 rtl/if/tq_tenant_if.sv
 rtl/if/tq_therm_if.sv

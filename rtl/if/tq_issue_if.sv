@@ -11,7 +11,10 @@ interface tq_issue_if;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] credit_out;  // throttle leave-out with the energy credit closed
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] other_out;  // throttle leave-out that another throttle refused
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0] tenant_out;  // throttle leave-out of an activate, tenant permit short
-  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] split_out;  // the same, channel or tenant permit short
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] split_out;  // the same, and only a channel-wide headroom refused it
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] split_clear;  // activate left out by a rule that no headroom frees
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hot_pass;  // an activate to a hot bank of the rank passed
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] steered;  // an activate of the rank left out, steering refused it
 
   modport gate(
       output lane,
@@ -23,7 +26,10 @@ interface tq_issue_if;
       output credit_out,
       output other_out,
       output tenant_out,
-      output split_out
+      output split_out,
+      output split_clear,
+      output hot_pass,
+      output steered
   );
   modport unit(
       input lane,
@@ -35,6 +41,9 @@ interface tq_issue_if;
       input credit_out,
       input other_out,
       input tenant_out,
-      input split_out
+      input split_out,
+      input split_clear,
+      input hot_pass,
+      input steered
   );
 endinterface

@@ -42,6 +42,9 @@ package tq_pkg;
   localparam int unsigned REQ_CLASS_W = $clog2(NUM_REQ_CLASSES);
   localparam int unsigned TENANT_W = (NUM_TENANTS > 1) ? $clog2(NUM_TENANTS) : 1;
   localparam int unsigned HEAD_W = 3;  // channel-wide headroom clamped to 0..2 x NUM_PASS
+  localparam int unsigned RH_GAP_W = 16;  // cycles per hot-activate token
+  localparam int unsigned RH_BURST_W = 8;
+  localparam int unsigned RH_TOKEN_W = RH_BURST_W + 2;  // signed, -RH_BURST..RH_BURST
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -189,7 +192,7 @@ package tq_pkg;
   localparam int unsigned NUM_REJECT = 5;
 
   // ACTIVE CONFIGURATION
-  localparam int unsigned NUM_MODES = 5;
+  localparam int unsigned NUM_MODES = 6;
 
   typedef struct packed {
     logic [NUM_MODES-1:0] mode;  // MODE_* bits
@@ -272,6 +275,9 @@ package tq_pkg;
     logic [ROUND_W-1:0] pool_round;
     logic [NUM_REQ_CLASSES-1:0][TENANT_W-1:0] tenant_map;
     logic [NUM_TENANTS-1:0][ACT_LIMIT_W-1:0] tenant_act_limit;
+    logic [RAA_W-1:0] rh_hot;
+    logic [RH_GAP_W-1:0] rh_gap;
+    logic [RH_BURST_W-1:0] rh_burst;
     // TENANT_INT_ENABLE is not shadowed: it follows every register write and no commit
     logic [NUM_TENANTS-1:0] tenant_int_enable;
   } cfg_t;
@@ -319,6 +325,7 @@ package tq_pkg;
   localparam int unsigned MODE_PWRCAP = 2;
   localparam int unsigned MODE_THERMAL = 3;
   localparam int unsigned MODE_TENANT = 4;
+  localparam int unsigned MODE_RH_STEER = 5;
 
   // REGISTER MAP (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -331,13 +338,14 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_EST_RECIP = 12'h020;  // computed by the sanitizer
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_INT_ENABLE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_CLAMP_FLAGS2 = 12'h028;
 
   localparam logic [31:0] ID_VALUE = 32'h5451_0100;
 
   // Shadow registers; each active copy is read-only at the same offset plus ACTIVE_OFFSET
   localparam logic [APB_ADDR_W-1:0] ACTIVE_OFFSET = 12'h400;
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h238;
+  localparam logic [APB_ADDR_W-1:0] SHADOW_LAST = 12'h244;
 
   localparam logic [APB_ADDR_W-1:0] REG_MODE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_WINDOW = 12'h104;
@@ -391,6 +399,9 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_POOL_ROUND = 12'h210;
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_MAP0 = 12'h214;  // 2 registers, classes 0..7, 8..15
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_ACT_LIMIT0 = 12'h21C;  // 8 registers, by tenant
+  localparam logic [APB_ADDR_W-1:0] REG_RH_HOT = 12'h23C;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_GAP = 12'h240;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_BURST = 12'h244;
 
   // Statistics and readouts, served by tq_stats through the register bus
   localparam logic [APB_ADDR_W-1:0] STATS_BASE = 12'h800;
@@ -416,6 +427,12 @@ package tq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_WITHHELD0 = 12'h900;  // 8 counters, by tenant
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_SUM0 = 12'h920;  // 8 readouts, by tenant
   localparam logic [APB_ADDR_W-1:0] REG_TENANT_AT_LIMIT = 12'h940;  // sticky flags, write 1 to clear
+  localparam logic [APB_ADDR_W-1:0] REG_RH_WITHHELD0 = 12'h960;  // 8 counters, index subch*4+rank
+  localparam logic [APB_ADDR_W-1:0] REG_RH_DROPPED = 12'h980;
+  localparam logic [APB_ADDR_W-1:0] REG_RAA_LEFT_OUT0 = 12'h984;  // 2 counters, by subchannel
+  localparam logic [APB_ADDR_W-1:0] REG_RH_HOT_BANKS0 = 12'h98C;  // 2 readouts, by subchannel
+  localparam logic [APB_ADDR_W-1:0] REG_RH_STATUS = 12'h994;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_FORCE = 12'h998;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'hC00;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_INDEX = 12'hC04;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA_LO = 12'hC08;
@@ -435,6 +452,7 @@ package tq_pkg;
   localparam int unsigned INT_POOL_LEASE = 10;
   localparam int unsigned INT_POOL_REGEN = 11;
   localparam int unsigned INT_TENANT_LIMIT = 12;
+  localparam int unsigned INT_RH_MMT = 13;
   localparam int unsigned NUM_INT = 13;
 
   // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63)
@@ -484,6 +502,10 @@ package tq_pkg;
   localparam int unsigned CLF_POOL_ROUND = 53;
   localparam int unsigned CLF_POOL_LEASE = 54;
   localparam int unsigned CLF_TENANT_LIMIT0 = 55;  // 8 flags, 55..62
+  localparam int unsigned CLF_RH_HOT = 63;
+  localparam int unsigned CLF_RH_GAP = 64;
+  localparam int unsigned CLF_RH_BURST = 65;
+  localparam int unsigned CLF_RH_HOT_MMT = 66;
   localparam int unsigned NUM_CLAMP_FLAGS = 63;
 
   // ENERGY WEIGHTS

@@ -7,6 +7,7 @@ module tq_ref_guard
     tq_cfg_if.unit cfg_if,
     tq_issue_if.unit issue_if,
     tq_telem_if.unit telem_if,
+    tq_rh_if.ref_guard rh_if,
     tq_ref_if.ref_guard ref_if
 );
 
@@ -161,6 +162,9 @@ module tq_ref_guard
   assign ref_if.pullin     = rst_n ? pullin_q : '0;
   assign ref_if.urgent     = rst_n ? urgent_q : '0;
   assign ref_if.rfm_req    = rst_n ? rfm_req_q : '0;
+  assign ref_if.hot        = '0;  // PLACEHOLDER
+  assign ref_if.mmt_reach  = '0;  // PLACEHOLDER
+  assign ref_if.mmt_bank   = '0;  // PLACEHOLDER
 
   // The rest of the three interfaces is used by other units
   logic unused_inputs;
@@ -169,6 +173,6 @@ module tq_ref_guard
                            issue_if.withheld, issue_if.charged, telem_if.pwr_valid,
                            telem_if.pwr_mw, telem_if.pwr_src, telem_if.src_switch,
                            telem_if.temp_valid, telem_if.temp, telem_if.pt_reject,
-                           telem_if.tt_reject, telem_if.fallback};
+                           telem_if.tt_reject, telem_if.fallback, rh_if.hot_level};
 
 endmodule

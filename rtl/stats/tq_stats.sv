@@ -16,6 +16,7 @@ module tq_stats
           tq_ecredit_if.unit  ecredit_if,
           tq_pool_if.stats    pool_if,
           tq_tenant_if.stats  tenant_if,
+          tq_rh_if.stats      rh_if,
           tq_regbus_if.target stats_bus
 );
 
@@ -427,6 +428,9 @@ module tq_stats
                            loop_if.in_force, ecredit_if.in_force, ecredit_if.refill,
                            ecredit_if.level[EFRAC_W-1:0], issue_if.outcome, issue_if.stalled,
                            issue_if.offered, issue_if.charged, issue_if.credit_out,
-                           issue_if.other_out, issue_if.split_out};
+                           issue_if.other_out, issue_if.split_out, issue_if.split_clear,
+                           issue_if.hot_pass, issue_if.steered, ref_if.hot, ref_if.mmt_reach,
+                           ref_if.mmt_bank, rh_if.hot_level, rh_if.in_force, rh_if.gap,
+                           rh_if.dropped};
 
 endmodule

@@ -34,7 +34,8 @@ module tq_decide
     tq_cand_if.fwd      cand_out,
     tq_issue_if.gate    issue_out,
     tq_ref_if.ref_guard ref_out,
-    tq_tenant_if.source tenant_out
+    tq_tenant_if.source tenant_out,
+    tq_rh_if.source     rh_out
 );
 
   tq_cand_if cand_if ();
@@ -45,6 +46,7 @@ module tq_decide
   tq_cas_if cas_if ();
   tq_ecredit_if ecredit_if ();
   tq_tenant_if tenant_if ();
+  tq_rh_if rh_if ();
 
   // COMMAND PATH
   tq_cmd_tap u_cmd_tap (
@@ -80,6 +82,7 @@ module tq_decide
       .therm_if    (therm_if),
       .ecredit_if  (ecredit_if.gate),
       .tenant_if   (tenant_if.gate),
+      .rh_if       (rh_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept_o),
       .phy_valid   (phy_valid_o),
@@ -96,6 +99,7 @@ module tq_decide
       .cfg_if  (cfg_if),
       .issue_if(issue_if.unit),
       .telem_if(telem_if),
+      .rh_if   (rh_if.ref_guard),
       .ref_if  (ref_if.ref_guard)
   );
 
@@ -117,6 +121,14 @@ module tq_decide
       .issue_if (issue_if.unit),
       .cand_if  (cand_if.unit),
       .tenant_if(tenant_if.tenant)
+  );
+
+  tq_rh_steer u_rh_steer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_if  (cfg_if),
+      .issue_if(issue_if.unit),
+      .rh_if   (rh_if.steer)
   );
 
   tq_cas_limit u_cas_limit (
@@ -158,12 +170,23 @@ module tq_decide
   assign issue_out.other_out  = issue_if.other_out;
   assign issue_out.tenant_out = issue_if.tenant_out;
   assign issue_out.split_out  = issue_if.split_out;
+  assign issue_out.split_clear = issue_if.split_clear;
+  assign issue_out.hot_pass   = issue_if.hot_pass;
+  assign issue_out.steered    = issue_if.steered;
 
   assign ref_out.col_exempt = ref_if.col_exempt;
   assign ref_out.act_block  = ref_if.act_block;
   assign ref_out.pullin     = ref_if.pullin;
   assign ref_out.urgent     = ref_if.urgent;
   assign ref_out.rfm_req    = ref_if.rfm_req;
+  assign ref_out.hot        = ref_if.hot;
+  assign ref_out.mmt_reach  = ref_if.mmt_reach;
+  assign ref_out.mmt_bank   = ref_if.mmt_bank;
+
+  assign rh_out.hot_level   = rh_if.hot_level;
+  assign rh_out.in_force    = rh_if.in_force;
+  assign rh_out.gap         = rh_if.gap;
+  assign rh_out.dropped     = rh_if.dropped;
 
   assign tenant_out.allow   = tenant_if.allow;
   assign tenant_out.sum     = tenant_if.sum;

@@ -19,6 +19,7 @@ module tq_top
     output logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_urgent_o,
     output logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_rfm_o,
     output logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_powerdown_o,
+    output logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hint_rh_hot_o,
 
     // PHY COMMAND LANES
     output logic [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid_o,
@@ -74,6 +75,7 @@ module tq_top
   tq_regbus_if stats_bus ();
   tq_pool_if pool_if ();
   tq_tenant_if tenant_if ();
+  tq_rh_if rh_if ();
 
   // REGISTERS
   tq_csr u_csr (
@@ -121,7 +123,8 @@ module tq_top
       .cand_out      (cand_if.fwd),
       .issue_out     (issue_if.gate),
       .ref_out       (ref_if.ref_guard),
-      .tenant_out    (tenant_if.source)
+      .tenant_out    (tenant_if.source),
+      .rh_out        (rh_if.source)
   );
 
   // STATISTICS
@@ -139,6 +142,7 @@ module tq_top
       .ecredit_if(ecredit_if.unit),
       .pool_if  (pool_if.stats),
       .tenant_if(tenant_if.stats),
+      .rh_if    (rh_if.stats),
       .stats_bus(stats_bus.target)
   );
 
@@ -209,6 +213,7 @@ module tq_top
   assign hint_urgent_o    = ref_if.urgent;
   assign hint_rfm_o       = ref_if.rfm_req;
   assign hint_powerdown_o = therm_if.pd_req;
+  assign hint_rh_hot_o    = ref_if.hot;
 
   // RING OUTPUT
   assign pool_valid_o     = ring_valid && rst_n;

@@ -28,6 +28,10 @@ module tb_gate;
   tq_ecredit_if ecredit_if ();
   tq_tenant_if tenant_if ();
   tq_issue_if issue_if ();
+  tq_rh_if rh_if ();
+
+  // Steering never refuses in this bench
+  assign rh_if.permit = '1;
 
   tq_gate dut (
       .clk         (clk),
@@ -41,6 +45,7 @@ module tb_gate;
       .therm_if    (therm_if.unit),
       .ecredit_if  (ecredit_if.gate),
       .tenant_if   (tenant_if.gate),
+      .rh_if       (rh_if.gate),
       .issue_if    (issue_if.gate),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),

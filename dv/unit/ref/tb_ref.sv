@@ -8,6 +8,9 @@ module tb_ref;
   tq_issue_if issue_if ();
   tq_telem_if telem_if ();
   tq_ref_if ref_if ();
+  tq_rh_if rh_if ();
+
+  assign rh_if.hot_level = tq_csr_pkg::CFG_RESET.rh_hot;
 
   tq_ref_guard u_dut (
     .clk     (tb_if.clk),
@@ -15,6 +18,7 @@ module tb_ref;
     .cfg_if  (cfg_if.unit),
     .issue_if(issue_if.unit),
     .telem_if(telem_if.unit),
+    .rh_if   (rh_if.ref_guard),
     .ref_if  (ref_if.ref_guard)
   );
 

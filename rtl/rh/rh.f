@@ -1,0 +1,1 @@
+rtl/rh/tq_rh_steer.sv
