@@ -52,6 +52,7 @@ all: lint elab test
 -include dv/tb/pool.mk
 -include dv/tb/tenant.mk
 -include dv/tb/tenant_directed.mk
+-include dv/tb/rh.mk
 -include dv/tb/reduced.mk
 -include dv/ring/ring.mk
 -include syn/flow.mk

@@ -40,6 +40,7 @@ module tb_top;
     .hint_urgent_o    (cif.hint_urgent),
     .hint_rfm_o       (cif.hint_rfm),
     .hint_powerdown_o (cif.hint_powerdown),
+    .hint_rh_hot_o    (cif.hint_rh_hot),
     .phy_valid_o      (cif.phy_valid),
     .phy_ca0_o        (cif.phy_ca0),
     .phy_ca1_o        (cif.phy_ca1),
@@ -90,6 +91,7 @@ module tb_top;
     if (test == null) test = tq_credit_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_pool_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_tenant_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_rh_test_pkg::create(name, cif, apb, seed);
     if (test == null) begin
       $display("FAIL %s seed=%0d: no such test", name, seed);
       $fatal(1);

@@ -19,6 +19,7 @@ package tq_top_test_pkg;
     int errors;
     string cases = "dv/tests/cases";
     string case_index = "build/top/cases.txt";
+    int rh_shadow[3] = '{64, 64, 4};  // RH_HOT, RH_GAP and RH_BURST as written
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       this.name = name;
@@ -66,7 +67,27 @@ package tq_top_test_pkg;
       apb.write(addr, data, slverr);
       if (slverr) fail($sformatf("write of 0x%03h got PSLVERR", addr));
       if (addr != REG_CTRL) void'(regs.write(addr, data));
+      case (addr)
+        REG_RH_HOT: rh_shadow[0] = int'(data[8:0]);
+        REG_RH_GAP: rh_shadow[1] = int'(data[15:0]);
+        REG_RH_BURST: rh_shadow[2] = int'(data[7:0]);
+        default: ;
+      endcase
     endtask
+
+    // The steering registers return to their reset values with the block
+    function void rh_reset();
+      rh_shadow = '{64, 64, 4};
+    endfunction
+
+    // Sanitized steering fields: zero becomes 1, and RH_HOT at or above the sanitized RAAMMT
+    // becomes RAAMMT - 1, at least 1
+    static function void rh_sanitize(int shadow[3], int raammt, output int hot, output int gap, output int burst);
+      hot = shadow[0] == 0 ? 1 : shadow[0];
+      if (hot >= raammt) hot = raammt - 1 < 1 ? 1 : raammt - 1;
+      gap = shadow[1] == 0 ? 1 : shadow[1];
+      burst = shadow[2] == 0 ? 1 : shadow[2];
+    endfunction
 
     task reg_read(bit [11:0] addr, output bit [31:0] data);
       bit slverr;
@@ -172,6 +193,7 @@ package tq_top_test_pkg;
       for (int k = 0; k < NUM_REQ_CLASSES; k++)
         c.tenant_map[k] = field(set, REG_TENANT_MAP0 + 12'(4 * (k / 8)), 4 * (k % 8), 3);
       for (int u = 0; u < NUM_TENANTS; u++) c.tenant_limit[u] = field(set, REG_TENANT_ACT_LIMIT0 + 12'(4 * u), 0, 16);
+      rh_sanitize(rh_shadow, c.raammt, c.rh_hot, c.rh_gap, c.rh_burst);
       return c;
     endfunction
 
@@ -1487,7 +1509,8 @@ package tq_top_test_pkg;
           may_force[s][j] = m.age[s][rank][bank] >= 4;
           tenant[s][j] = m.candidate_tenant(next, s, j);
           for (int k = 1; k <= NUM_PASS; k++)
-            for (int q = 1; q <= NUM_PASS; q++) permit[s][j][k][q] = m.perm[s].permits(cls, rank, k, tenant[s][j], q);
+            for (int q = 1; q <= NUM_PASS; q++)
+              permit[s][j][k][q] = m.perm[s].permits(cls, rank, k, tenant[s][j], q, cls == CLS_ACT ? bank : -1);
         end
       end
     endfunction

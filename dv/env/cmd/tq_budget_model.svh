@@ -5,10 +5,12 @@ class tq_budget_model;
   int sum_subch[NUM_SUBCH];
   int sum_chan;
 
-  // withheld flags, the cycle each was set and the tenant it reserves a unit for
+  // withheld flags, the cycle each was set, the tenant it reserves a unit for and the rank and bank
+  // of its activate
   bit flag[NUM_SUBCH];
   longint flag_cycle[NUM_SUBCH];
   int flag_tenant[NUM_SUBCH];
+  int flag_rank[NUM_SUBCH], flag_bank[NUM_SUBCH];
 
   // registered permits, in force in the next cycle
   bit rank_ok[NUM_SUBCH][NUM_RANKS];
@@ -18,10 +20,18 @@ class tq_budget_model;
   int chan_allow[NUM_SUBCH];
   int first_sub;
 
-  // issue bus of the cycle; withheld is a withhold on a channel-wide headroom (split_out)
+  // issue bus of the cycle; withheld is a withhold on a channel-wide headroom alone (split_out),
+  // cleared a leave-out of the flag's own activate that no headroom frees (split_clear)
   int acts[NUM_SUBCH][NUM_RANKS];
   bit withheld[NUM_SUBCH];
-  int withheld_tenant[NUM_SUBCH];  // tenant of the first such withhold in offer order
+  int withheld_tenant[NUM_SUBCH];  // tenant, rank and bank of the first such withhold in offer order
+  int withheld_rank[NUM_SUBCH], withheld_bank[NUM_SUBCH];
+  bit cleared[NUM_SUBCH];
+
+  // flag clears by cause since the counts were cleared: a pass, a split_clear
+  longint clears_by_pass[NUM_SUBCH], clears_by_rule[NUM_SUBCH], kept_by_withhold[NUM_SUBCH];
+  bit last_clear_rule[NUM_SUBCH];  // the update of the last cycle cleared a flag by split_clear
+  bit last_clear_pass[NUM_SUBCH];
 
   // reservations behind the permits in force: the flags at the end of the cycle before
   bit reserve[NUM_SUBCH];
@@ -53,7 +63,14 @@ class tq_budget_model;
       flag[s] = 1'b0;
       flag_cycle[s] = 0;
       flag_tenant[s] = 0;
+      flag_rank[s] = 0;
+      flag_bank[s] = 0;
       withheld_tenant[s] = 0;
+      withheld_rank[s] = 0;
+      withheld_bank[s] = 0;
+      cleared[s] = 1'b0;
+      last_clear_rule[s] = 1'b0;
+      last_clear_pass[s] = 1'b0;
       reserve[s] = 1'b0;
       reserve_tenant[s] = 0;
       subch_allow[s] = 0;
@@ -70,17 +87,29 @@ class tq_budget_model;
   function void clear_counts();
     flag_splits = '{0, 0};
     older_splits = 0;
+    clears_by_pass = '{0, 0};
+    clears_by_rule = '{0, 0};
+    kept_by_withhold = '{0, 0};
   endfunction
 
   function void passed(int s, int rank);
     acts[s][rank]++;
   endfunction
 
-  // An activate of s and tenant u withheld on the channel or its tenant's headroom, called in
-  // offer order
-  function void held_back(int s, int u);
-    if (!withheld[s]) withheld_tenant[s] = u;
+  // An activate of s and tenant u to rank r and bank b withheld on the channel or its tenant's
+  // headroom alone, called in offer order
+  function void held_back(int s, int u, int r = 0, int b = 0);
+    if (!withheld[s]) begin
+      withheld_tenant[s] = u;
+      withheld_rank[s] = r;
+      withheld_bank[s] = b;
+    end
     withheld[s] = 1'b1;
+  endfunction
+
+  // An activate of s to rank r and bank b left out by a rule that no headroom frees
+  function void split_clear(int s, int r, int b);
+    if (flag[s] && flag_rank[s] == r && flag_bank[s] == b) cleared[s] = 1'b1;
   endfunction
 
   static function int min2(int a, int b);
@@ -101,12 +130,27 @@ class tq_budget_model;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
       for (int r = 0; r < NUM_RANKS; r++) passes += acts[s][r];
-      if (passes > 0) flag[s] = 1'b0;
-      else if (withheld[s] && !flag[s]) begin
+      last_clear_rule[s] = 1'b0;
+      last_clear_pass[s] = 1'b0;
+      if (passes > 0) begin
+        if (flag[s]) begin
+          clears_by_pass[s]++;
+          last_clear_pass[s] = 1'b1;
+        end
+        flag[s] = 1'b0;
+      end else if (withheld[s] && (!flag[s] || cleared[s])) begin
+        if (flag[s]) kept_by_withhold[s]++;
+        else flag_cycle[s] = t;
         flag[s] = 1'b1;
-        flag_cycle[s] = t;
         flag_tenant[s] = withheld_tenant[s];
+        flag_rank[s] = withheld_rank[s];
+        flag_bank[s] = withheld_bank[s];
+      end else if (cleared[s]) begin
+        clears_by_rule[s]++;
+        last_clear_rule[s] = 1'b1;
+        flag[s] = 1'b0;
       end
+      cleared[s] = 1'b0;
     end
 
     // window sums

@@ -28,6 +28,11 @@ class tq_cmd_env;
   bit stop;
   event tick;
 
+  // prediction, offer and outputs of the step just taken, for a test that watches decisions
+  tq_pred last_pred;
+  tq_offer last_offer;
+  tq_outputs last_out;
+
   // commit found through COMMIT_DONE on irq_o
   tq_active_cfg commit_next;
   bit commit_armed;
@@ -161,7 +166,7 @@ class tq_cmd_env;
     sample(out);
     if (!rst_prev) begin
       if (vif.hint_pullin !== '0 || vif.hint_urgent !== '0 || vif.hint_rfm !== '0 ||
-          vif.hint_powerdown !== '0)
+          vif.hint_powerdown !== '0 || vif.hint_rh_hot !== '0)
         err("hint raised after a reset cycle");
       if (vif.irq !== 1'b0) err("irq_o raised after a reset cycle");
       if (vif.pready !== 1'b0) err("PREADY raised after a reset cycle");
@@ -174,6 +179,7 @@ class tq_cmd_env;
     irq_prev = vif.irq === 1'b1;
     model.exact = cfg.exact;
     model.hints(cycle, vif.hint_urgent, vif.hint_pullin, vif.hint_rfm);
+    model.hot_hint(cycle, vif.hint_rh_hot);
     p = model.get(cycle, out);
     if (p != null && cfg.exact) sb.compare(cycle, p, out, first_low);
     else if (p != null) inexact_cycles++;
@@ -185,6 +191,9 @@ class tq_cmd_env;
     observe(out, old, p);
     if (old != null && p != null && p.seen()) sample_offer(old, p);
     waits(old, out, p);
+    last_pred = p;
+    last_offer = old;
+    last_out = out;
 
     // NEXT OFFER
     o = new(cycle);
@@ -245,8 +254,9 @@ class tq_cmd_env;
   endfunction
 
   // Longest waits by kind, from the first offer and from the first throttle leave-out that came
-  // after the latest pass to the bank. A bank expires at most STARVE_BOUND cycles after that leave-out,
-  // so a later offer of the command must not get THROTTLE again.
+  // after the latest pass to the bank and the latest restart of its age. A bank expires at most
+  // STARVE_BOUND cycles after that leave-out, so a later offer of the command must not get THROTTLE
+  // again.
   function void waits(tq_offer old, tq_outputs out, tq_pred p);
     if (old == null) return;
     for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -259,7 +269,9 @@ class tq_cmd_env;
           c.trace = {c.trace, $sformatf(" %0d:%0d:%s", old.cycle, j, tq_out_name(p.outcome[s][j]))};
         if (out.accept[s][j] !== 1'b1) begin
           if (p == null || p.outcome[s][j] != OUT_THROTTLE) continue;
-          if (c.first_throttle < 0 || bank_pass[s][c.rank][c.bank()] > c.first_throttle) c.first_throttle = old.cycle;
+          if (c.first_throttle < 0 || bank_pass[s][c.rank][c.bank()] > c.first_throttle ||
+              model.restart_at[s][c.rank][c.bank()] > c.first_throttle)
+            c.first_throttle = old.cycle;
           else if (old.cycle - c.first_throttle >= starve_bound) begin
             over_bound++;
             if (over_bound <= 10)
@@ -433,6 +445,9 @@ class tq_cmd_env;
     $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d forced_spacings_checked=%0d forced_spacing_errors=%0d credit_saturated_cycles=%0d",
              name, model.hint_checked, model.hint_errors, model.commit_errors, model.spacing_checked,
              model.spacing_errors, model.cas.saturated);
+    $display("SUMMARY %s hot_mask_cycles=%0d hot_mask_errors=%0d steered_cycles=%0d dropped=%0d raa_left_out=%0d age_restarts=%0d",
+             name, model.hot_cycles, model.hot_errors, model.rh.n_steered[0].sum() + model.rh.n_steered[1].sum(),
+             model.rh.n_dropped, model.rh.n_raa_left[0] + model.rh.n_raa_left[1], model.restarts);
     $display("SUMMARY %s offers_checked_for_obligations=%0d one_cycle_ca1_not_carried=%0d", name, obl.checked,
              sb.ca1_changed);
     $display("SUMMARY %s offered=%0d accepted=%0d phy=%0d left_out=%0d replays=%0d max_offers=%0d rule5=%0d resets=%0d zero_in_first_reset_cycle=%0d",
@@ -449,8 +464,9 @@ class tq_cmd_env;
     $display("SUMMARY %s errors: scoreboard=%0d e2e=%0d dram=%0d sched=%0d obligations=%0d case=%0d hints=%0d commits=%0d forced_spacing=%0d env=%0d",
              name, sb.mismatches, e2e.errors, dram.errors, sched_err, obl.errors, player.errors,
              model.hint_errors, model.commit_errors, model.spacing_errors, errors);
+    if (model.hot_errors != 0) $display("SUMMARY %s errors: hot_mask=%0d", name, model.hot_errors);
     total = int'(sb.mismatches + e2e.errors + dram.errors + sched_err + obl.errors + player.errors +
-                 model.hint_errors + model.commit_errors + model.spacing_errors + errors);
+                 model.hint_errors + model.commit_errors + model.spacing_errors + model.hot_errors + errors);
     return total;
   endfunction
 endclass

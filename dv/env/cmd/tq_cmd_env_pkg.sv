@@ -6,6 +6,7 @@ package tq_cmd_env_pkg;
   `include "tq_limit_model.svh"
   `include "tq_tenant_model.svh"
   `include "tq_budget_model.svh"
+  `include "tq_rh_model.svh"
   `include "tq_cas_model.svh"
   typedef class tq_permits;
   `include "tq_ref_guard_model.svh"

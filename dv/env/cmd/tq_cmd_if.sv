@@ -19,6 +19,7 @@ interface tq_cmd_if
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_urgent;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_rfm;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_powerdown;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hint_rh_hot;
 
   // PHY LANES
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid;

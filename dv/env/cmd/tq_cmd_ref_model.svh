@@ -11,6 +11,8 @@ class tq_permits;
   int emer_rd_allow, emer_wr_allow;
   bit urgent[NUM_RANKS];                 // reads and writes exempt
   bit raa_block[NUM_RANKS][NUM_BANKS];   // bank at RAAMMT
+  bit hot[NUM_RANKS][NUM_BANKS];         // hot mask in force
+  bit rh_permit[NUM_RANKS];              // steering permit
 
   function new();
     open_all();
@@ -22,8 +24,12 @@ class tq_permits;
       rank_ok[r] = 1'b1;
       emer_rank_ok[r] = 1'b1;
       urgent[r] = 1'b0;
+      rh_permit[r] = 1'b1;
     end
-    foreach (raa_block[r, b]) raa_block[r][b] = 1'b0;
+    foreach (raa_block[r, b]) begin
+      raa_block[r][b] = 1'b0;
+      hot[r][b] = 1'b0;
+    end
     foreach (tenant_allow[u]) tenant_allow[u] = NUM_PASS;
     subch_allow = NUM_PASS;
     chan_allow = NUM_PASS;
@@ -35,8 +41,9 @@ class tq_permits;
   endfunction
 
   // CAUSE_* bits of the throttles that refuse the n-th activate, read or write of the offer, the
-  // m-th activate of its tenant; none under the minimum share but emergency
-  function int refusals(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1);
+  // m-th activate of its tenant; none under the minimum share but emergency. Steering needs the
+  // bank of an activate.
+  function int refusals(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1, int bank = -1);
     int cause = 0;
     case (cls)
       CLS_ACT: begin
@@ -45,6 +52,7 @@ class tq_permits;
           if (subch_allow < n) cause |= CAUSE_SUBCH;
           if (chan_allow < n) cause |= CAUSE_CHAN;
           if (tenant_allow[tenant] < m) cause |= CAUSE_TENANT;
+          if (bank >= 0 && hot[rank][bank] && !rh_permit[rank]) cause |= CAUSE_STEER;
         end
         if (emergency && !emer_rank_ok[rank]) cause |= CAUSE_EMER;
       end
@@ -61,8 +69,8 @@ class tq_permits;
     return cause;
   endfunction
 
-  function bit permits(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1);
-    return refusals(cls, rank, n, tenant, m) == 0;
+  function bit permits(cmd_class_e cls, int rank, int n, int tenant = 0, int m = 1, int bank = -1);
+    return refusals(cls, rank, n, tenant, m, bank) == 0;
   endfunction
 endclass
 
@@ -79,6 +87,7 @@ class tq_pred;
   int tenant[NUM_SUBCH][NUM_CAND];
   int cause[NUM_SUBCH][NUM_CAND];      // CAUSE_* bits, for THROTTLE and PASS_FORCED
   bit share[NUM_SUBCH][NUM_CAND];      // an activate whose rank was under its minimum share
+  bit hot[NUM_SUBCH][NUM_CAND];        // an activate to a bank hot in the decision cycle
 
   function new();
     out.clear();
@@ -89,6 +98,7 @@ class tq_pred;
       tenant[s][j] = 0;
       cause[s][j] = 0;
       share[s][j] = 1'b0;
+      hot[s][j] = 1'b0;
     end
     foreach (binding[s]) binding[s] = 1'b0;
   endfunction
@@ -111,6 +121,8 @@ class tq_cmd_ref_model;
   tq_limit_model limit = new();
   tq_ref_guard_model refg = new();
   tq_tenant_model tenant = new();
+  tq_rh_model rh = new();
+  tq_rh_cov rh_cov;  // sampled when a test sets it
 
   // units the top still holds at their idle values
   bit budget_idle, cas_idle, ref_idle;
@@ -138,14 +150,17 @@ class tq_cmd_ref_model;
   int offer_tenant[longint][NUM_SUBCH][NUM_CAND];
   int cause_of[NUM_CAND];
   bit share_of[NUM_CAND];
+  bit hot_of[NUM_CAND];
   int tenant_of[NUM_CAND];
   longint n_tenant_withheld[NUM_TENANTS], n_tenant_forced[NUM_TENANTS];
-  longint cause_count[7];
+  longint cause_count[NUM_CAUSES];
   longint split_errors;  // tenant withholds with the tenant's demand within its headroom
 
   // hints as seen in each cycle
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] seen_urgent[longint], seen_pullin[longint], seen_rfm[longint];
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] seen_hot[longint];
   longint hint_checked, hint_errors, commit_errors;
+  longint hot_checked, hot_errors, hot_cycles;  // hot mask against hint_rh_hot_o
   longint n_throttle[NUM_SUBCH][3], n_forced[NUM_SUBCH][3];
 
   // throttled activates judged against the minimum share with the window counted on the PHY
@@ -168,10 +183,13 @@ class tq_cmd_ref_model;
   longint bg_t[NUM_SUBCH][NUM_RANKS][NUM_BG];
   int bg_v[NUM_SUBCH][NUM_RANKS][NUM_BG];
 
-  // starvation guard
+  // starvation guard; offered marks a bank covered by a candidate since the previous tick
   int age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   int new_age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   bit aged[NUM_SUBCH];
+  bit offered[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  longint restart_at[NUM_SUBCH][NUM_RANKS][NUM_BANKS];  // last tick that restarted the age
+  longint restarts, expired_restarts;
   longint epoch_count;
 
   // reads and writes on the issue bus of the cycle
@@ -251,7 +269,9 @@ class tq_cmd_ref_model;
       hold_n[s][r][b] = -100;
       hold_by_held[s][r][b] = 1'b0;
       age[s][r][b] = 0;
+      offered[s][r][b] = 1'b0;
     end
+    rh.reset();
     // four activates and one per bank group at slot 0 of offer 1, all distances 255
     foreach (last_t[s, r]) begin
       for (int k = 0; k < 4; k++) begin
@@ -317,6 +337,7 @@ class tq_cmd_ref_model;
         cause_of[j] = 0;
         share_of[j] = 1'b0;
         tenant_of[j] = 0;
+        hot_of[j] = 1'b0;
       end
       if (!o.valid[s][j]) begin
         res[j] = OUT_NONE;
@@ -342,7 +363,7 @@ class tq_cmd_ref_model;
       else if (cls == CLS_ACT && perm[s].raa_block[rank][bank]) out = OUT_RAA;
       else begin
         if (use_throttle && !tq_exempt_class(cls) && !(cls inside {CLS_RD, CLS_WR} && perm[s].urgent[rank]))
-          cause = perm[s].refusals(cls, rank, n_kind[kind] + 1, u, n_tenant[u] + 1);
+          cause = perm[s].refusals(cls, rank, n_kind[kind] + 1, u, n_tenant[u] + 1, cls == CLS_ACT ? bank : -1);
         if (cause != 0) out = age[s][rank][bank] >= 4 ? OUT_PASS_FORCED : OUT_THROTTLE;
         else out = OUT_PASS;
       end
@@ -352,6 +373,7 @@ class tq_cmd_ref_model;
         cause_of[j] = cause;
         share_of[j] = cls == CLS_ACT && perm[s].min_share_ok[rank];
         tenant_of[j] = u;
+        hot_of[j] = cls == CLS_ACT && perm[s].hot[rank][bank];
       end
       if (steer ? accept[j] === 1'b1 : out inside {OUT_PASS, OUT_PASS_FORCED}) begin
         passed++;
@@ -384,6 +406,32 @@ class tq_cmd_ref_model;
     seen_rfm.delete(cycle - 8);
   endfunction
 
+  function void hot_hint(longint cycle, logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hot);
+    seen_hot[cycle] = hot;
+    seen_hot.delete(cycle - 8);
+  endfunction
+
+  function void hot_error(longint d, string what);
+    hot_errors++;
+    if (hot_errors <= max_report) $display("HOT MASK MISMATCH cycle=%0d: %s", d, what);
+  endfunction
+
+  // hint_rh_hot_o against the model in every cycle, 0 in every cycle with rst_n low
+  function void check_hot(longint d, bit in_reset);
+    if (!seen_hot.exists(d)) return;
+    hot_cycles++;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        logic [NUM_BANKS-1:0] want = '0;
+        hot_checked++;
+        if (!in_reset) for (int b = 0; b < NUM_BANKS; b++) want[b] = refg.hot_bank[s][r][b];
+        if (seen_hot[d][s][r] !== want)
+          hot_error(d, $sformatf("sub=%0d rank=%0d expected %h seen %h (H=%0d, M=%0d)", s, r, want,
+                                 seen_hot[d][s][r], rh.hot_level, rh.in_force));
+      end
+    end
+  endfunction
+
   function bit high(longint c);
     return offers.exists(c) && offers[c].rst_n;
   endfunction
@@ -399,6 +447,7 @@ class tq_cmd_ref_model;
     if (c <= LATENCY) return null;
 
     if (!high(d)) begin
+      check_hot(d, 1'b1);
       reset_state();
       if (o != null && o.rst_n) p.lost = 1'b1;
       return p;
@@ -407,6 +456,7 @@ class tq_cmd_ref_model;
     n_cycle++;
     cur_cycle = d;
     check_hints(d);
+    check_hot(d, 1'b0);
     fill_permits();
     if (o != null && o.rst_n && high(d - 1) && n_cycle >= 3) begin
       offer_n++;
@@ -440,6 +490,7 @@ class tq_cmd_ref_model;
         perm[s].emer_wr_allow = cas.allow[s][1][1];
       end
       perm[s].emergency = limit.emergency;
+      for (int r = 0; r < NUM_RANKS; r++) perm[s].rh_permit[r] = rh.permit[s][r];
       if (!ref_idle) refg.fill(s, perm[s]);
     end
   endfunction
@@ -468,11 +519,12 @@ class tq_cmd_ref_model;
       bit ren[NUM_CAND], ren_free[NUM_CAND];
       int lane = 0;
       int cause[NUM_CAND], tenants[NUM_CAND];
-      bit share[NUM_CAND];
+      bit share[NUM_CAND], hot[NUM_CAND];
       decide(s, o, 1'b1, res, ren, !exact && got != null, got != null ? got.accept[s] : '0);
       cause = cause_of;
       share = share_of;
       tenants = tenant_of;
+      hot = hot_of;
       decide(s, o, 1'b0, free, ren_free);
       cause_of = cause;
       if (!exact && got != null) steer(s, o, got.accept[s], res);
@@ -480,6 +532,7 @@ class tq_cmd_ref_model;
         p.outcome[s][j] = res[j];
         p.tenant[s][j] = tenants[j];
         p.share[s][j] = share[j];
+        p.hot[s][j] = hot[j];
         p.cause[s][j] = res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED} ? cause_of[j] : 0;
         if (res[j] inside {OUT_THROTTLE, OUT_PASS_FORCED}) count_cause(s, j, res[j], cause_of[j], tenants[j]);
         p.hold_renewed[s][j] = ren[j];
@@ -513,6 +566,24 @@ class tq_cmd_ref_model;
         end
       end
       update(s, o, res, cause_of, share, tenants);
+      if (rh_cov != null) sample_acts(s, o, res, hot);
+    end
+  endfunction
+
+  // Activates by hot bank and outcome, as the model decided them
+  function void sample_acts(int s, tq_offer o, outcome_e res[NUM_CAND], bit hot[NUM_CAND]);
+    for (int j = 0; j < NUM_CAND; j++) begin
+      int kind;
+      if (res[j] == OUT_NONE || tq_decode(o.ca0[s][j]) != CLS_ACT) continue;
+      case (res[j])
+        OUT_PASS: kind = share_of[j] ? RH_OUT_SHARE : RH_OUT_PASS;
+        OUT_PASS_FORCED: kind = RH_OUT_FORCED;
+        OUT_THROTTLE: kind = (cause_of[j] & CAUSE_STEER) != 0 ? RH_OUT_STEERED : RH_OUT_THROTTLE;
+        OUT_RAA: kind = RH_OUT_RAA;
+        OUT_TIMING: kind = RH_OUT_TIMING;
+        default: kind = RH_OUT_OTHER;
+      endcase
+      rh_cov.cg_rh_act.sample(8 * hot[j] + kind);
     end
   endfunction
 
@@ -623,6 +694,8 @@ class tq_cmd_ref_model;
   function void update(int s, tq_offer o, outcome_e res[NUM_CAND], int cause[NUM_CAND], bit share[NUM_CAND],
                        int tenants[NUM_CAND]);
     int next_age[NUM_RANKS][NUM_BANKS];
+    bit steered[NUM_RANKS];
+    foreach (steered[r]) steered[r] = 1'b0;
     foreach (next_age[r, b]) next_age[r][b] = age[s][r][b];
     for (int j = 0; j < NUM_CAND; j++) begin
       cmd_class_e cls;
@@ -635,8 +708,12 @@ class tq_cmd_ref_model;
       bg = int'(o.ca0[s][j][CA_BG_LSB+:BG_W]);
       ba = int'(o.ca0[s][j][CA_BA_LSB+:BA_W]);
       bank = 4 * bg + ba;
+      for (int b = 0; b < NUM_BANKS; b++) if (scope[b]) offered[s][rank][b] = 1'b1;
+      if (cls == CLS_ACT && res[j] inside {OUT_TIMING, OUT_RAA}) budget.split_clear(s, rank, bank);
+      if (res[j] == OUT_RAA) rh.n_raa_left[s]++;
       if (res[j] inside {OUT_PASS, OUT_PASS_FORCED}) begin
         if (!ref_idle) refg.passed(s, cls, rank, bg, ba);
+        if (cls == CLS_ACT && perm[s].hot[rank][bank]) rh.charge(s, rank);
         if (cls == CLS_ACT) begin
           longint t = 8 * longint'(offer_n - 1) + longint'(o.slot[s][j]);
           budget.passed(s, rank);
@@ -664,10 +741,13 @@ class tq_cmd_ref_model;
           end
         end
         if (res[j] == OUT_THROTTLE) begin
+          int alone = CAUSE_RANK | CAUSE_SUBCH | CAUSE_STEER | CAUSE_EMER;
           if (age[s][rank][bank] == 0) next_age[rank][bank] = 1;
           if (!ref_idle) refg.stalled(s, rank);
-          if (cls == CLS_ACT && !share[j] && (cause[j] & (CAUSE_CHAN | CAUSE_TENANT)) != 0)
-            budget.held_back(s, tenants[j]);
+          if (cls == CLS_ACT && !share[j] && (cause[j] & (CAUSE_CHAN | CAUSE_TENANT)) != 0 && (cause[j] & alone) == 0)
+            budget.held_back(s, tenants[j], rank, bank);
+          if (cls == CLS_ACT && (cause[j] & alone) != 0) budget.split_clear(s, rank, bank);
+          if (cls == CLS_ACT && (cause[j] & CAUSE_STEER) != 0) steered[rank] = 1'b1;
         end
       end
     end
@@ -680,6 +760,7 @@ class tq_cmd_ref_model;
         next_age[int'(o.cs[s][j])][4 * int'(o.ca0[s][j][CA_BG_LSB+:BG_W]) + int'(o.ca0[s][j][CA_BA_LSB+:BA_W])] = 0;
     end
     foreach (next_age[r, b]) new_age[s][r][b] = next_age[r][b];
+    foreach (steered[r]) rh.n_steered[s][r] += steered[r];
     aged[s] = 1'b1;
   endfunction
 
@@ -692,14 +773,21 @@ class tq_cmd_ref_model;
     bit bucket_end = tb.bucket_end();
     if (e < 1) e = 1;
 
-    // starvation ticks in cycles k*E, an age set in the same cycle stays at 1
+    // starvation ticks in cycles k*E, an age set in the same cycle stays at 1; an age whose bank
+    // saw no candidate since the previous tick restarts instead
     tick = epoch_count + 1 >= e;
     epoch_count = tick ? 0 : epoch_count + 1;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       foreach (age[s][r, b]) begin
         int a = aged[s] ? new_age[s][r][b] : age[s][r][b];
-        if (tick && age[s][r][b] inside {[1:3]} && a == age[s][r][b]) a++;
+        if (tick && !offered[s][r][b] && age[s][r][b] inside {[1:4]}) begin
+          restarts++;
+          if (age[s][r][b] == 4) expired_restarts++;
+          restart_at[s][r][b] = d;
+          a = 0;
+        end else if (tick && age[s][r][b] inside {[1:3]} && a == age[s][r][b]) a++;
         age[s][r][b] = a;
+        if (tick) offered[s][r][b] = 1'b0;
       end
       aged[s] = 1'b0;
     end
@@ -731,7 +819,23 @@ class tq_cmd_ref_model;
     refg.raaimt = cfg.raaimt;
     refg.raammt = cfg.raammt;
     refg.ref_dec = cfg.ref_dec;
+    refg.hot_level = rh.hot_level;
     if (!ref_idle) refg.end_cycle();
+
+    // steering settings, buckets and permits of the next cycle; a block that rises with the
+    // settings in force there is an RH_MMT event
+    rh.note(d, cfg.rh_burst);
+    rh.end_cycle(cfg, bucket_end);
+    for (int s = 0; s < NUM_SUBCH; s++)
+      for (int r = 0; r < NUM_RANKS; r++)
+        if (refg.mmt_reach[s][r] && rh.in_force) begin
+          tq_rh_event ev = new();
+          ev.cycle = d + 1;
+          ev.index = NUM_RANKS * s + r;
+          ev.bank = refg.mmt_bank[s][r];
+          rh.mmt_events.push_back(ev);
+        end
+    if (rh_cov != null) sample_steering();
 
     limit.end_cycle(d, cfg, bucket_end);
 
@@ -749,6 +853,18 @@ class tq_cmd_ref_model;
     if (tb.bucket == 0 && tb.pos == 0) bucket_start[0] = d;
     tb.advance(cfg.bucket_len);
     limit.publish(cfg);
+  endfunction
+
+  // Permits, floor, ramp and flag clears of the cycle just closed
+  function void sample_steering();
+    foreach (rh.phases[i]) rh_cov.cg_rh_ramp.sample(rh.phases[i]);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (budget.last_clear_pass[s]) rh_cov.cg_rh_flag.sample(0);
+      if (budget.last_clear_rule[s]) rh_cov.cg_rh_flag.sample(1);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (rh.in_force) rh_cov.cg_rh_bucket.sample(rh.permit[s][r], rh.at_floor[s][r], rh.dropped[s][r]);
+      end
+    end
   endfunction
 
   // MEASUREMENTS
@@ -852,6 +968,7 @@ class tq_cmd_ref_model;
         if (cls == CLS_ACT) begin
           int u = lane_tenant(s, got, i);
           bit share = window_acts(s, r, tb.bucket) < share_before;
+          if (perm[s].hot[r][bank] && !share && !forced) rh.plain_pass(s, r, cur_cycle);
           phy_tenant_acts[u][tb.bucket] = at(phy_tenant_acts[u], tb.bucket) + 1;
           if (share) phy_tenant_share[u][tb.bucket] = at(phy_tenant_share[u], tb.bucket) + 1;
           else if (forced) phy_tenant_forced[u][tb.bucket] = at(phy_tenant_forced[u], tb.bucket) + 1;

@@ -29,6 +29,8 @@ class tq_dram_model;
   int     raa   [NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   int     raaimt = 32, raammt = 96, ref_dec = 32;
   int     max_raa;
+  int     bank_max[NUM_SUBCH][NUM_RANKS][NUM_BANKS];  // largest count since clear_max()
+  longint at_mmt;  // activates that met a count at RAAMMT
 
   // Temperature of each DIMM as the refresh rate sees it. It starts hot because the block treats
   // a DIMM with no temperature sample as hot.
@@ -54,6 +56,7 @@ class tq_dram_model;
       t_wr[s][r][b] = T_PAST;
       t_ref[s][r][b] = T_PAST;
       raa[s][r][b] = 0;
+      bank_max[s][r][b] = 0;
     end
     foreach (ps[s, r]) begin
       for (int k = 0; k < 4; k++) faw[s][r][k] = T_PAST;
@@ -73,6 +76,17 @@ class tq_dram_model;
     max_debt = 0;
     max_raa = 0;
     min_debt = 0;
+  endfunction
+
+  // Thresholds of the DRAM's own counts, the block's programmed values in a test that changes them
+  function void set_raa(int imt, int mmt, int dec);
+    raaimt = imt;
+    raammt = mmt;
+    ref_dec = dec;
+  endfunction
+
+  function void clear_max();
+    foreach (bank_max[s, r, b]) bank_max[s][r][b] = raa[s][r][b];
   endfunction
 
   function void err(int s, int r, longint t, string msg);
@@ -199,11 +213,14 @@ class tq_dram_model;
                                  t - act_bg[s][r][bg], bg));
         if (t < faw[s][r][0] + tm.tFAW)
           err(s, r, t, $sformatf("tFAW: fifth ACT %0d after the fourth-latest", t - faw[s][r][0]));
-        if (raa[s][r][b] >= raammt)
+        if (raa[s][r][b] >= raammt) begin
+          at_mmt++;
           err(s, r, t, $sformatf("ACT to bank %0d with its RAA count %0d at or above RAAMMT %0d", b,
                                  raa[s][r][b], raammt));
+        end
         if (raa[s][r][b] < (1 << RAA_W) - 1) raa[s][r][b]++;
         if (raa[s][r][b] > max_raa) max_raa = raa[s][r][b];
+        if (raa[s][r][b] > bank_max[s][r][b]) bank_max[s][r][b] = raa[s][r][b];
         for (int k = 0; k < 3; k++) faw[s][r][k] = faw[s][r][k+1];
         faw[s][r][3] = t;
         act_last[s][r] = t;

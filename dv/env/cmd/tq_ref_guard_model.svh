@@ -21,8 +21,14 @@ class tq_ref_guard_model;
   int age[NUM_SUBCH][NUM_RANKS];
   bit lockout[NUM_SUBCH][NUM_RANKS];
 
-  // rolling activate count per bank
+  // rolling activate count per bank, and the flags formed from the count of the cycle before
   int raa[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  bit block[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  bit hot_bank[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+  bit rfm[NUM_SUBCH][NUM_RANKS];
+  int hot_level = 64;  // H of the running cycle, from the steering model
+  bit mmt_reach[NUM_SUBCH][NUM_RANKS];
+  int mmt_bank[NUM_SUBCH][NUM_RANKS];
 
   // decision of the running cycle
   int pay[NUM_SUBCH][NUM_RANKS];
@@ -56,7 +62,16 @@ class tq_ref_guard_model;
       age[s][r] = 0;
       lockout[s][r] = 1'b0;
     end
-    foreach (raa[s, r, b]) raa[s][r][b] = 96;
+    hot_level = 64;
+    foreach (raa[s, r, b]) begin
+      raa[s][r][b] = 96;
+      block[s][r][b] = 1'b0;
+    end
+    form_flags();
+    foreach (mmt_reach[s, r]) begin
+      mmt_reach[s][r] = 1'b0;
+      mmt_bank[s][r] = 0;
+    end
     foreach (hot[d]) hot[d] = 1'b1;
     clear_cycle();
   endfunction
@@ -79,12 +94,42 @@ class tq_ref_guard_model;
     return hot[r / RANKS_PER_DIMM] ? trefi >> 1 : trefi;
   endfunction
 
+  // RAA FLAGS
+  // Formed from the counts before the updates of the cycle, with the thresholds of the cycle, so
+  // they are one cycle late. The block rises on a bank go to mmt_reach, lowest bank first.
+  function void form_flags();
+    foreach (rfm[s, r]) begin
+      rfm[s][r] = 1'b0;
+      mmt_reach[s][r] = 1'b0;
+      mmt_bank[s][r] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bit blocked = raa[s][r][b] >= raammt;
+        if (blocked && !block[s][r][b] && !mmt_reach[s][r]) begin
+          mmt_reach[s][r] = 1'b1;
+          mmt_bank[s][r] = b;
+        end
+        block[s][r][b] = blocked;
+        hot_bank[s][r][b] = raa[s][r][b] >= hot_level;
+        rfm[s][r] |= raa[s][r][b] >= raaimt;
+      end
+    end
+  endfunction
+
+  function int hot_count(int s, int r);
+    int n = 0;
+    for (int b = 0; b < NUM_BANKS; b++) n += hot_bank[s][r][b];
+    return n;
+  endfunction
+
   // PERMITS
   // Only the urgent flag exempts reads and writes. The pull-in request is a hint and exempts nothing.
   function void fill(int s, tq_permits p);
     for (int r = 0; r < NUM_RANKS; r++) begin
       p.urgent[r] = urgent(s, r);
-      for (int b = 0; b < NUM_BANKS; b++) p.raa_block[r][b] = raa[s][r][b] >= raammt;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        p.raa_block[r][b] = block[s][r][b];
+        p.hot[r][b] = hot_bank[s][r][b];
+      end
     end
   endfunction
 
@@ -173,6 +218,7 @@ class tq_ref_guard_model;
       in_sr[s][r] = in_sr_next[s][r];
     end
 
+    form_flags();
     foreach (raa[s, r, b]) begin
       case (bank_op[s][r][b])
         5: if (raa[s][r][b] < RAA_MAX) raa[s][r][b]++;
@@ -195,8 +241,7 @@ class tq_ref_guard_model;
   endfunction
 
   function bit rfm_req(int s, int r);
-    for (int b = 0; b < NUM_BANKS; b++) if (raa[s][r][b] >= raaimt) return 1'b1;
-    return 1'b0;
+    return rfm[s][r];
   endfunction
 endclass
 

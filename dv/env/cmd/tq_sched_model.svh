@@ -237,6 +237,27 @@ class tq_sched;
   int guard_delay = 0;         // cycles after a release before the hints are heeded
   int guard_rfmsb = 0;         // percent of requested refresh management sent as same-bank
   int refsb_next[NUM_RANKS];
+  int rfm_delay = 0;           // cycles hint_rfm_o stays high before refresh management is planned
+  longint rfm_high[NUM_RANKS]; // first cycle of the present run of hint_rfm_o, -1 while low
+
+  // ROW HAMMER
+  // The hammer keeps requests with alternating rows queued to one or two banks of a rank, beside
+  // the ordinary traffic, so each of them is activated as often as tRC allows. With follow_hot set,
+  // an activate left out while hint_rh_hot_o showed its bank hot puts the bank aside: no activate
+  // to it is offered for defer_cycles, for the banks set in follow_mask.
+  bit hammer_on;
+  int hammer_rank;
+  int hammer_bank[$];
+  int hammer_depth = 2;
+  bit hammer_flip[NUM_BANKS];
+  int hammer_row[2];
+  longint n_hammer;
+  bit follow_hot;
+  logic [NUM_BANKS-1:0] follow_mask = '1;
+  int defer_cycles = 1500;
+  longint defer_until[NUM_RANKS][NUM_BANKS];
+  longint defer_from[NUM_RANKS][NUM_BANKS];  // cycle of the leave-out that started the latest deferral
+  longint n_deferred, n_defer_skips;
 
   // Planned commands of every rank, counted once per decision
   int ref_planned[NUM_RANKS][BANKS_PER_BG];
@@ -262,8 +283,15 @@ class tq_sched;
       sr_until[r] = 0;
       pd_by_hint[r] = 1'b0;
       refsb_next[r] = 0;
+      rfm_high[r] = -1;
     end
     foreach (last_row[r, b]) last_row[r][b] = $urandom_range(16'hFFFF);
+    foreach (defer_until[r, b]) begin
+      defer_until[r][b] = -1;
+      defer_from[r][b] = -1;
+    end
+    foreach (hammer_flip[b]) hammer_flip[b] = 1'b0;
+    hammer_row = '{16'h1234, 16'h5678};
   endfunction
 
   function void err(string msg);
@@ -285,6 +313,40 @@ class tq_sched;
   function bit hint_rfm(int r);
     if (hint_vif != null) return hint_vif.hint_rfm[sub][r] === 1'b1;
     return guard.rfm_req(sub, r);
+  endfunction
+
+  function bit hint_hot(int r, int b);
+    return hint_vif != null && hint_vif.hint_rh_hot[sub][r][b] === 1'b1;
+  endfunction
+
+  // Refresh management once hint_rfm_o has been high for rfm_delay cycles
+  function bit rfm_due(int r, longint cycle, bit req);
+    if (!req) begin
+      rfm_high[r] = -1;
+      return 1'b0;
+    end
+    if (rfm_high[r] < 0) rfm_high[r] = cycle;
+    return cycle - rfm_high[r] >= rfm_delay;
+  endfunction
+
+  function bit deferred(tq_cmd x, longint cycle);
+    return follow_hot && x.cls == CLS_ACT && cycle < defer_until[x.rank][x.bank()];
+  endfunction
+
+  function void hammer_requests();
+    if (!hammer_on || !traffic_on) return;
+    foreach (hammer_bank[i]) begin
+      int b = hammer_bank[i];
+      while (rq[hammer_rank][b].size() < hammer_depth) begin
+        tq_req q = new();
+        hammer_flip[b] = !hammer_flip[b];
+        q.row = hammer_row[hammer_flip[b]] + b;
+        q.write = 1'b0;
+        q.req_class = cfg.draw_class();
+        rq[hammer_rank][b].push_back(q);
+        n_hammer++;
+      end
+    end
   endfunction
 
   function bit hint_pd(int r);
@@ -468,7 +530,7 @@ class tq_sched;
     heed = !ignore_guard && cycle >= release_cycle + guard_delay;
     g_urgent = heed && hint_urgent(r);
     g_pullin = heed && follow_pullin && hint_pullin(r);
-    g_rfm = heed && hint_rfm(r);
+    g_rfm = rfm_due(r, cycle, heed && hint_rfm(r));
     room = ref_room(r, cycle);
 
     // power states
@@ -599,6 +661,8 @@ class tq_sched;
         c.req_class = q.req_class;
       end else if (plan_st.data.open[r][b]) begin
         void'(add(OP_PREPB, r, b / 4, b % 4));
+      end else if (follow_hot && cycle < defer_until[r][b]) begin
+        continue;
       end else begin
         tq_cmd c = add(OP_ACT, r, b / 4, b % 4, q.row);
         c.req_class = q.req_class;
@@ -706,6 +770,7 @@ class tq_sched;
 
     if (!enabled) return;
     new_requests(cycle);
+    hammer_requests();
     count_planned();
     for (int k = 0; k < NUM_RANKS; k++) plan_rank((k + int'(cycle)) % NUM_RANKS, cycle);
     build_time_state(cycle);
@@ -740,6 +805,10 @@ class tq_sched;
       if (!(state inside {ST_NEW, ST_LEFT})) continue;
       if (out_of_order) continue;
       if (raa_aware && !ignore_guard && raa_blocked(x)) continue;
+      if (deferred(x, cycle)) begin
+        n_defer_skips++;
+        continue;
+      end
       foreach (pick[k]) if (pick[k].overlaps_scope(r, scope)) clash = 1'b1;
       if (clash) continue;
       slot = place(x, cycle, ca, col, act);
@@ -804,6 +873,12 @@ class tq_sched;
         else begin
           x.state = ST_LEFT;
           n_left++;
+          if (follow_hot && x.cls == CLS_ACT && follow_mask[x.bank()] && hint_hot(x.rank, x.bank()) &&
+              cycle >= defer_until[x.rank][x.bank()]) begin
+            defer_until[x.rank][x.bank()] = cycle + defer_cycles;
+            defer_from[x.rank][x.bank()] = oc;
+            n_deferred++;
+          end
         end
       end
       sent.delete(oc);

@@ -24,6 +24,8 @@ localparam int CAUSE_TENANT = 1 << 3;
 localparam int CAUSE_CREDIT = 1 << 4;  // energy credit, only known in runs steered by the block
 localparam int CAUSE_EMER = 1 << 5;
 localparam int CAUSE_BW = 1 << 6;  // read or write credit
+localparam int CAUSE_STEER = 1 << 7;  // row-hammer steering
+localparam int NUM_CAUSES = 8;
 
 // PASSES OF A TENANT IN A WINDOW, BY CLASS
 localparam int TW_ALL = 0;
@@ -32,8 +34,8 @@ localparam int TW_FORCED = 2;
 
 function automatic string tq_cause_name(int cause);
   string t = "";
-  string names[7] = '{"rank", "subch", "chan", "tenant", "credit", "emergency", "bandwidth"};
-  for (int i = 0; i < 7; i++) if (cause[i]) t = t == "" ? names[i] : {t, "+", names[i]};
+  string names[NUM_CAUSES] = '{"rank", "subch", "chan", "tenant", "credit", "emergency", "bandwidth", "steering"};
+  for (int i = 0; i < NUM_CAUSES; i++) if (cause[i]) t = t == "" ? names[i] : {t, "+", names[i]};
   return t == "" ? "none" : t;
 endfunction
 

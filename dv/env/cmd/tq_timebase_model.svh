@@ -25,6 +25,7 @@ class tq_active_cfg;
   int credit_depth = 16384, budget_step = 16;  // pJ, mW per bucket
   int tenant_map[NUM_REQ_CLASSES];      // tenant of each request class
   int tenant_limit[NUM_TENANTS];
+  int rh_hot = 64, rh_gap = 64, rh_burst = 4;
 
   function new();
     foreach (rank_limit[s, r]) rank_limit[s][r] = 1024;
@@ -84,6 +85,9 @@ class tq_active_cfg;
     c.budget_step = budget_step;
     c.tenant_map = tenant_map;
     c.tenant_limit = tenant_limit;
+    c.rh_hot = rh_hot;
+    c.rh_gap = rh_gap;
+    c.rh_burst = rh_burst;
     return c;
   endfunction
 endclass
