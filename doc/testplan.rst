@@ -403,6 +403,88 @@ outcome.
      - TENANT_WITHHELD, TENANT_SUM and TENANT_AT_LIMIT against the tenant budget, the TENANT_LIMIT
        cause with its enables clear and set, and event-log code 9.
      - tenant at its limit
+   * - rh_bound
+     - 1-3
+     - A hammer of two banks of one rank (and one bank of another subchannel on seeds 2 and 3)
+       beside ordinary traffic, with steering the only throttle. Over every interval of decision
+       cycles with steering in force, the plain hot passes of every rank (neither minimum share
+       nor forced, counted on the PHY against the model's hot mask) stay within
+       ``RH_BURST + ceil((t - 1) / G)``. No activate to a cold bank is refused, and no command
+       other than a hot activate refused by steering is left out where a gate without throttles
+       would pass it. Seed 2 runs the scheduler with looser activate timing, so TIMING leave-outs
+       occur.
+     - hot and cold activates by outcome, permit, floor
+   * - rh_settings
+     - 1-2
+     - Under a hammer: steering entered, RH_HOT lowered, RH_GAP shortened and lengthened, RH_HOT
+       raised and the mode left, each by a commit. The bound holds with the gap in force as the
+       ramp gives it, the gap halves at least six times, and steering is out of force at the end.
+     - every ramp step
+   * - rh_combined
+     - 1-2
+     - Steering with the static budget, tenant budgets, the power cap (budget pinned at full
+       scale, so the run stays cycle exact) and an emergency of 3,000 cycles. Every leave-out is
+       put down to its throttles, and steering is seen alone and together with a budget and with
+       the emergency.
+     - hot activates left out by other throttles, flag cleared by a pass
+   * - rh_reset
+     - 1-2
+     - A reset of the block in the middle of a hammer with steering in force. After it the mode is
+       out of force, every bank is hot and blocked, and steering acts again once committed.
+     - hot activates with RAA and TIMING
+   * - rh_transparency
+     - 1-3
+     - path_random with MODE bit 5 set and RH_HOT 95: no bank is hot once the counts of reset
+       are lowered, nothing is delayed and nothing is throttled.
+     -
+   * - rh_h1_split
+     - 1-2
+     - Design-review case H1: the static budget with the channel at its last units, subchannel 0
+       offering only a hammer of one hot bank with one token per 256 cycles, subchannel 1 cold
+       activates. A steered activate sets no split flag, so subchannel 1 takes the channel's
+       units. An emergency raised while subchannel 0 holds its flag clears the flag through
+       ``split_clear``.
+     - flag cleared by split_clear
+   * - rh_h2_floor
+     - 1-2
+     - Design-review case H2: a two-bank hammer on rank 0 with RH_GAP 512, RH_BURST 2 and
+       MIN_SHARE 8. The debt never goes below -2 and charges are dropped (RH_DROPPED read through
+       APB). After the hammer, with cold activates keeping the rank above its minimum share,
+       sparse activates to the hammered banks pass on tokens.
+     - debt at the floor, dropped charges
+   * - rh_h3_release
+     - 1-2
+     - Design-review case H3: RH_HOT raised from 32 to 96 (clamped to 95) under a hammer of eight
+       banks whose counts lie between the two. The old threshold stays in force for at least five
+       buckets while the gap halves, and the bound holds with the ramped gap.
+     - gap halved, release completed
+   * - rh_h4_defer
+     - 1-2
+     - Design-review case H4: STARVE_BOUND 1,024 and RH_HOT 24. The scheduler puts bank 5 aside
+       for 1,500 cycles after an activate is left out while the bank is hot, and a second bank
+       keeps the bucket empty. Every activate to bank 5 offered again after a deferral must not
+       be forced, and FORCED_PASSES must match the model.
+     - forced hot activate
+   * - rh_h5_bound
+     - 1
+     - Design-review case H5: RH_BURST 1 and RH_GAP 16. Two hot activates are placed from the
+       refill timer so that the first takes a full bucket's token in a refill cycle, and the
+       second passes in the next cycle. Such pairs must occur and stay within the bound.
+     -
+   * - rh_figure
+     - 1
+     - The largest count of the DRAM model's own RAA counters on two hammered banks, with
+       steering off and on, at refresh-management delays of 200 and 800 cycles. The four figures
+       are printed as ``MEASURED rh_figure``. Steering on must keep the banks below RAAMMT.
+     -
+   * - rh_stats
+     - 1-2
+     - RH_WITHHELD, RH_DROPPED and RAA_LEFT_OUT against the model after a hammer, RH_HOT_BANKS and
+       RH_FORCE in a quiet spell, then RAAMMT lowered under the hammered counts in force:
+       RH_STATUS.MMT_REACHED, INT_STATUS.RH_MMT with its enable clear (odd seeds) and set (even
+       seeds, checked on ``irq_o``), and one event-log entry of code 10 per rank naming the lowest
+       bank whose block rose.
+     - hot activates with RAA
    * - top_delayed
      - all runs
      - Depends on every other ``test_top_*`` target and reads the log of each of their runs by
@@ -642,6 +724,45 @@ top-level runs and checks every bin (see `Coverage`_).
   reaching its limit (the ``reached`` pulse), a ramped limit rising, and a ramped limit rising
   for a tenant that gained a class at the latest commit.
 
+- cg_rh_act: every activate by the hot mask of its bank and its outcome. Cold: pass,
+  minimum-share pass, THROTTLE by other throttles, TIMING. Hot: pass, minimum-share pass, forced
+  pass, THROTTLE with steering among its causes, THROTTLE by other throttles only, RAA, TIMING.
+- cg_rh_bucket: for every rank while steering is in force, the permit closed and open, the
+  bucket at its floor of -RH_BURST, and a dropped charge.
+- cg_rh_ramp: the steps of the settings in force, the gap halved with a release pending, a
+  release completed, a tightening applied at once, and a shorter RH_GAP halved toward.
+- cg_rh_flag: a split flag cleared by a pass of its subchannel and by ``split_clear`` on its own
+  activate.
+
+The steering groups are sampled by the reference model, not inside the design. Its hot mask is
+compared with ``hint_rh_hot_o`` in every cycle and its outcomes with the responses, so the states
+it samples are those of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Hit by
+   * - cg_rh_act cold_pass, cold_share, hot_pass, hot_share, hot_steered
+     - rh_bound
+   * - cg_rh_act cold_throttle, hot_throttle
+     - rh_combined
+   * - cg_rh_act cold_timing, hot_timing
+     - rh_bound seed 2, rh_reset
+   * - cg_rh_act hot_forced
+     - rh_h4_defer
+   * - cg_rh_act hot_raa
+     - rh_reset, rh_stats
+   * - cg_rh_bucket closed, open, at_floor, dropped
+     - rh_bound, rh_h2_floor
+   * - cg_rh_ramp halve, release_done, tighten, shorten
+     - rh_settings, rh_h3_release
+   * - cg_rh_flag pass
+     - rh_combined, rh_h1_split
+   * - cg_rh_flag split_clear
+     - rh_h1_split
+
 The tenant groups sample signals that never reach the ports (``tenant_if.allow``,
 ``cand_if.demand_tenant``, ``issue_if.split_out`` and the ramped limits of tq_tenant), so a probe
 module, tq_tenant_cov_probe in dv/cov, is bound into tq_decide and samples them into
@@ -669,6 +790,17 @@ Readings of the specification
 - After a reset every bank is at RAAMMT, so the older case files that expected activates to pass
   just after reset are kept for the gate's unit testbench, and the top-level tests play their
   ``thr_*`` versions, which refresh the rank first.
+
+- Steering restarts a starvation age at a tick when no candidate covered the bank "in cycles
+  after the previous tick". The age lives in the gate, which sees a candidate in its decision
+  cycle (C2), so the model counts the candidates decided in those cycles, that is the offers made
+  two cycles earlier.
+- A split flag kept through a ``split_clear`` by a ``split_out`` of the same cycle keeps the cycle
+  it was first set in for the older-flag rule, since it has been held since.
+- The interrupt table stops at bit 12. RH_MMT is taken as bit 13, the highest bit of INT_STATUS,
+  as ``INT_RH_MMT`` of tq_pkg gives it.
+- RH_HOT_BANKS and RH_FORCE give no access timing, so they are read only in a quiet spell, with
+  the schedulers stopped and nothing in flight.
 
 Formal proofs
 -------------

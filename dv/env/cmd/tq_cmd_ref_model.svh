@@ -590,7 +590,7 @@ class tq_cmd_ref_model;
   // Throttle causes of a withhold or forced pass. A tenant withhold needs the tenant's demand
   // above its headroom, since the split covers every demand within the headroom.
   function void count_cause(int s, int j, outcome_e res, int cause, int u);
-    for (int i = 0; i < 7; i++) cause_count[i] += cause[i];
+    for (int i = 0; i < NUM_CAUSES; i++) cause_count[i] += cause[i];
     if (!cause[3]) return;
     if (res == OUT_THROTTLE) n_tenant_withheld[u]++;
     else n_tenant_forced[u]++;
