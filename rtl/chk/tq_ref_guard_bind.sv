@@ -9,6 +9,7 @@ bind tq_ref_guard tq_ref_guard_chk #(
     .pullin_timeout(cfg_if.cfg.pullin_timeout),
     .raaimt        (cfg_if.cfg.raaimt),
     .raammt        (cfg_if.cfg.raammt),
+    .hot_level     (rh_if.hot_level),
     .lane          (lane),
     .stalled       (stalled),
     .debt          (debt),
@@ -17,5 +18,8 @@ bind tq_ref_guard tq_ref_guard_chk #(
     .act_block     (ref_if.act_block),
     .pullin        (ref_if.pullin),
     .urgent        (ref_if.urgent),
-    .rfm_req       (ref_if.rfm_req)
+    .rfm_req       (ref_if.rfm_req),
+    .hot           (ref_if.hot),
+    .mmt_reach     (ref_if.mmt_reach),
+    .mmt_bank      (ref_if.mmt_bank)
 );

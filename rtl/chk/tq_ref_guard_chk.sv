@@ -1,4 +1,4 @@
-// Bound checks of the refresh guard: debt steps, request flags and RAAMMT blocks.
+// Bound checks of the refresh guard: debt steps, request flags, RAA flags and the hot mask.
 module tq_ref_guard_chk
   import tq_pkg::*;
 #(
@@ -11,6 +11,7 @@ module tq_ref_guard_chk
     input logic [TIMEOUT_W-1:0] pullin_timeout,
     input logic [RAA_W-1:0] raaimt,
     input logic [RAA_W-1:0] raammt,
+    input logic [RAA_W-1:0] hot_level,
     input issue_t [NUM_SUBCH-1:0][NUM_PASS-1:0] lane,
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] stalled,
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][DEBT_W-1:0] debt,  // signed
@@ -19,7 +20,10 @@ module tq_ref_guard_chk
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] pullin,
     input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent,
-    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rfm_req
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rfm_req,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hot,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] mmt_reach,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANK_W-1:0] mmt_bank
 );
 
   localparam int unsigned LENGTH_W = TIMEOUT_W + 1;
@@ -91,6 +95,7 @@ module tq_ref_guard_chk
   logic [RAA_W-1:0] raaimt_before;
   logic [RAA_W-1:0] raammt_before;
   logic [RAA_W-1:0] raammt_twice;
+  logic [RAA_W-1:0] hot_level_before;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_before;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] pullin_before;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] stalled_before;
@@ -98,6 +103,7 @@ module tq_ref_guard_chk
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][DEBT_W-1:0] debt_before;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] block_before;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] covered_before;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] covered_twice;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0][RAA_W-1:0] count_before;
 
   always_ff @(posedge clk) begin
@@ -107,6 +113,7 @@ module tq_ref_guard_chk
     raaimt_before       <= raaimt;
     raammt_before       <= raammt;
     raammt_twice        <= raammt_before;
+    hot_level_before    <= hot_level;
     urgent_before       <= urgent;
     pullin_before       <= pullin;
     stalled_before      <= stalled;
@@ -114,6 +121,7 @@ module tq_ref_guard_chk
     debt_before         <= debt;
     block_before        <= act_block;
     covered_before      <= covered;
+    covered_twice       <= covered_before;
     count_before        <= raa_count;
   end
 
@@ -121,7 +129,7 @@ module tq_ref_guard_chk
   a_quiet_in_reset :
   assert property (@(posedge clk)
     !rst_n |-> (col_exempt == '0 && act_block == '0 && pullin == '0 && urgent == '0 &&
-                rfm_req == '0))
+                rfm_req == '0 && hot == '0 && mmt_reach == '0 && mmt_bank == '0))
   else begin
     failures++;
     $error("refresh guard output not 0 in reset");
@@ -129,14 +137,18 @@ module tq_ref_guard_chk
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-      logic signed [DEBT_W-1:0] owed;
-      logic signed [DEBT_W-1:0] owed_before;
-      logic signed [DEBT_W-1:0] postpone_level;
-      logic signed [DEBT_W-1:0] floor_level;
-      logic                     urgent_fell;
-      logic                     pullin_rose;
-      logic                     blocks_match;
-      logic                     counts_steady;
+      logic signed [   DEBT_W-1:0] owed;
+      logic signed [   DEBT_W-1:0] owed_before;
+      logic signed [   DEBT_W-1:0] postpone_level;
+      logic signed [   DEBT_W-1:0] floor_level;
+      logic                        urgent_fell;
+      logic                        pullin_rose;
+      logic                        blocks_match;
+      logic                        request_match;
+      logic                        hot_match;
+      logic                        counts_steady;
+      logic        [NUM_BANKS-1:0] block_rise;
+      logic        [   BANK_W-1:0] rise_bank;
 
       assign owed           = debt[s][r];
       assign owed_before    = debt_before[s][r];
@@ -144,7 +156,11 @@ module tq_ref_guard_chk
       assign floor_level    = -$signed({1'b0, pullin_limit_before});
       assign urgent_fell    = was_running && urgent_before[s][r] && !urgent[s][r];
       assign pullin_rose    = was_running && !pullin_before[s][r] && pullin[s][r];
-      assign blocks_match   = act_block[s][r] == block_level(raa_count[s][r], raammt_before);
+      assign blocks_match   = act_block[s][r] == at_level(count_before[s][r], raammt_before);
+      assign request_match  = rfm_req[s][r] == |at_level(count_before[s][r], raaimt_before);
+      assign hot_match      = hot[s][r] == at_level(count_before[s][r], hot_level_before);
+      assign block_rise     = act_block[s][r] & ~block_before[s][r];
+      assign rise_bank      = lowest_bank(block_rise);
       assign counts_steady  = counts_step(raa_count[s][r], count_before[s][r]);
 
       // REQUEST FLAGS
@@ -203,7 +219,8 @@ module tq_ref_guard_chk
         $error("subchannel %0d rank %0d: debt fell below -PULLIN or with no refresh", s, r);
       end
 
-      // RAA BLOCKS AND REQUESTS
+      // RAA FLAGS
+      // Every flag in a cycle follows the count and the setting of the cycle before.
       a_block_level :
       assert property (@(posedge clk) disable iff (!rst_n) was_running |-> blocks_match)
       else begin
@@ -211,10 +228,25 @@ module tq_ref_guard_chk
         $error("subchannel %0d rank %0d: act_block does not match the counts", s, r);
       end
 
+      a_request_level :
+      assert property (@(posedge clk) disable iff (!rst_n) was_running |-> request_match)
+      else begin
+        failures++;
+        $error("subchannel %0d rank %0d: rfm_req does not match the counts", s, r);
+      end
+
+      a_hot_level :
+      assert property (@(posedge clk) disable iff (!rst_n) was_running |-> hot_match)
+      else begin
+        failures++;
+        $error("subchannel %0d rank %0d: hot mask does not match the counts", s, r);
+      end
+
+      // A block falls two cycles after the pass that lowers the count
       a_block_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
         (ran_twice && raammt_before <= raammt_twice) |->
-          (block_before[s][r] & ~covered_before[s][r] & ~act_block[s][r]) == '0)
+          (block_before[s][r] & ~covered_twice[s][r] & ~act_block[s][r]) == '0)
       else begin
         failures++;
         $error("subchannel %0d rank %0d: bank unblocked with no refresh or RFM", s, r);
@@ -227,6 +259,23 @@ module tq_ref_guard_chk
       else begin
         failures++;
         $error("subchannel %0d rank %0d: bank blocked with no RFM request", s, r);
+      end
+
+      a_reach_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        was_running |-> (mmt_reach[s][r] == (block_rise != '0) && mmt_bank[s][r] == rise_bank))
+      else begin
+        failures++;
+        $error("subchannel %0d rank %0d: mmt_reach %0d bank %0d for rising blocks %h", s, r,
+               mmt_reach[s][r], mmt_bank[s][r], block_rise);
+      end
+
+      a_reach_after_reset :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !was_running |-> (mmt_reach[s][r] == 1'b0 && mmt_bank[s][r] == '0))
+      else begin
+        failures++;
+        $error("subchannel %0d rank %0d: mmt_reach in the first cycle after reset", s, r);
       end
 
       a_count_step :
@@ -246,9 +295,16 @@ module tq_ref_guard_chk
     end
   endfunction
 
-  function automatic logic [NUM_BANKS-1:0] block_level(
-      input logic [NUM_BANKS-1:0][RAA_W-1:0] counts, input logic [RAA_W-1:0] level);
-    for (int b = 0; b < NUM_BANKS; b++) block_level[b] = counts[b] >= level;
+  function automatic logic [NUM_BANKS-1:0] at_level(input logic [NUM_BANKS-1:0][RAA_W-1:0] counts,
+                                                    input logic [RAA_W-1:0] level);
+    for (int b = 0; b < NUM_BANKS; b++) at_level[b] = counts[b] >= level;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] lowest_bank(input logic [NUM_BANKS-1:0] banks);
+    lowest_bank = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (banks[b]) lowest_bank = BANK_W'(b);
+    end
   endfunction
 
 endmodule

@@ -12,7 +12,6 @@ module tq_ref_guard
 );
 
   localparam int unsigned DEBT_W = 5;  // -16..15, holds -PULLIN up to 15
-  localparam int unsigned LEVEL_W = RAA_W + 1;
 
   // INPUTS
   issue_t [NUM_SUBCH-1:0][ NUM_PASS-1:0] lane;
@@ -32,36 +31,6 @@ module tq_ref_guard
       interval[d] = hot[d] ? {1'b0, cfg_if.cfg.trefi[TREFI_W-1:1]} : cfg_if.cfg.trefi;
     end
   end
-
-  // RAA THRESHOLDS PER OUTCOME
-  // A count c blocks after an activate when c + 1 >= RAAMMT, and after a decrement by D when
-  // c >= RAAMMT + D. A threshold of 0 is kept at 0, since every count meets it.
-  function automatic logic [LEVEL_W-1:0] after_act(input logic [RAA_W-1:0] level);
-    return (level == '0) ? '0 : LEVEL_W'(level) - 1'b1;
-  endfunction
-
-  function automatic logic [LEVEL_W-1:0] after_dec(input logic [RAA_W-1:0] level,
-                                                   input logic [RAA_W-1:0] dec);
-    return (level == '0) ? '0 : LEVEL_W'(level) + LEVEL_W'(dec);
-  endfunction
-
-  logic [LEVEL_W-1:0] block_keep;
-  logic [LEVEL_W-1:0] block_act;
-  logic [LEVEL_W-1:0] block_rfm;
-  logic [LEVEL_W-1:0] block_ref;
-  logic [LEVEL_W-1:0] request_keep;
-  logic [LEVEL_W-1:0] request_act;
-  logic [LEVEL_W-1:0] request_rfm;
-  logic [LEVEL_W-1:0] request_ref;
-
-  assign block_keep   = LEVEL_W'(cfg_if.cfg.raammt);
-  assign block_act    = after_act(cfg_if.cfg.raammt);
-  assign block_rfm    = after_dec(cfg_if.cfg.raammt, cfg_if.cfg.raaimt);
-  assign block_ref    = after_dec(cfg_if.cfg.raammt, cfg_if.cfg.raa_ref_dec);
-  assign request_keep = LEVEL_W'(cfg_if.cfg.raaimt);
-  assign request_act  = after_act(cfg_if.cfg.raaimt);
-  assign request_rfm  = after_dec(cfg_if.cfg.raaimt, cfg_if.cfg.raaimt);
-  assign request_ref  = after_dec(cfg_if.cfg.raaimt, cfg_if.cfg.raa_ref_dec);
 
   // LANE DECODE PER RANK
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_PASS-1:0] hit;
@@ -104,6 +73,9 @@ module tq_ref_guard
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           urgent_q;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           pullin_q;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           rfm_req_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]            hot_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                           mmt_reach_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][   BANK_W-1:0]            mmt_bank_q;
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
@@ -128,27 +100,24 @@ module tq_ref_guard
       );
 
       tq_ref_raa u_raa (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .raaimt      (cfg_if.cfg.raaimt),
-          .ref_dec     (cfg_if.cfg.raa_ref_dec),
-          .block_keep  (block_keep),
-          .block_act   (block_act),
-          .block_rfm   (block_rfm),
-          .block_ref   (block_ref),
-          .request_keep(request_keep),
-          .request_act (request_act),
-          .request_rfm (request_rfm),
-          .request_ref (request_ref),
-          .act         (act[s][r]),
-          .ref_ab      (ref_ab[s][r]),
-          .ref_sb      (ref_sb[s][r]),
-          .rfm_ab      (rfm_ab[s][r]),
-          .rfm_sb      (rfm_sb[s][r]),
-          .bank        (lane_bank[s]),
-          .count       (raa_count[s][r]),
-          .act_block   (act_block_q[s][r]),
-          .rfm_req     (rfm_req_q[s][r])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .raaimt   (cfg_if.cfg.raaimt),
+          .raammt   (cfg_if.cfg.raammt),
+          .ref_dec  (cfg_if.cfg.raa_ref_dec),
+          .hot_level(rh_if.hot_level),
+          .act      (act[s][r]),
+          .ref_ab   (ref_ab[s][r]),
+          .ref_sb   (ref_sb[s][r]),
+          .rfm_ab   (rfm_ab[s][r]),
+          .rfm_sb   (rfm_sb[s][r]),
+          .bank     (lane_bank[s]),
+          .count    (raa_count[s][r]),
+          .act_block(act_block_q[s][r]),
+          .rfm_req  (rfm_req_q[s][r]),
+          .hot      (hot_q[s][r]),
+          .mmt_reach(mmt_reach_q[s][r]),
+          .mmt_bank (mmt_bank_q[s][r])
       );
     end
   end
@@ -162,17 +131,17 @@ module tq_ref_guard
   assign ref_if.pullin     = rst_n ? pullin_q : '0;
   assign ref_if.urgent     = rst_n ? urgent_q : '0;
   assign ref_if.rfm_req    = rst_n ? rfm_req_q : '0;
-  assign ref_if.hot        = '0;  // PLACEHOLDER
-  assign ref_if.mmt_reach  = '0;  // PLACEHOLDER
-  assign ref_if.mmt_bank   = '0;  // PLACEHOLDER
+  assign ref_if.hot        = rst_n ? hot_q : '0;
+  assign ref_if.mmt_reach  = rst_n ? mmt_reach_q : '0;
+  assign ref_if.mmt_bank   = rst_n ? mmt_bank_q : '0;
 
-  // The rest of the three interfaces is used by other units
+  // The rest of the input interfaces is used by other units
   logic unused_inputs;
   assign unused_inputs = ^{cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
                            cfg_if.period_end, cfg_if.bucket, issue_if.outcome, issue_if.offered,
                            issue_if.withheld, issue_if.charged, telem_if.pwr_valid,
                            telem_if.pwr_mw, telem_if.pwr_src, telem_if.src_switch,
                            telem_if.temp_valid, telem_if.temp, telem_if.pt_reject,
-                           telem_if.tt_reject, telem_if.fallback, rh_if.hot_level};
+                           telem_if.tt_reject, telem_if.fallback};
 
 endmodule

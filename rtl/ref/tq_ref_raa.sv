@@ -1,4 +1,4 @@
-// Rolling activate counts of the 32 banks of one rank, with the RAAMMT block and RAAIMT request.
+// Rolling activate counts of the 32 banks of one rank and the flags formed from them.
 module tq_ref_raa
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
@@ -6,16 +6,10 @@ module tq_ref_raa
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic [    RAA_W-1:0]             raaimt,
+    input  logic [    RAA_W-1:0]             raammt,
     input  logic [    RAA_W-1:0]             ref_dec,
-    input  logic [      RAA_W:0]             block_keep,    // least count blocked after no update
-    input  logic [      RAA_W:0]             block_act,     // after an activate
-    input  logic [      RAA_W:0]             block_rfm,     // after refresh management
-    input  logic [      RAA_W:0]             block_ref,     // after a refresh
-    input  logic [      RAA_W:0]             request_keep,  // same, for RAAIMT
-    input  logic [      RAA_W:0]             request_act,
-    input  logic [      RAA_W:0]             request_rfm,
-    input  logic [      RAA_W:0]             request_ref,
-    input  logic [ NUM_PASS-1:0]             act,           // per lane, to this rank
+    input  logic [    RAA_W-1:0]             hot_level,  // RH_HOT in force
+    input  logic [ NUM_PASS-1:0]             act,        // per lane, to this rank
     input  logic [ NUM_PASS-1:0]             ref_ab,
     input  logic [ NUM_PASS-1:0]             ref_sb,
     input  logic [ NUM_PASS-1:0]             rfm_ab,
@@ -23,13 +17,17 @@ module tq_ref_raa
     input  logic [ NUM_PASS-1:0][BANK_W-1:0] bank,
     output logic [NUM_BANKS-1:0][ RAA_W-1:0] count,
     output logic [NUM_BANKS-1:0]             act_block,
-    output logic                             rfm_req
+    output logic                             rfm_req,
+    output logic [NUM_BANKS-1:0]             hot,
+    output logic                             mmt_reach,
+    output logic [   BANK_W-1:0]             mmt_bank
 );
 
   localparam int unsigned SUM_W = RAA_W + 1;
   localparam logic [RAA_W-1:0] COUNT_RESET = CFG_RESET.raammt;
   localparam logic BLOCK_RESET = COUNT_RESET >= CFG_RESET.raammt;
   localparam logic REQUEST_RESET = COUNT_RESET >= CFG_RESET.raaimt;
+  localparam logic HOT_RESET = COUNT_RESET >= CFG_RESET.rh_hot;
 
   // STATE
   // A pass only marks the banks it touches, and its step is added to the count in the next
@@ -75,41 +73,41 @@ module tq_ref_raa
     end
   end
 
-  // FLAGS PER OUTCOME
-  // Each outcome has its own threshold on the present count, so the lanes only select results.
-  logic [NUM_BANKS-1:0] block_next;
-  logic [NUM_BANKS-1:0] request_next;
-  logic [NUM_BANKS-1:0] take_off_next;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      take_off_next[b] = 1'b0;
-      if (act_hit[b]) begin
-        block_next[b]   = {1'b0, count[b]} >= block_act;
-        request_next[b] = {1'b0, count[b]} >= request_act;
-      end else if (rfm_hit[b%BANKS_PER_BG]) begin
-        block_next[b]    = {1'b0, count[b]} >= block_rfm;
-        request_next[b]  = {1'b0, count[b]} >= request_rfm;
-        take_off_next[b] = 1'b1;
-      end else if (ref_hit[b%BANKS_PER_BG]) begin
-        block_next[b]    = {1'b0, count[b]} >= block_ref;
-        request_next[b]  = {1'b0, count[b]} >= request_ref;
-        take_off_next[b] = 1'b1;
-      end else begin
-        block_next[b]   = {1'b0, count[b]} >= block_keep;
-        request_next[b] = {1'b0, count[b]} >= request_keep;
-      end
-    end
-  end
-
-  // DECREMENT PER BA
-  // Refresh management wins over a refresh, as it does for a bank.
+  // STEP OF THE NEXT CYCLE
+  // An activate wins over a decrement, and refresh management over a refresh.
+  logic [   NUM_BANKS-1:0]            take_off_next;
   logic [BANKS_PER_BG-1:0][SUM_W-1:0] minus_next;
 
   always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      take_off_next[b] = !act_hit[b] && (rfm_hit[b%BANKS_PER_BG] || ref_hit[b%BANKS_PER_BG]);
+    end
     for (int a = 0; a < BANKS_PER_BG; a++) begin
       if (rfm_hit[a]) minus_next[a] = -{1'b0, raaimt};
       else minus_next[a] = -{1'b0, ref_dec};
+    end
+  end
+
+  // FLAGS
+  // Every flag is compared on the count of this cycle, before this cycle's passes, so the flags
+  // trail the passes by one cycle and stay off the path from the lanes.
+  logic [NUM_BANKS-1:0] block_next;
+  logic [NUM_BANKS-1:0] request_next;
+  logic [NUM_BANKS-1:0] hot_next;
+  logic [NUM_BANKS-1:0] block_rise;
+  logic [   BANK_W-1:0] rise_bank;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      block_next[b]   = count[b] >= raammt;
+      request_next[b] = count[b] >= raaimt;
+      hot_next[b]     = count[b] >= hot_level;
+    end
+    block_rise = block_next & ~act_block;
+
+    rise_bank  = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (block_rise[b]) rise_bank = BANK_W'(b);
     end
   end
 
@@ -122,6 +120,9 @@ module tq_ref_raa
       minus     <= '0;
       act_block <= {NUM_BANKS{BLOCK_RESET}};
       rfm_req   <= REQUEST_RESET;
+      hot       <= {NUM_BANKS{HOT_RESET}};
+      mmt_reach <= 1'b0;
+      mmt_bank  <= '0;
     end else begin
       base      <= count;
       add_one   <= act_hit;
@@ -129,6 +130,9 @@ module tq_ref_raa
       minus     <= minus_next;
       act_block <= block_next;
       rfm_req   <= |request_next;
+      hot       <= hot_next;
+      mmt_reach <= |block_rise;
+      mmt_bank  <= rise_bank;
     end
   end
 

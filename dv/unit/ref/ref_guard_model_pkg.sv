@@ -11,6 +11,7 @@ package ref_guard_model_pkg;
   localparam int RESET_POSTPONE = 4;
   localparam int RESET_RAAIMT = 32;
   localparam int RESET_RAAMMT = 96;
+  localparam int RESET_RH_HOT = 64;
   localparam int DEBT_CEILING = 15;
   localparam int COUNT_CEILING = 511;
 
@@ -28,6 +29,9 @@ package ref_guard_model_pkg;
     bit col_exempt[SUBCHANNELS][RANKS];
     bit rfm_req[SUBCHANNELS][RANKS];
     bit act_block[SUBCHANNELS][RANKS][BANKS];
+    bit hot[SUBCHANNELS][RANKS][BANKS];
+    bit mmt_reach[SUBCHANNELS][RANKS];
+    int mmt_bank[SUBCHANNELS][RANKS];
   } view_t;
 
   class ref_guard_model;
@@ -64,18 +68,42 @@ package ref_guard_model_pkg;
           for (int b = 0; b < BANKS; b++) raa[s][r][b] = RESET_RAAMMT;
         end
       end
-      make_view(RESET_POSTPONE, RESET_RAAIMT, RESET_RAAMMT);
+      rank_view(RESET_POSTPONE);
+      raa_view(RESET_RAAIMT, RESET_RAAMMT, RESET_RH_HOT);
+      for (int s = 0; s < SUBCHANNELS; s++) begin
+        for (int r = 0; r < RANKS; r++) begin
+          view.mmt_reach[s][r] = 0;
+          view.mmt_bank[s][r] = 0;
+        end
+      end
     endfunction
 
-    function void make_view(int postpone, int raaimt, int raammt);
+    function void rank_view(int postpone);
       for (int s = 0; s < SUBCHANNELS; s++) begin
         for (int r = 0; r < RANKS; r++) begin
           view.urgent[s][r] = debt[s][r] >= postpone;
           view.pullin[s][r] = request[s][r];
           view.col_exempt[s][r] = view.urgent[s][r];  // the pull-in request exempts nothing
+        end
+      end
+    endfunction
+
+    // Flags from the counts as they stand, before the passes of the cycle. A block that was 0 in
+    // the view of this cycle and is 1 in the next one raises the reach pulse.
+    function void raa_view(int raaimt, int raammt, int hot_level);
+      for (int s = 0; s < SUBCHANNELS; s++) begin
+        for (int r = 0; r < RANKS; r++) begin
           view.rfm_req[s][r] = 0;
+          view.mmt_reach[s][r] = 0;
+          view.mmt_bank[s][r] = 0;
           for (int b = 0; b < BANKS; b++) begin
-            view.act_block[s][r][b] = raa[s][r][b] >= raammt;
+            bit block = raa[s][r][b] >= raammt;
+            if (block && !view.act_block[s][r][b] && !view.mmt_reach[s][r]) begin
+              view.mmt_reach[s][r] = 1;
+              view.mmt_bank[s][r] = b;
+            end
+            view.act_block[s][r][b] = block;
+            view.hot[s][r][b] = raa[s][r][b] >= hot_level;
             if (raa[s][r][b] >= raaimt) view.rfm_req[s][r] = 1;
           end
         end
@@ -91,8 +119,9 @@ package ref_guard_model_pkg;
     endfunction
 
     // One cycle: state and inputs of cycle t give state and outputs of cycle t+1
-    function void step(cfg_t cfg, issue_t lane[SUBCHANNELS][LANES], bit stalled[SUBCHANNELS][RANKS],
-                       bit [NUM_DIMMS-1:0] lost, logic [NUM_DIMMS-1:0][TEMP_W-1:0] raw);
+    function void step(cfg_t cfg, int hot_level, issue_t lane[SUBCHANNELS][LANES],
+                       bit stalled[SUBCHANNELS][RANKS], bit [NUM_DIMMS-1:0] lost,
+                       logic [NUM_DIMMS-1:0][TEMP_W-1:0] raw);
       int trefi = int'(cfg.trefi);
       int postpone = int'(cfg.postpone_limit);
       int floor_debt = -int'(cfg.pullin_limit);
@@ -101,6 +130,7 @@ package ref_guard_model_pkg;
       int mmt = int'(cfg.raammt);
       int dec = int'(cfg.raa_ref_dec);
 
+      raa_view(imt, mmt, hot_level);
       for (int s = 0; s < SUBCHANNELS; s++) begin
         for (int r = 0; r < RANKS; r++) begin
           int interval;
@@ -200,7 +230,7 @@ package ref_guard_model_pkg;
           ticked[s][r] = tick;
         end
       end
-      make_view(postpone, imt, mmt);
+      rank_view(postpone);
     endfunction
   endclass
 endpackage

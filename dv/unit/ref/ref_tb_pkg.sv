@@ -12,15 +12,17 @@ package ref_tb_pkg;
     virtual tq_cfg_if   cfg_vif;
     virtual tq_issue_if issue_vif;
     virtual tq_telem_if telem_vif;
+    virtual tq_rh_if    rh_vif;
     virtual tq_ref_if   ref_vif;
 
     function new(virtual ref_tb_if tb_vif, virtual tq_cfg_if cfg_vif,
                  virtual tq_issue_if issue_vif, virtual tq_telem_if telem_vif,
-                 virtual tq_ref_if ref_vif);
+                 virtual tq_rh_if rh_vif, virtual tq_ref_if ref_vif);
       this.tb_vif    = tb_vif;
       this.cfg_vif   = cfg_vif;
       this.issue_vif = issue_vif;
       this.telem_vif = telem_vif;
+      this.rh_vif    = rh_vif;
       this.ref_vif   = ref_vif;
       model          = new();
     endfunction
@@ -43,11 +45,18 @@ package ref_tb_pkg;
     int unsigned seen_sr_exit;
     int unsigned seen_reset;
     int unsigned seen_commit;
+    int unsigned seen_hot_rise;
+    int unsigned seen_hot_fall;
+    int unsigned seen_hot_change;
+    int unsigned seen_reach;
+    int unsigned seen_reach_many;  // more than one bank rose in the cycle
 
     // Inputs of the next cycle, applied together at the falling edge
     issue_t                            lanes     [SUBCHANNELS][LANES];
+    bit                                last_act  [SUBCHANNELS][RANKS][BANKS];  // passed last cycle
     bit                                stalls    [SUBCHANNELS][RANKS];
     cfg_t                              cfg_next;
+    int                                hot_next;  // RH_HOT in force, from the steering unit
     logic [NUM_DIMMS-1:0]              lost_next;
     logic [NUM_DIMMS-1:0][TEMP_W-1:0]  raw_next;
 
@@ -78,6 +87,14 @@ package ref_tb_pkg;
       set_ref(1248, 4, 4, 256);
       set_raa(32, 96, 32);
       cfg_next.temp_high = TEMP_W'(16'h0550);
+      hot_next = RESET_RH_HOT;
+    endtask
+
+    // Often near the counts the run reaches, sometimes anywhere in 1..511
+    task random_hot();
+      hot_next = chance(30) ? 1 + below(511) : 1 + below(int'(cfg_next.raammt) + 20);
+      if (hot_next > 511) hot_next = 511;
+      seen_hot_change++;
     endtask
 
     // Sanitized values only, as the register block would commit them
@@ -125,19 +142,28 @@ package ref_tb_pkg;
           bit expect_pullin = tb_vif.rst_n && model.view.pullin[s][r];
           bit expect_exempt = tb_vif.rst_n && model.view.col_exempt[s][r];
           bit expect_rfm = tb_vif.rst_n && model.view.rfm_req[s][r];
+          bit expect_reach = tb_vif.rst_n && model.view.mmt_reach[s][r];
+          logic [BANK_W-1:0] expect_bank;
           logic [NUM_BANKS-1:0] expect_block;
-          for (int b = 0; b < BANKS; b++) expect_block[b] = tb_vif.rst_n && model.view.act_block[s][r][b];
+          logic [NUM_BANKS-1:0] expect_hot;
+          expect_bank = tb_vif.rst_n ? BANK_W'(model.view.mmt_bank[s][r]) : '0;
+          for (int b = 0; b < BANKS; b++) begin
+            expect_block[b] = tb_vif.rst_n && model.view.act_block[s][r][b];
+            expect_hot[b] = tb_vif.rst_n && model.view.hot[s][r][b];
+          end
           checks++;
           if (ref_vif.urgent[s][r] !== expect_urgent || ref_vif.pullin[s][r] !== expect_pullin ||
               ref_vif.col_exempt[s][r] !== expect_exempt || ref_vif.rfm_req[s][r] !== expect_rfm ||
-              ref_vif.act_block[s][r] !== expect_block) begin
+              ref_vif.act_block[s][r] !== expect_block || ref_vif.hot[s][r] !== expect_hot ||
+              ref_vif.mmt_reach[s][r] !== expect_reach || ref_vif.mmt_bank[s][r] !== expect_bank) begin
             mismatches++;
             if (mismatches <= REPORT_LIMIT)
-              $display("MISMATCH %s cycle %0d s%0d r%0d: urgent %b/%b pullin %b/%b exempt %b/%b rfm %b/%b block %h/%h (dut/model) debt %0d",
+              $display("MISMATCH %s cycle %0d s%0d r%0d: urgent %b/%b pullin %b/%b exempt %b/%b rfm %b/%b block %h/%h hot %h/%h reach %b/%b bank %0d/%0d (dut/model) debt %0d",
                        scenario, cycle, s, r, ref_vif.urgent[s][r], expect_urgent,
                        ref_vif.pullin[s][r], expect_pullin, ref_vif.col_exempt[s][r], expect_exempt,
                        ref_vif.rfm_req[s][r], expect_rfm, ref_vif.act_block[s][r], expect_block,
-                       model.debt[s][r]);
+                       ref_vif.hot[s][r], expect_hot, ref_vif.mmt_reach[s][r], expect_reach,
+                       ref_vif.mmt_bank[s][r], expect_bank, model.debt[s][r]);
           end
         end
       end
@@ -153,6 +179,7 @@ package ref_tb_pkg;
       tb_vif.rst_n = !reset_now;
       cfg_vif.cfg = cfg_next;
       cfg_vif.commit = commit;
+      rh_vif.hot_level = RAA_W'(hot_next);
       telem_vif.temp_lost = lost_next;
       telem_vif.temp_raw = raw_next;
       if (commit) seen_commit++;
@@ -166,24 +193,28 @@ package ref_tb_pkg;
         seen_reset++;
       end else begin
         bit before_block[SUBCHANNELS][RANKS][BANKS];
+        bit before_hot[SUBCHANNELS][RANKS][BANKS];
         bit before_sr[SUBCHANNELS][RANKS];
         bit before_request[SUBCHANNELS][RANKS];
         before_block = model.view.act_block;
+        before_hot = model.view.hot;
         before_sr = model.self_refresh;
         before_request = model.request;
-        model.step(cfg_next, lanes, stalls, lost_next, raw_next);
+        model.step(cfg_next, hot_next, lanes, stalls, lost_next, raw_next);
         for (int s = 0; s < SUBCHANNELS; s++) begin
           for (int r = 0; r < RANKS; r++) begin
-            bit act_here = 0;
-            for (int l = 0; l < LANES; l++)
-              if (lanes[s][l].valid && lanes[s][l].cls == CLS_ACT && int'(lanes[s][l].rank) == r)
-                act_here = 1;
+            int rising = 0;
             for (int b = 0; b < BANKS; b++) begin
               if (!before_block[s][r][b] && model.view.act_block[s][r][b]) begin
+                rising++;
                 seen_block_rise++;
-                if (act_here) seen_block_after_act++;
+                if (last_act[s][r][b]) seen_block_after_act++;
               end
+              if (!before_hot[s][r][b] && model.view.hot[s][r][b]) seen_hot_rise++;
+              if (before_hot[s][r][b] && !model.view.hot[s][r][b]) seen_hot_fall++;
             end
+            if (model.view.mmt_reach[s][r]) seen_reach++;
+            if (rising > 1) seen_reach_many++;
             if (model.paid[s][r] > 0 && !(lanes[s][0].valid && lanes[s][0].cls == CLS_REF_AB &&
                                           int'(lanes[s][0].rank) == r) &&
                 !(lanes[s][1].valid && lanes[s][1].cls == CLS_REF_AB && int'(lanes[s][1].rank) == r))
@@ -192,6 +223,17 @@ package ref_tb_pkg;
             if (model.view.urgent[s][r]) seen_urgent++;
             if (before_sr[s][r] && !model.self_refresh[s][r]) seen_sr_exit++;
           end
+        end
+      end
+
+      // A block that rises in the next step follows an activate of this cycle
+      for (int s = 0; s < SUBCHANNELS; s++) begin
+        for (int r = 0; r < RANKS; r++) begin
+          for (int b = 0; b < BANKS; b++) last_act[s][r][b] = 0;
+        end
+        for (int l = 0; l < LANES; l++) begin
+          if (!reset_now && lanes[s][l].valid && lanes[s][l].cls == CLS_ACT)
+            last_act[s][lanes[s][l].rank][4*int'(lanes[s][l].bg)+int'(lanes[s][l].ba)] = 1;
         end
       end
     endtask
@@ -223,8 +265,9 @@ package ref_tb_pkg;
       do_reset(4);
       // First cycle with rst_n high: compared by cycle_end before anything passes
       idle(1);
-      expect_true(model.view.urgent[0][0] && model.view.act_block[1][3][31] && model.view.rfm_req[1][2],
-                  "reset state is not urgent, blocked and requesting RFM");
+      expect_true(model.view.urgent[0][0] && model.view.act_block[1][3][31] &&
+                  model.view.rfm_req[1][2] && model.view.hot[0][1][5] && !model.view.mmt_reach[0][0],
+                  "reset state is not urgent, blocked, hot and requesting RFM");
       // Reset again in mid traffic, including a live config away from the reset values
       random_config();
       idle(5);
@@ -371,14 +414,21 @@ package ref_tb_pkg;
         clear_lanes(); put(1, 0, CLS_ACT, 1, 2, 1); cycle_end();
       end
       expect_true(!model.view.act_block[1][1][9] && model.view.rfm_req[1][1], "count 19 blocked");
+      // The flags follow the count one cycle late
       clear_lanes(); put(1, 1, CLS_ACT, 1, 2, 1); put(1, 0, CLS_PRE_AB, 0); cycle_end();
-      expect_true(model.view.act_block[1][1][9], "activate at RAAMMT - 1 did not block");
+      expect_true(!model.view.act_block[1][1][9], "activate at RAAMMT - 1 blocked at once");
+      idle(1);
+      expect_true(model.view.act_block[1][1][9] && model.view.mmt_reach[1][1] &&
+                  model.view.mmt_bank[1][1] == 9, "activate at RAAMMT - 1 did not block");
       // An REFsb of another BA leaves it blocked, RFMsb of BA 1 unblocks, REFsb of BA 1 ends RFM
       clear_lanes(); put(1, 0, CLS_REF_SB, 1, 0, 2); cycle_end();
-      expect_true(model.view.act_block[1][1][9], "REFsb of another BA unblocked");
+      expect_true(model.view.act_block[1][1][9] && !model.view.mmt_reach[1][1],
+                  "REFsb of another BA unblocked");
       clear_lanes(); put(1, 0, CLS_RFM_SB, 1, 0, 1); cycle_end();
-      expect_true(!model.view.act_block[1][1][9] && model.view.rfm_req[1][1], "RFMsb did not unblock");
+      expect_true(model.view.act_block[1][1][9], "RFMsb unblocked at once");
       clear_lanes(); put(1, 0, CLS_REF_SB, 1, 3, 1); cycle_end();
+      expect_true(!model.view.act_block[1][1][9] && model.view.rfm_req[1][1], "RFMsb did not unblock");
+      idle(1);
       expect_true(!model.view.rfm_req[1][1], "REFsb did not end the RFM request");
       // Activate and a refresh on one bank in one cycle: the activate wins
       clear_lanes(); put(1, 0, CLS_ACT, 1, 2, 1); put(1, 1, CLS_REF_AB, 1); cycle_end();
@@ -395,6 +445,70 @@ package ref_tb_pkg;
         clear_lanes(); put(1, 0, CLS_ACT, 1, 2, 1); cycle_end();
       end
       expect_true(model.raa[1][1][9] == 511 && model.view.act_block[1][1][9], "count did not saturate");
+      idle(2);
+    endtask
+
+    task case_hot_banks();
+      scenario = "hot_banks";
+      reset_config();
+      set_raa(40, 60, 8);
+      hot_next = 30;
+      do_reset();
+      // Clear BA 1 to 3 of subchannel 0 rank 2, so the banks of BA 0 stay blocked at 96
+      repeat (3) begin
+        clear_lanes(); put(0, 0, CLS_RFM_SB, 2, 0, 1); put(0, 1, CLS_RFM_SB, 2, 0, 2); cycle_end();
+        clear_lanes(); put(0, 0, CLS_RFM_SB, 2, 0, 3); cycle_end();
+      end
+      idle(1);
+      expect_true(model.view.act_block[0][2][0] && !model.view.hot[0][2][13] &&
+                  model.raa[0][2][13] == 0, "banks of BA 1 to 3 not cleared");
+      // Bank 13 hot one cycle after its count reaches RH_HOT
+      repeat (30) begin
+        clear_lanes(); put(0, 0, CLS_ACT, 2, 3, 1); cycle_end();
+      end
+      expect_true(!model.view.hot[0][2][13], "bank hot before its count reached RH_HOT");
+      idle(1);
+      expect_true(model.view.hot[0][2][13] && !model.view.hot[0][2][14], "bank not hot at RH_HOT");
+      // A change of RH_HOT applies from the next cycle
+      hot_next = 31;
+      idle(1);
+      expect_true(!model.view.hot[0][2][13], "raised RH_HOT kept the bank hot");
+      hot_next = 30;
+      idle(1);
+      expect_true(model.view.hot[0][2][13], "lowered RH_HOT did not make the bank hot");
+      // Banks 7 and 22 to 26, then a lower RAAMMT blocks three banks in one cycle
+      repeat (26) begin
+        clear_lanes(); put(0, 0, CLS_ACT, 2, 1, 3); put(0, 1, CLS_ACT, 2, 5, 2); cycle_end();
+      end
+      idle(1);
+      set_raa(20, 25, 8);
+      idle(1);
+      expect_true(model.view.mmt_reach[0][2] && model.view.mmt_bank[0][2] == 7 &&
+                  model.view.act_block[0][2][13] && model.view.act_block[0][2][22],
+                  "three banks rising did not give the lowest");
+      idle(1);
+      expect_true(!model.view.mmt_reach[0][2], "reach pulse longer than one cycle");
+      // A raised RAAMMT unblocks them, and one more activate raises the pulse one cycle late
+      set_raa(20, 31, 8);
+      idle(1);
+      clear_lanes(); put(0, 1, CLS_ACT, 2, 3, 1); cycle_end();
+      expect_true(!model.view.mmt_reach[0][2], "reach pulse not one cycle late");
+      idle(1);
+      expect_true(model.view.mmt_reach[0][2] && model.view.mmt_bank[0][2] == 13,
+                  "activate to RAAMMT did not raise the pulse");
+      // Refresh management cools the bank one cycle late
+      clear_lanes(); put(0, 0, CLS_RFM_SB, 2, 0, 1); cycle_end();
+      expect_true(model.view.hot[0][2][13], "bank cooled at once");
+      idle(1);
+      expect_true(!model.view.hot[0][2][13] && !model.view.act_block[0][2][13],
+                  "refresh management did not cool the bank");
+      // Extremes of RH_HOT
+      hot_next = 511;
+      idle(1);
+      expect_true(!model.view.hot[0][2][0], "count 96 hot at RH_HOT 511");
+      hot_next = 1;
+      idle(1);
+      expect_true(model.view.hot[0][2][13] && !model.view.hot[0][2][14], "RH_HOT 1");
       idle(2);
     endtask
 
@@ -462,6 +576,7 @@ package ref_tb_pkg;
       reset_config();
       random_config();
       set_temperature(1, 1, 0, 0);
+      random_hot();
       do_reset();
       for (int n = 0; n < cycles; n++) begin
         bit commit;
@@ -471,6 +586,7 @@ package ref_tb_pkg;
         end
         commit = chance(1) && chance(20);
         if (commit) random_config();
+        if (chance(1)) random_hot();
         if (chance(1)) set_temperature(chance(40), chance(40), 'h400 + below('h300),
                                        chance(10) ? -256 : 'h400 + below('h300));
         if (chance(1) && chance(3)) begin
@@ -517,6 +633,7 @@ package ref_tb_pkg;
       case_urgent_no_timeout();
       case_self_refresh();
       case_raammt_same_cycle();
+      case_hot_banks();
       case_hot_interval();
       run_random(RANDOM_CYCLES);
 
@@ -526,13 +643,17 @@ package ref_tb_pkg;
       expect_true(seen_timeout > 0, "no pull-in time-out");
       expect_true(seen_urgent > 0 && seen_sr_exit > 0 && seen_reset > 1 && seen_commit > 0,
                   "random run missed urgent, self-refresh exit, reset or commit");
+      expect_true(seen_hot_rise > 0 && seen_hot_fall > 0 && seen_hot_change > 10,
+                  "random run never heated or cooled a bank, or kept RH_HOT");
+      expect_true(seen_reach > 0 && seen_reach_many > 0, "random run raised no reach pulse");
     endtask
 
     function string summary();
       return $sformatf(
-          "seed=%0d cycles=%0d checks=%0d blocks=%0d after_act=%0d sets=%0d timeouts=%0d urgent=%0d sr_exits=%0d resets=%0d commits=%0d",
-          seed, cycle, checks, seen_block_rise, seen_block_after_act, seen_set_paid, seen_timeout,
-          seen_urgent, seen_sr_exit, seen_reset, seen_commit);
+          "seed=%0d cycles=%0d checks=%0d blocks=%0d after_act=%0d reach=%0d reach_many=%0d hot_rise=%0d hot_fall=%0d hot_levels=%0d sets=%0d timeouts=%0d urgent=%0d sr_exits=%0d resets=%0d commits=%0d",
+          seed, cycle, checks, seen_block_rise, seen_block_after_act, seen_reach, seen_reach_many,
+          seen_hot_rise, seen_hot_fall, seen_hot_change, seen_set_paid, seen_timeout, seen_urgent,
+          seen_sr_exit, seen_reset, seen_commit);
     endfunction
   endclass
 endpackage

@@ -10,8 +10,6 @@ module tb_ref;
   tq_ref_if ref_if ();
   tq_rh_if rh_if ();
 
-  assign rh_if.hot_level = tq_csr_pkg::CFG_RESET.rh_hot;
-
   tq_ref_guard u_dut (
     .clk     (tb_if.clk),
     .rst_n   (tb_if.rst_n),
@@ -32,7 +30,7 @@ module tb_ref;
     int unsigned checker_failures;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    bench = new(tb_if, cfg_if, issue_if, telem_if, ref_if);
+    bench = new(tb_if, cfg_if, issue_if, telem_if, rh_if, ref_if);
     bench.seed = seed;
     bench.run();
 
