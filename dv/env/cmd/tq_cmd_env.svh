@@ -445,8 +445,8 @@ class tq_cmd_env;
     $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d forced_spacings_checked=%0d forced_spacing_errors=%0d credit_saturated_cycles=%0d",
              name, model.hint_checked, model.hint_errors, model.commit_errors, model.spacing_checked,
              model.spacing_errors, model.cas.saturated);
-    $display("SUMMARY %s hot_mask_cycles=%0d hot_mask_errors=%0d steered_cycles=%0d dropped=%0d raa_left_out=%0d age_restarts=%0d",
-             name, model.hot_cycles, model.hot_errors, model.rh.n_steered[0].sum() + model.rh.n_steered[1].sum(),
+    $display("SUMMARY %s hot_mask_cycles=%0d hot_mask_errors=%0d first_cycle_hot_bits_differing=%0d steered_cycles=%0d dropped=%0d raa_left_out=%0d age_restarts=%0d",
+             name, model.hot_cycles, model.hot_errors, model.hot_first_differs, model.rh.n_steered[0].sum() + model.rh.n_steered[1].sum(),
              model.rh.n_dropped, model.rh.n_raa_left[0] + model.rh.n_raa_left[1], model.restarts);
     $display("SUMMARY %s offers_checked_for_obligations=%0d one_cycle_ca1_not_carried=%0d", name, obl.checked,
              sb.ca1_changed);

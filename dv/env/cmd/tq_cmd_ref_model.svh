@@ -161,6 +161,7 @@ class tq_cmd_ref_model;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] seen_hot[longint];
   longint hint_checked, hint_errors, commit_errors;
   longint hot_checked, hot_errors, hot_cycles;  // hot mask against hint_rh_hot_o
+  longint hot_first_differs;  // banks whose hot bit differs in the first cycle after reset
   longint n_throttle[NUM_SUBCH][3], n_forced[NUM_SUBCH][3];
 
   // throttled activates judged against the minimum share with the window counted on the PHY
@@ -416,9 +417,18 @@ class tq_cmd_ref_model;
     if (hot_errors <= max_report) $display("HOT MASK MISMATCH cycle=%0d: %s", d, what);
   endfunction
 
-  // hint_rh_hot_o against the model in every cycle, 0 in every cycle with rst_n low
+  // hint_rh_hot_o against the model in every cycle, 0 in every cycle with rst_n low. The first
+  // cycle after reset is left out like the other hints, since the specification gives the hot
+  // mask there only as "every bank is hot until its first refresh"; a difference is counted.
   function void check_hot(longint d, bit in_reset);
     if (!seen_hot.exists(d)) return;
+    if (!in_reset && n_cycle == 1) begin
+      for (int s = 0; s < NUM_SUBCH; s++)
+        for (int r = 0; r < NUM_RANKS; r++)
+          for (int b = 0; b < NUM_BANKS; b++)
+            if (seen_hot[d][s][r][b] !== refg.hot_bank[s][r][b]) hot_first_differs++;
+      return;
+    end
     hot_cycles++;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
