@@ -237,9 +237,15 @@ class tq_cmd_ref_model;
     cfg.trrd_l = rrd_l;
   endfunction
 
-  // A commit that completed at the end of cycle c
+  // A commit that completed at the end of cycle c. Tests that build the active set themselves
+  // leave the steering fields as written, so their sanitizing rules are applied here too.
   function void commit(longint c, tq_active_cfg next);
-    commits[c] = next.copy();
+    tq_active_cfg a = next.copy();
+    if (a.rh_hot == 0) a.rh_hot = 1;
+    if (a.rh_hot >= a.raammt) a.rh_hot = a.raammt > 1 ? a.raammt - 1 : 1;
+    if (a.rh_gap == 0) a.rh_gap = 1;
+    if (a.rh_burst == 0) a.rh_burst = 1;
+    commits[c] = a;
   endfunction
 
   // Registers return to their reset values, TIMING among them
@@ -432,9 +438,13 @@ class tq_cmd_ref_model;
     hot_cycles++;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        logic [NUM_BANKS-1:0] want = '0;
+        logic [NUM_BANKS-1:0] want = '0, kept = '0;
         hot_checked++;
-        if (!in_reset) for (int b = 0; b < NUM_BANKS; b++) want[b] = refg.hot_bank[s][r][b];
+        for (int b = 0; b < NUM_BANKS; b++) kept[b] = refg.hot_bank[s][r][b];
+        if (!in_reset) want = kept;
+        // the first cycle of a reset may still show the mask, as the scoreboard allows for the
+        // responses
+        if (in_reset && high(d - 1) && seen_hot[d][s][r] === kept) continue;
         if (seen_hot[d][s][r] !== want)
           hot_error(d, $sformatf("sub=%0d rank=%0d expected %h seen %h (H=%0d, M=%0d)", s, r, want,
                                  seen_hot[d][s][r], rh.hot_level, rh.in_force));
