@@ -150,6 +150,13 @@ module tq_csr_chk
   ))
   else $error("a TENANT_ACT_LIMIT of the active set breaks its rule");
 
+  // RH_HOT below RAAMMT, unless RAAMMT is 1
+  a_rh_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg.rh_hot != '0 && cfg.rh_gap != '0 && cfg.rh_burst != '0 &&
+                   (cfg.rh_hot < cfg.raammt || cfg.rh_hot == RAA_W'(1)))
+  else $error("RH_HOT, RH_GAP or RH_BURST of the active set breaks its rule");
+
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pending |-> (pending_age_q < AGE_W'(SANITIZE_MAX + int'(cfg.bucket_len))))

@@ -26,7 +26,7 @@ module tq_csr
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned PAGE_W = 4;
   localparam logic [PAGE_W-1:0] PAGE_CONTROL = 4'h0;
-  localparam int unsigned FLAGS_HIGH_W = NUM_CLAMP_FLAGS - WORD_W;
+  localparam int unsigned FLAGS_TOP_W = NUM_CLAMP_FLAGS - 2 * WORD_W;  // CLAMP_FLAGS2
 
   // The shadow set runs past the end of its first page, so shadow and active words are found by
   // range. Both ranges start on a page boundary, so one subtract gives the word of either.
@@ -47,6 +47,7 @@ module tq_csr
   localparam logic [INDEX_W-1:0] I_INT_ENABLE = INDEX_W'(REG_INT_ENABLE >> 2);
   localparam logic [INDEX_W-1:0] I_EST_RECIP = INDEX_W'(REG_EST_RECIP >> 2);
   localparam logic [INDEX_W-1:0] I_TENANT_INT_ENABLE = INDEX_W'(REG_TENANT_INT_ENABLE >> 2);
+  localparam logic [INDEX_W-1:0] I_FLAGS2 = INDEX_W'(REG_CLAMP_FLAGS2 >> 2);
 
   // A TENANT_MAP field keeps log2 of the tenant count in bits, so the count must be a power of 2
   if ((NUM_TENANTS & (NUM_TENANTS - 1)) != 0 || NUM_TENANTS > MAX_TENANTS) begin : g_tenants_bad
@@ -85,7 +86,7 @@ module tq_csr
   assign span = paddr[SPAN_W+1:2] - SET_BASE;
   assign set_index = span[SET_INDEX_W-1:0];
   assign aligned = (paddr[1:0] == 2'b00);
-  assign control_hit = (page == PAGE_CONTROL) && (index <= I_TENANT_INT_ENABLE);
+  assign control_hit = (page == PAGE_CONTROL) && (index <= I_FLAGS2);
   assign shadow_hit = (paddr >= SHADOW_BASE) && (paddr <= SHADOW_LAST);
   assign active_hit = (paddr >= ACTIVE_BASE) && (paddr <= ACTIVE_LAST);
   assign stats_hit = (paddr >= STATS_BASE) && (paddr <= STATS_LAST);
@@ -126,7 +127,8 @@ module tq_csr
         I_CTRL:              read_data = APB_DATA_W'(pending_q);
         I_STATUS:            read_data = status_word;
         I_FLAGS0:            read_data = flags_q[WORD_W-1:0];
-        I_FLAGS1:            read_data = APB_DATA_W'(flags_q[NUM_CLAMP_FLAGS-1:WORD_W]);
+        I_FLAGS1:            read_data = flags_q[2*WORD_W-1:WORD_W];
+        I_FLAGS2:            read_data = APB_DATA_W'(flags_q[NUM_CLAMP_FLAGS-1:2*WORD_W]);
         I_COUNT:             read_data = clamp_count_q;
         I_INT_STATUS:        read_data = APB_DATA_W'(int_status_q);
         I_INT_ENABLE:        read_data = APB_DATA_W'(int_enable_q);
@@ -224,6 +226,7 @@ module tq_csr
   logic write_ctrl;
   logic write_flags0;
   logic write_flags1;
+  logic write_flags2;
   logic write_count;
   logic write_int_status;
   logic write_int_enable;
@@ -233,6 +236,7 @@ module tq_csr
   assign write_ctrl              = write_fire && control_hit && (index == I_CTRL);
   assign write_flags0            = write_fire && control_hit && (index == I_FLAGS0);
   assign write_flags1            = write_fire && control_hit && (index == I_FLAGS1);
+  assign write_flags2            = write_fire && control_hit && (index == I_FLAGS2);
   assign write_count             = write_fire && control_hit && (index == I_COUNT);
   assign write_int_status        = write_fire && control_hit && (index == I_INT_STATUS);
   assign write_int_enable        = write_fire && control_hit && (index == I_INT_ENABLE);
@@ -335,7 +339,10 @@ module tq_csr
       flags_clear[WORD_W-1:0] = pwdata & byte_mask;
     end
     if (write_flags1) begin
-      flags_clear[NUM_CLAMP_FLAGS-1:WORD_W] = FLAGS_HIGH_W'(pwdata & byte_mask);
+      flags_clear[2*WORD_W-1:WORD_W] = pwdata & byte_mask;
+    end
+    if (write_flags2) begin
+      flags_clear[NUM_CLAMP_FLAGS-1:2*WORD_W] = FLAGS_TOP_W'(pwdata & byte_mask);
     end
     count_kept = write_count ? (clamp_count_q & ~byte_mask) : clamp_count_q;
   end

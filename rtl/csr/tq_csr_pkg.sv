@@ -6,7 +6,7 @@ package tq_csr_pkg;
   localparam int unsigned NUM_WORDS = 82;  // 0x100 to 0x244
 
   localparam int unsigned WINDOWS_W = 14;  // windows per estimation period, 1 to 16383
-  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 90
+  localparam int unsigned CLAMP_SUM_W = 7;  // fields and consistency rules clamped by one commit, 0 to 94
 
   // Rank r of subchannel s has the index 4s + r in the register map and the event log whatever the
   // build's rank count, so a build with fewer ranks leaves the upper slots empty.

@@ -73,13 +73,17 @@ module tq_csr_sanitize
   localparam int unsigned F_POOL_ROUND = 77;
   localparam int unsigned F_POOL_LEASE = 78;
   localparam int unsigned F_TENANT_LIMIT0 = 79;  // 8 fields, index tenant
-  localparam int unsigned NUM_FIELDS = 87;
+  localparam int unsigned F_RH_HOT = 87;
+  localparam int unsigned F_RH_GAP = 88;
+  localparam int unsigned F_RH_BURST = 89;
+  localparam int unsigned NUM_FIELDS = 90;
 
   // Consistency rules count on their own, apart from the field's own rule
-  localparam int unsigned F_SHARE_SUBCH = 87;
-  localparam int unsigned F_SHARE_CHAN = 88;
-  localparam int unsigned F_STARVE_CAP = 89;
-  localparam int unsigned NUM_CHANGES = 90;
+  localparam int unsigned F_SHARE_SUBCH = 90;
+  localparam int unsigned F_SHARE_CHAN = 91;
+  localparam int unsigned F_STARVE_CAP = 92;
+  localparam int unsigned F_RH_HOT_MMT = 93;
+  localparam int unsigned NUM_CHANGES = 94;
 
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned NUM_GROUPS = (NUM_CHANGES + GROUP_W - 1) / GROUP_W;
@@ -254,6 +258,9 @@ module tq_csr_sanitize
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       d[F_TENANT_LIMIT0+t] = (a.tenant_act_limit[t] != b.tenant_act_limit[t]);
     end
+    d[F_RH_HOT]   = (a.rh_hot != b.rh_hot);
+    d[F_RH_GAP]   = (a.rh_gap != b.rh_gap);
+    d[F_RH_BURST] = (a.rh_burst != b.rh_burst);
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -487,6 +494,9 @@ module tq_csr_sanitize
         next.pool_step       = POOL_W'(not_zero(16'(work_q.pool_step)));
         next.pool_max_borrow = POOL_W'(not_zero(16'(work_q.pool_max_borrow)));
         next.pool_round      = at_least(work_q.pool_round, ROUND_MIN);
+        next.rh_hot          = RAA_W'(not_zero(16'(work_q.rh_hot)));
+        next.rh_gap          = not_zero(work_q.rh_gap);
+        next.rh_burst        = RH_BURST_W'(not_zero(16'(work_q.rh_burst)));
       end
       S_TRRD_L: begin
         next.trrd_l      = DIST_W'(at_least(16'(work_q.trrd_l), 16'(work_q.trrd_s)));
@@ -503,6 +513,9 @@ module tq_csr_sanitize
         next.raa_ref_dec = RAA_W'(at_most(16'(work_q.raa_ref_dec), 16'(work_q.raammt)));
         next.therm_up[3] = above_previous(work_q.therm_up[3], work_q.therm_up[2]);
         next.safe_budget = clamp_into(work_q.safe_budget, work_q.budget_min, work_q.budget_max);
+        if (work_q.rh_hot >= work_q.raammt) begin
+          next.rh_hot = RAA_W'(not_zero(16'(work_q.raammt - 1'b1)));
+        end
       end
       default: ;
     endcase
@@ -573,6 +586,10 @@ module tq_csr_sanitize
     if (starve_q == C_BOUND) begin
       changes[F_STARVE_CAP] = diff[F_STARVE];
       changes[F_STARVE]     = 1'b0;
+    end
+    if (state_q == S_TFAW) begin
+      changes[F_RH_HOT_MMT] = diff[F_RH_HOT];
+      changes[F_RH_HOT]     = 1'b0;
     end
   end
 
@@ -768,6 +785,10 @@ module tq_csr_sanitize
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       flags[CLF_TENANT_LIMIT0+t] = changed_q[F_TENANT_LIMIT0+t];
     end
+    flags[CLF_RH_HOT]         = changed_q[F_RH_HOT];
+    flags[CLF_RH_GAP]         = changed_q[F_RH_GAP];
+    flags[CLF_RH_BURST]       = changed_q[F_RH_BURST];
+    flags[CLF_RH_HOT_MMT]     = changed_q[F_RH_HOT_MMT];
   end
 
   assign done    = (state_q == S_READY);

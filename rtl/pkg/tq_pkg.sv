@@ -453,9 +453,9 @@ package tq_pkg;
   localparam int unsigned INT_POOL_REGEN = 11;
   localparam int unsigned INT_TENANT_LIMIT = 12;
   localparam int unsigned INT_RH_MMT = 13;
-  localparam int unsigned NUM_INT = 13;
+  localparam int unsigned NUM_INT = 14;
 
-  // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63)
+  // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63, CLAMP_FLAGS2 64..66)
   localparam int unsigned CLF_BUCKET_LEN = 0;
   localparam int unsigned CLF_EST_PERIOD = 1;
   localparam int unsigned CLF_TRRD_S = 2;
@@ -506,7 +506,7 @@ package tq_pkg;
   localparam int unsigned CLF_RH_GAP = 64;
   localparam int unsigned CLF_RH_BURST = 65;
   localparam int unsigned CLF_RH_HOT_MMT = 66;
-  localparam int unsigned NUM_CLAMP_FLAGS = 63;
+  localparam int unsigned NUM_CLAMP_FLAGS = 67;
 
   // ENERGY WEIGHTS
   // One select for every unit that charges or counts command energy

@@ -151,11 +151,14 @@ module tb_csr;
   int          stub_requests = 0;
   int          cause_rate = 0;  // per thousand cycles
   int          cause_cycle = -1;  // forced cause pulse
-  bit   [12:0] cause_bits;
+  bit   [13:0] cause_bits;
 
   function automatic bit stub_error(logic [11:0] addr, bit write);
-    if (addr inside {[12'h814 : 12'h81C], [12'h944 : 12'hBFC], [12'hC10 : 12'hCFC]}) return 1;
-    if (write && (addr inside {[12'h8C0 : 12'h8DC], [12'h920 : 12'h93C], 12'hC00, 12'hC08, 12'hC0C}))
+    if (addr inside {[12'h814 : 12'h81C], [12'h944 : 12'h95C], [12'h99C : 12'hBFC],
+                     [12'hC10 : 12'hCFC]})
+      return 1;
+    if (write && (addr inside {[12'h8C0 : 12'h8DC], [12'h920 : 12'h93C], [12'h98C : 12'h990], 12'h998,
+                               12'hC00, 12'hC08, 12'hC0C}))
       return 1;
     return 0;
   endfunction
@@ -197,7 +200,7 @@ module tb_csr;
       end
     end
     if (cause_rate > 0 && $urandom_range(999, 0) < cause_rate) begin
-      stats_bus.irq_cause = 13'($urandom()) & 13'h1FFC;
+      stats_bus.irq_cause = 14'($urandom()) & 14'h3FFC;
     end
     if (cycle == cause_cycle) stats_bus.irq_cause |= cause_bits;
   end
@@ -313,6 +316,9 @@ module tb_csr;
       cmp($sformatf("tenant_act_limit[%0d]", t), c.tenant_act_limit[t], ref_model.active_field(
           $sformatf("TENANT_ACT_LIMIT%0d", t), "LIMIT"));
     end
+    cmp("rh_hot", c.rh_hot, ref_model.active_field("RH_HOT", "HOT"));
+    cmp("rh_gap", c.rh_gap, ref_model.active_field("RH_GAP", "GAP"));
+    cmp("rh_burst", c.rh_burst, ref_model.active_field("RH_BURST", "BURST"));
   endfunction
 
   // MONITOR AND SCOREBOARD
@@ -487,7 +493,7 @@ module tb_csr;
         fail("commit overdue");
         overdue_reported = 1;
       end
-      ref_model.int_status |= stats_bus.irq_cause & 13'h1FFC;
+      ref_model.int_status |= stats_bus.irq_cause & 14'h3FFC;
 
       // Advance the timebase model; a committed length applies from the next bucket
       if (exp_bucket_end) begin
@@ -920,12 +926,15 @@ module tb_csr;
           apb_write(12'(ref_model.regs[i].offset), 32'h0);
       end
       commit_now();
-      check(ref_model.flags[49:32] != 0 && ref_model.flags[31:0] != 0, "zero set did not clamp");
+      check(ref_model.flags[49:32] != 0 && ref_model.flags[31:0] != 0 &&
+                ref_model.flags[NUM_FLAGS-1:64] != 0, "zero set did not clamp");
       for (int n = 0; n < 12; n++) begin
         apb_write(REG_CLAMP_FLAGS0, $urandom(), 4'($urandom()));
         apb_read(REG_CLAMP_FLAGS0, data, err);
         apb_write(REG_CLAMP_FLAGS1, $urandom(), 4'($urandom()));
         apb_read(REG_CLAMP_FLAGS1, data, err);
+        apb_write(REG_CLAMP_FLAGS2, $urandom(), 4'($urandom()));
+        apb_read(REG_CLAMP_FLAGS2, data, err);
         apb_write(REG_INT_STATUS, $urandom(), 4'($urandom()));
         apb_read(REG_INT_STATUS, data, err);
       end
@@ -975,15 +984,15 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     int unmapped[$] = '{
-        'h028,
         'h02C,
+        'h030,
         'h0FC,
-        'h23C,
+        'h248,
         'h3FC,
         'h400,
         'h424,
         'h4FC,
-        'h63C,
+        'h648,
         'h7FC,
         'hD00,
         'hFFC
@@ -1061,7 +1070,7 @@ module tb_csr;
     int slot = flag - CLF_RANK_LIMIT0;
     int tenant = flag - CLF_TENANT_LIMIT0;
     if (slot >= 0 && slot < 2 * RANK_SLOTS && !slot_present(slot)) return 0;
-    if (tenant >= 0 && tenant >= TENANTS) return 0;
+    if (tenant >= 0 && tenant < MAX_TENANTS && tenant >= TENANTS) return 0;
     foreach (d_sets[i]) if (names_absent(d_sets[i].reg_name)) return 0;
     foreach (d_expect[i]) if (names_absent(d_expect[i].reg_name)) return 0;
     return 1;
@@ -1071,7 +1080,7 @@ module tb_csr;
   // which are worked out by hand from the rules, and that flag bit flag was set. A count of 0 or
   // more is the worked CLAMP_COUNT of the commit, and a clear flag of 0 or more must stay clear.
   task automatic directed(string label, int flag, int count = -1, int clear_flag = -1);
-    logic [31:0] data0, data1;
+    logic [31:0] data0, data1, data2;
     logic [NUM_FLAGS-1:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
@@ -1086,6 +1095,7 @@ module tb_csr;
     foreach (d_sets[i]) write_field(d_sets[i].reg_name, d_sets[i].field_name, d_sets[i].value);
     apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+    apb_write(REG_CLAMP_FLAGS2, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_COUNT, 32'h0);
     commit_now();
     foreach (d_expect[i]) begin
@@ -1100,7 +1110,8 @@ module tb_csr;
     end
     apb_read(REG_CLAMP_FLAGS0, data0, err);
     apb_read(REG_CLAMP_FLAGS1, data1, err);
-    flags_read = {data1[NUM_FLAGS-33:0], data0};
+    apb_read(REG_CLAMP_FLAGS2, data2, err);
+    flags_read = {data2[NUM_FLAGS-65:0], data1, data0};
     if (flag >= 0) begin
       check(flags_read[flag] && ref_model.new_flags[flag], $sformatf("clamp flag %0d not set", flag
             ));
@@ -1595,6 +1606,75 @@ module tb_csr;
     dexp("TENANT_MAP0", "CLASS", 'h7654_3210 & map_mask());
     dexp("TENANT_MAP1", "CLASS", map_mask());
     directed("TENANT_MAP has no rule", -1);
+
+    // Steering fields, worked from the reset values (RAAIMT 32, RAAMMT 96, REF_DEC 32)
+    dset("RH_HOT", "HOT", 0);
+    dexp("RH_HOT", "HOT", 1);
+    directed("RH_HOT zero", CLF_RH_HOT, 1, CLF_RH_HOT_MMT);
+    dset("RH_GAP", "GAP", 0);
+    dexp("RH_GAP", "GAP", 1);
+    directed("RH_GAP zero", CLF_RH_GAP, 1);
+    dset("RH_BURST", "BURST", 0);
+    dexp("RH_BURST", "BURST", 1);
+    directed("RH_BURST zero", CLF_RH_BURST, 1);
+    dset("RH_HOT", "HOT", 0);
+    dset("RH_GAP", "GAP", 0);
+    dset("RH_BURST", "BURST", 0);
+    dexp("RH_HOT", "HOT", 1);
+    dexp("RH_GAP", "GAP", 1);
+    dexp("RH_BURST", "BURST", 1);
+    directed("RH_HOT, RH_GAP and RH_BURST zero", CLF_RH_GAP, 3, CLF_RH_HOT_MMT);
+    dset("RH_HOT", "HOT", 96);
+    dexp("RH_HOT", "HOT", 95);
+    directed("RH_HOT at RAAMMT", CLF_RH_HOT_MMT, 1, CLF_RH_HOT);
+    dset("RH_HOT", "HOT", 511);
+    dexp("RH_HOT", "HOT", 95);
+    directed("RH_HOT above RAAMMT", CLF_RH_HOT_MMT, 1, CLF_RH_HOT);
+    dset("RH_HOT", "HOT", 95);
+    dexp("RH_HOT", "HOT", 95);
+    directed("RH_HOT just below RAAMMT", -1);
+    dset("RAA_CFG0", "RAAMMT", 40);
+    dset("RH_HOT", "HOT", 64);
+    dexp("RAA_CFG0", "RAAMMT", 40);
+    dexp("RH_HOT", "HOT", 39);
+    directed("RH_HOT against a lowered RAAMMT", CLF_RH_HOT_MMT, 1);
+    dset("RAA_CFG0", "RAAIMT", 50);
+    dset("RAA_CFG0", "RAAMMT", 20);
+    dset("RH_HOT", "HOT", 50);
+    dexp("RAA_CFG0", "RAAMMT", 50);
+    dexp("RH_HOT", "HOT", 49);
+    directed("RH_HOT against RAAMMT raised to RAAIMT", CLF_RH_HOT_MMT, 2);
+    dset("RAA_CFG0", "RAAMMT", 300);
+    dset("RH_HOT", "HOT", 299);
+    dexp("RH_HOT", "HOT", 299);
+    directed("RH_HOT below a raised RAAMMT", -1);
+    // RAAIMT, RAAMMT and REF_DEC become 1, and RH_HOT at RAAMMT stays at 1
+    dset("RAA_CFG0", "RAAIMT", 0);
+    dset("RAA_CFG0", "RAAMMT", 0);
+    dset("RH_HOT", "HOT", 64);
+    dexp("RAA_CFG0", "RAAMMT", 1);
+    dexp("RAA_CFG1", "REF_DEC", 1);
+    dexp("RH_HOT", "HOT", 1);
+    directed("RH_HOT against a RAAMMT of 1", CLF_RH_HOT_MMT, 4, CLF_RH_HOT);
+    // A zero RH_HOT becomes 1, which the RAAMMT rule leaves alone, so it counts once
+    dset("RAA_CFG0", "RAAIMT", 0);
+    dset("RAA_CFG0", "RAAMMT", 0);
+    dset("RH_HOT", "HOT", 0);
+    dexp("RH_HOT", "HOT", 1);
+    directed("RH_HOT zero against a RAAMMT of 1", CLF_RH_HOT, 4, CLF_RH_HOT_MMT);
+    dset("RAA_CFG0", "RAAIMT", 1);
+    dset("RAA_CFG0", "RAAMMT", 1);
+    dset("RAA_CFG1", "REF_DEC", 1);
+    dset("RH_HOT", "HOT", 1);
+    dexp("RH_HOT", "HOT", 1);
+    directed("RH_HOT of 1 at a RAAMMT of 1", -1);
+    dset("RH_GAP", "GAP", 'hFFFF);
+    dset("RH_BURST", "BURST", 'hFF);
+    dset("MODE", "MODE", 'h3F);
+    dexp("RH_GAP", "GAP", 'hFFFF);
+    dexp("RH_BURST", "BURST", 'hFF);
+    dexp("MODE", "MODE", 'h3F);
+    directed("RH_GAP, RH_BURST and MODE at their largest", -1);
   endtask
 
   // Rank slots without a rank: writes are taken without PSLVERR and change nothing, and a commit
@@ -1730,6 +1810,7 @@ module tb_csr;
       read_back_all();
       apb_read(REG_CLAMP_FLAGS0, data, err);
       apb_read(REG_CLAMP_FLAGS1, data, err);
+      apb_read(REG_CLAMP_FLAGS2, data, err);
       apb_read(REG_CLAMP_COUNT, data, err);
       apb_read(REG_INT_STATUS, data, err);
     end
@@ -1765,7 +1846,7 @@ module tb_csr;
 
   // Puts a write on every bucket end after a commit request until one lands in the commit cycle
   task automatic race_commit(string label, logic [11:0] addr, int length, bit force_cause = 0,
-                             logic [12:0] cause = '0);
+                             logic [13:0] cause = '0);
     logic [31:0] rdata;
     bit err;
     int done_cycle;
@@ -1777,6 +1858,7 @@ module tb_csr;
     commit_now();
     write_field("RANK_ACT_LIMIT1", "LIMIT", 0);
     write_field("MIN_SHARE", "SHARE", 0);
+    write_field("RH_BURST", "BURST", 0);
     request_commit();
     while (ref_model.pending) begin
       next_cycle();
@@ -1815,12 +1897,17 @@ module tb_csr;
     if (addr == REG_INT_STATUS) begin
       apb_read(REG_INT_STATUS, rdata, err);
       check(rdata[1:0] == 2'b11, "INT_STATUS lost a cause of the commit cycle");
-      if (force_cause) check((rdata[12:0] & cause) == cause, "INT_STATUS lost a statistics cause");
+      if (force_cause) check((rdata[13:0] & cause) == cause, "INT_STATUS lost a statistics cause");
     end
     if (addr == REG_CLAMP_FLAGS0) begin
       apb_read(REG_CLAMP_FLAGS0, rdata, err);
       check(rdata == ref_model.new_flags[31:0] && rdata[6] && rdata[16], $sformatf(
             "CLAMP_FLAGS0 reads 0x%08h after a clear in the commit cycle", rdata));
+    end
+    if (addr == REG_CLAMP_FLAGS2) begin
+      apb_read(REG_CLAMP_FLAGS2, rdata, err);
+      check(rdata == 32'(ref_model.new_flags[NUM_FLAGS-1:64]) && rdata[CLF_RH_BURST-64], $sformatf(
+            "CLAMP_FLAGS2 reads 0x%08h after a clear in the commit cycle", rdata));
     end
   endtask
 
@@ -1830,7 +1917,8 @@ module tb_csr;
     race_commit("CLAMP_COUNT clear", REG_CLAMP_COUNT, 8);
     race_commit("INT_STATUS clear", REG_INT_STATUS, 5);
     race_commit("CLAMP_FLAGS0 clear", REG_CLAMP_FLAGS0, 6);
-    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 13'h1FFC);
+    race_commit("CLAMP_FLAGS2 clear", REG_CLAMP_FLAGS2, 7);
+    race_commit("INT_STATUS clear with statistics causes", REG_INT_STATUS, 4, 1, 14'h3FFC);
     begin
       int commits_before = commits;
       race_commit("CTRL request", REG_CTRL, 4);
@@ -1846,14 +1934,14 @@ module tb_csr;
     int done_cycle;
     test_name = "INT_STATUS clear with a cause";
     for (int n = 0; n < 20; n++) begin
-      logic [12:0] bits = 13'($urandom()) & 13'h1FFC;
+      logic [13:0] bits = 14'($urandom()) & 14'h3FFC;
       next_cycle();
       cause_cycle = cycle + 1;
       cause_bits  = bits;
-      apb_now(1'b1, REG_INT_STATUS, 32'h1FFF, 4'hF, 3'b001, rdata, err, done_cycle);
+      apb_now(1'b1, REG_INT_STATUS, 32'h3FFF, 4'hF, 3'b001, rdata, err, done_cycle);
       check(done_cycle == cause_cycle, "clear and cause not in one cycle");
       apb_read(REG_INT_STATUS, rdata, err);
-      check(rdata[12:0] == bits, $sformatf(
+      check(rdata[13:0] == bits, $sformatf(
             "INT_STATUS 0x%03h after clear and cause 0x%03h", rdata, bits));
     end
     cause_cycle = -1;
@@ -1922,7 +2010,7 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     test_name = "interrupts";
-    apb_write(REG_INT_STATUS, 32'h1FFF);
+    apb_write(REG_INT_STATUS, 32'h3FFF);
     apb_write(REG_INT_ENABLE, 32'h2);
     write_field("PD_IDLE", "CYCLES", 77);
     commit_now();
@@ -1944,7 +2032,7 @@ module tb_csr;
     end
     cause_rate = 0;
     apb_write(REG_INT_ENABLE, 32'h0);
-    apb_write(REG_INT_STATUS, 32'h1FFF);
+    apb_write(REG_INT_STATUS, 32'h3FFF);
   endtask
 
   task automatic test_reset_mid_transfer();

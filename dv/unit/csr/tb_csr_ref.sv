@@ -13,8 +13,8 @@ package tb_csr_ref_pkg;
   localparam int RECIP_OFFSET = 'h020;
   localparam int STATS_FIRST = 'h800;
   localparam int STATS_LAST = 'hCFC;
-  localparam int NUM_FLAGS = 63;
-  localparam int NUM_CAUSES = 13;
+  localparam int NUM_FLAGS = 67;
+  localparam int NUM_CAUSES = 14;
   localparam int TENANT_INT_ENABLE_OFFSET = 'h024;
   localparam longint unsigned PERIOD_MAX = 'hFFFFF;
 
@@ -195,13 +195,14 @@ package tb_csr_ref_pkg;
       row('h008, "STATUS", 1, "LOOP_SAFE", 15, 15, ACC_RO, '{0});
       row('h008, "STATUS", 1, "CREDIT_IN_FORCE", 16, 16, ACC_RO, '{0});
       row('h00C, "CLAMP_FLAGS0", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
-      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 30, 0, ACC_W1C, '{0});
+      row('h010, "CLAMP_FLAGS1", 1, "FLAGS", 31, 0, ACC_W1C, '{0});
       row('h014, "CLAMP_COUNT", 1, "COUNT", 31, 0, ACC_WC, '{0});
-      row('h018, "INT_STATUS", 1, "CAUSE", 12, 0, ACC_W1C, '{0});
-      row('h01C, "INT_ENABLE", 1, "ENABLE", 12, 0, ACC_RW, '{0});
+      row('h018, "INT_STATUS", 1, "CAUSE", 13, 0, ACC_W1C, '{0});
+      row('h01C, "INT_ENABLE", 1, "ENABLE", 13, 0, ACC_RW, '{0});
       row('h020, "EST_RECIP", 1, "RECIP", 31, 0, ACC_RO, '{262144});
       row('h024, "TENANT_INT_ENABLE", 1, "ENABLE", 7, 0, ACC_RW, '{0});
-      row('h100, "MODE", 1, "MODE", 4, 0, ACC_RW, '{0});
+      row('h028, "CLAMP_FLAGS2", 1, "FLAGS", 2, 0, ACC_W1C, '{0});
+      row('h100, "MODE", 1, "MODE", 5, 0, ACC_RW, '{0});
       row('h104, "WINDOW", 1, "BUCKET_LEN", 8, 0, ACC_RW, '{64});
       row('h108, "EST_PERIOD", 1, "PERIOD", 19, 0, ACC_RW, '{16384});
       row('h10C, "TIMING", 1, "TFAW", 7, 0, ACC_RW, '{32});
@@ -280,6 +281,9 @@ package tb_csr_ref_pkg;
       row('h210, "POOL_ROUND", 1, "ROUND", 15, 0, ACC_RW, '{128});
       row('h214, "TENANT_MAP", 2, "CLASS", 31, 0, ACC_RW, '{0});
       row('h21C, "TENANT_ACT_LIMIT", 8, "LIMIT", 15, 0, ACC_RW, '{4096});
+      row('h23C, "RH_HOT", 1, "HOT", 8, 0, ACC_RW, '{64});
+      row('h240, "RH_GAP", 1, "GAP", 15, 0, ACC_RW, '{64});
+      row('h244, "RH_BURST", 1, "BURST", 7, 0, ACC_RW, '{4});
       row('h800, "THROTTLED_CYCLES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h804, "FORCED_PASSES", 1, "COUNT", 31, 0, ACC_WC, '{0});
       row('h808, "UNRECOGNIZED", 1, "COUNT", 31, 0, ACC_WC, '{0});
@@ -312,6 +316,14 @@ package tb_csr_ref_pkg;
       row('h900, "TENANT_WITHHELD", 8, "COUNT", 31, 0, ACC_RW, '{0});
       row('h920, "TENANT_SUM", 8, "SUM", 14, 0, ACC_RO, '{0});
       row('h940, "TENANT_AT_LIMIT", 1, "FLAGS", 7, 0, ACC_W1C, '{0});
+      row('h960, "RH_WITHHELD", 8, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h980, "RH_DROPPED", 1, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h984, "RAA_LEFT_OUT", 2, "COUNT", 31, 0, ACC_RW, '{0});
+      row('h98C, "RH_HOT_BANKS", 2, "RANKS", 29, 0, ACC_RO, '{0});
+      row('h994, "RH_STATUS", 1, "MMT_REACHED", 0, 0, ACC_W1C, '{0});
+      row('h998, "RH_FORCE", 1, "GAP", 15, 0, ACC_RO, '{64});
+      row('h998, "RH_FORCE", 1, "HOT", 24, 16, ACC_RO, '{64});
+      row('h998, "RH_FORCE", 1, "MODE", 31, 31, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "COUNT", 6, 0, ACC_RO, '{0});
       row('hC00, "LOG_STATUS", 1, "OVERFLOW", 8, 8, ACC_RO, '{0});
       row('hC04, "LOG_INDEX", 1, "INDEX", 5, 0, ACC_RW, '{0});
@@ -385,7 +397,8 @@ package tb_csr_ref_pkg;
         'h004: return 32'(pending);
         'h008: return status_inputs | 32'(pending);
         'h00C: return flags[31:0];
-        'h010: return 32'(flags[NUM_FLAGS-1:32]);
+        'h010: return flags[63:32];
+        'h028: return 32'(flags[NUM_FLAGS-1:64]);
         'h014: return clamp_count;
         'h018: return 32'(int_status);
         'h01C: return 32'(int_enable);
@@ -416,7 +429,8 @@ package tb_csr_ref_pkg;
           end
         end
         'h00C: flags[31:0] &= ~(data & bm);
-        'h010: flags[NUM_FLAGS-1:32] &= ~(data[NUM_FLAGS-33:0] & bm[NUM_FLAGS-33:0]);
+        'h010: flags[63:32] &= ~(data & bm);
+        'h028: flags[NUM_FLAGS-1:64] &= ~(data[NUM_FLAGS-65:0] & bm[NUM_FLAGS-65:0]);
         'h014: clamp_count &= ~bm;
         'h018: int_status &= ~(data[NUM_CAUSES-1:0] & bm[NUM_CAUSES-1:0]);
         'h01C:
@@ -540,6 +554,8 @@ package tb_csr_ref_pkg;
         "POOL_BOUNDS": return (field_name == "FLOOR") ? 51 : 52;
         "POOL_ROUND": return 53;
         "POOL_LEASE": return 54;
+        "RH_GAP": return 64;
+        "RH_BURST": return 65;
         default: return -1;
       endcase
     endfunction
@@ -551,6 +567,7 @@ package tb_csr_ref_pkg;
       longint unsigned subch[2];
       longint unsigned share_own, share_subch, share_chan, bound_own, bound_caps, rate_min;
       longint unsigned budget_min, budget_max, safe_budget, heaviest;
+      longint unsigned hot_own, hot_mmt;
 
       work = snapshot;
 
@@ -623,6 +640,13 @@ package tb_csr_ref_pkg;
       rule_nonzero("RAA_CFG0", "RAAIMT");
       put("RAA_CFG0", "RAAMMT", lmax(get("RAA_CFG0", "RAAMMT"), get("RAA_CFG0", "RAAIMT")));
       put("RAA_CFG1", "REF_DEC", lmin(get("RAA_CFG1", "REF_DEC"), get("RAA_CFG0", "RAAMMT")));
+      // RH_HOT against the sanitized RAAMMT, with its own flag and count
+      hot_own = lmax(get("RH_HOT", "HOT"), 1);
+      hot_mmt = hot_own;
+      if (hot_own >= get("RAA_CFG0", "RAAMMT")) hot_mmt = lmax(get("RAA_CFG0", "RAAMMT") - 1, 1);
+      put("RH_HOT", "HOT", hot_mmt);
+      rule_nonzero("RH_GAP", "GAP");
+      rule_nonzero("RH_BURST", "BURST");
       for (int k = 1; k < 4; k++) begin
         longint unsigned previous = get($sformatf("THERM_UP%0d", k - 1), "TEMP");
         longint unsigned value = get($sformatf("THERM_UP%0d", k), "TEMP");
@@ -678,8 +702,8 @@ package tb_csr_ref_pkg;
         put(name, "LIMIT", limit);
       end
 
-      // A field is clamped when its committed value differs from the snapshot. MIN_SHARE and
-      // STARVE_BOUND count each rule that changed them, with its own flag.
+      // A field is clamped when its committed value differs from the snapshot. MIN_SHARE,
+      // STARVE_BOUND and RH_HOT count each rule that changed them, with its own flag.
       new_flags = '0;
       new_count = 0;
       if (share_own != get_snapshot("MIN_SHARE", "SHARE")) begin
@@ -702,9 +726,17 @@ package tb_csr_ref_pkg;
         new_flags[47] = 1'b1;
         new_count++;
       end
+      if (hot_own != get_snapshot("RH_HOT", "HOT")) begin
+        new_flags[63] = 1'b1;
+        new_count++;
+      end
+      if (hot_mmt != hot_own) begin
+        new_flags[66] = 1'b1;
+        new_count++;
+      end
       foreach (regs[i]) begin
         if (!is_shadow(regs[i].offset)) continue;
-        if (regs[i].name inside {"MIN_SHARE", "STARVE_BOUND"}) continue;
+        if (regs[i].name inside {"MIN_SHARE", "STARVE_BOUND", "RH_HOT"}) continue;
         foreach (regs[i].fields[j]) begin
           bit [31:0] m = regs[i].fields[j].mask();
           if ((work[regs[i].offset] & m) != (snapshot[regs[i].offset] & m)) begin
