@@ -3525,7 +3525,7 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x960,RH_WITHHELD0..7,COUNT,31:0,RW,0,Cycles in which an activate of a rank was left out by steering (register index subchannel*4+rank)
    0x980,RH_DROPPED,COUNT,31:0,RW,0,Hot-activate charges dropped below the floor while steering was in force
    0x984,RAA_LEFT_OUT0..1,COUNT,31:0,RW,0,Activates left out with outcome RAA (register index subchannel)
-   0x98C,RH_HOT_BANKS0..1,RANKS,29:0,RO,0,Hot banks of rank r of the subchannel (register index) in bits 8r+5:8r; 0 to 32 each
+   0x98C,RH_HOT_BANKS0..1,RANKS,29:0,RO,0,Hot banks of rank r of the subchannel (register index) in bits 8r+5:8r; 0 to 32 each. The counts are registered as the mask arrives. A read gives the mask of access cycle a and not of a + 1 as for the other readouts
    0x994,RH_STATUS,MMT_REACHED,0,W1C,0,A bank reached RAAMMT while steering was in force since the flag was cleared
    0x998,RH_FORCE,GAP,15:0,RO,64,RH_GAP in force
    0x998,RH_FORCE,HOT,24:16,RO,64,RH_HOT in force
@@ -3700,6 +3700,10 @@ of a shared bit are set once. A field changed by the rule of its own row and by 
 counts once for each, so MIN_SHARE can add up to 3 and STARVE_BOUND up to 2. The parts of one
 row's rule count once: a TENANT_ACT_LIMIT cut to ``4C`` and then to CHAN_ACT_LIMIT adds 1, as does
 a RANK_ACT_LIMIT cut to C and then to its subchannel limit.
+
+RH_HOT has a flag for each of its two rules and counts once for each that changes it, as MIN_SHARE
+does. A zero RH_HOT becomes 1, and the RAAMMT rule never lowers 1 because RAAMMT is at least 1, so
+flags 63 and 66 are never set by one commit and RH_HOT adds at most 1 to CLAMP_COUNT.
 
 Interrupts
 ~~~~~~~~~~
