@@ -13,5 +13,8 @@ bind tq_stats tq_stats_chk u_stats_chk (
     .pool_issue       (pool_if.events.issue),
     .reached          (tenant_if.reached),
     .tenant_int_enable(cfg_if.cfg.tenant_int_enable),
-    .at_limit         (at_limit_q)
+    .at_limit         (at_limit_q),
+    .rh_in_force      (rh_if.in_force),
+    .mmt_reach        (ref_if.mmt_reach),
+    .mmt_reached      (mmt_reached_q)
 );

@@ -15,7 +15,10 @@ module tq_stats_chk
     input logic                   pool_issue,
     input logic [NUM_TENANTS-1:0] reached,
     input logic [NUM_TENANTS-1:0] tenant_int_enable,
-    input logic [NUM_TENANTS-1:0] at_limit
+    input logic [NUM_TENANTS-1:0] at_limit,
+    input logic                   rh_in_force,
+    input logic [NUM_RANKS_TOTAL-1:0] mmt_reach,
+    input logic                   mmt_reached
 );
 
   localparam int unsigned LOG_DEPTH = 64;
@@ -71,6 +74,23 @@ module tq_stats_chk
                      $rose(at_limit[u]) |-> $past(reached[u], 2))
     else $error("tenant %0d flag set without a limit pulse two cycles before", u);
   end
+
+  // STEERING FLAG AND CAUSE
+  // Both follow a RAAMMT rise under steering as the tenant flag and cause follow a limit pulse
+  a_rh_mmt_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_cause[INT_RH_MMT] == $past(rh_in_force && (mmt_reach != '0) && rst_n))
+  else $error("RH_MMT cause does not follow a RAAMMT rise under steering");
+
+  a_mmt_reached_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (rh_in_force && mmt_reach != '0) |-> ##2 mmt_reached)
+  else $error("a RAAMMT rise under steering did not set RH_STATUS.MMT_REACHED");
+
+  a_mmt_reached_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mmt_reached) |-> $past(rh_in_force && (mmt_reach != '0), 2))
+  else $error("RH_STATUS.MMT_REACHED set without a RAAMMT rise under steering two cycles before");
 
   // EVENT LOG
   a_log_count :

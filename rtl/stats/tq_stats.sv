@@ -34,8 +34,14 @@ module tq_stats
   localparam int unsigned C_POOL0 = C_TT_REJECT0 + NUM_REJECT;
   localparam int unsigned NUM_POOL_COUNTERS = 8;
   localparam int unsigned C_TENANT0 = C_POOL0 + NUM_POOL_COUNTERS;
-  localparam int unsigned NUM_COUNTERS = C_TENANT0 + NUM_TENANTS;
+  localparam int unsigned C_RH_WITHHELD0 = C_TENANT0 + NUM_TENANTS;
+  localparam int unsigned C_RH_DROPPED = C_RH_WITHHELD0 + NUM_RANKS_TOTAL;
+  localparam int unsigned C_RAA_LEFT_OUT0 = C_RH_DROPPED + 1;
+  localparam int unsigned NUM_COUNTERS = C_RAA_LEFT_OUT0 + NUM_SUBCH;
   localparam int unsigned INC_W = 4;  // up to eight candidates in one cycle
+  localparam int unsigned HOT_COUNT_W = BANK_W + 1;  // 0 to NUM_BANKS
+  localparam int unsigned HOT_FIELD_W = 8;  // RH_HOT_BANKS field pitch
+  localparam int unsigned FORCE_HOT_LSB = 16;  // RH_FORCE.HOT
 
   // Word offsets inside the statistics block, from REG_THROTTLED_CYCLES. The counters and readouts
   // decode in 0x800 to 0xBFC.
@@ -57,12 +63,20 @@ module tq_stats
   localparam logic [WORD_W-1:0] W_TENANT_SUM0 = WORD_W'((REG_TENANT_SUM0 - STATS_BASE) >> 2);
   localparam logic [WORD_W-1:0] W_TENANT_AT_LIMIT =
       WORD_W'((REG_TENANT_AT_LIMIT - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RH_WITHHELD0 = WORD_W'((REG_RH_WITHHELD0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RH_DROPPED = WORD_W'((REG_RH_DROPPED - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RAA_LEFT_OUT0 = WORD_W'((REG_RAA_LEFT_OUT0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RH_HOT_BANKS0 = WORD_W'((REG_RH_HOT_BANKS0 - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RH_STATUS = WORD_W'((REG_RH_STATUS - STATS_BASE) >> 2);
+  localparam logic [WORD_W-1:0] W_RH_FORCE = WORD_W'((REG_RH_FORCE - STATS_BASE) >> 2);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
   logic [       INC_W-1:0]            forced_lanes;
   logic [       INC_W-1:0]            unknown_lanes;
   logic [ NUM_TENANTS-1:0][INC_W-1:0] tenant_withholds;
+  logic [       INC_W-1:0]            dropped_charges;
+  logic [   NUM_SUBCH-1:0][INC_W-1:0] raa_left_out;
 
   always_comb begin
     forced_lanes  = '0;
@@ -114,6 +128,21 @@ module tq_stats
       end
     end
     for (int u = 0; u < NUM_TENANTS; u++) increment[C_TENANT0+u] = tenant_withholds[u];
+
+    // Steering
+    dropped_charges = '0;
+    raa_left_out    = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        increment[C_RH_WITHHELD0+s*NUM_RANKS+r] = INC_W'(issue_if.steered[s][r]);
+        dropped_charges += INC_W'(rh_if.dropped[s][r]);
+      end
+      for (int c = 0; c < NUM_CAND; c++) begin
+        raa_left_out[s] += INC_W'(issue_if.outcome[s][c] == OUT_RAA);
+      end
+      increment[C_RAA_LEFT_OUT0+s] = raa_left_out[s];
+    end
+    increment[C_RH_DROPPED] = dropped_charges;
   end
 
   // REQUEST STAGE
@@ -156,6 +185,10 @@ module tq_stats
   logic [NUM_COUNTERS-1:0] counter_select;
   logic                    withheld_hit;
   logic                    tenant_withheld_hit;
+  logic                    rh_withheld_hit;
+  logic                    hot_banks_hit;
+  logic                    rh_status_hit;
+  logic                    rh_force_hit;
   logic                    tenant_sum_hit;
   logic                    at_limit_hit;
   logic                    readout_hit;
@@ -170,12 +203,13 @@ module tq_stats
   assign in_log = addr_q[APB_ADDR_W-1:4] == REG_LOG_STATUS[APB_ADDR_W-1:4];
   assign word = addr_q[WORD_W+1:2];
 
-  // WITHHELD has a register for every rank slot and TENANT_WITHHELD one for every tenant of the
-  // map, and those of absent ranks and tenants read 0
+  // WITHHELD and RH_WITHHELD have a register for every rank slot and TENANT_WITHHELD one for every
+  // tenant of the map, and those of absent ranks and tenants read 0
   always_comb begin
     counter_select      = '0;
     withheld_hit        = 1'b0;
     tenant_withheld_hit = 1'b0;
+    rh_withheld_hit     = 1'b0;
     if (in_counters && addr_q[1:0] == 2'b00) begin
       for (int j = 0; j < C_WITHHELD0; j++) counter_select[j] = word == WORD_W'(j);
       for (int k = 0; k < NUM_KINDS; k++) begin
@@ -199,22 +233,35 @@ module tq_stats
       end
       tenant_withheld_hit = word >= W_TENANT_WITHHELD0 &&
                             word < W_TENANT_WITHHELD0 + WORD_W'(MAX_TENANTS);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          counter_select[C_RH_WITHHELD0+s*NUM_RANKS+r] =
+              word == W_RH_WITHHELD0 + WORD_W'(s * RANK_SLOTS + r);
+        end
+        counter_select[C_RAA_LEFT_OUT0+s] = word == W_RAA_LEFT_OUT0 + WORD_W'(s);
+      end
+      rh_withheld_hit = word >= W_RH_WITHHELD0 && word < W_RH_WITHHELD0 + WORD_W'(KIND_SLOTS);
+      counter_select[C_RH_DROPPED] = word == W_RH_DROPPED;
     end
   end
 
-  assign counter_hit = |counter_select || withheld_hit || tenant_withheld_hit;
+  assign counter_hit = |counter_select || withheld_hit || tenant_withheld_hit || rh_withheld_hit;
   assign tenant_sum_hit = in_counters && addr_q[1:0] == 2'b00 &&
                           (word >= W_TENANT_SUM0 && word < W_TENANT_SUM0 + WORD_W'(MAX_TENANTS));
   assign at_limit_hit = in_counters && addr_q[1:0] == 2'b00 && word == W_TENANT_AT_LIMIT;
   assign readout_hit = in_counters && addr_q[1:0] == 2'b00 &&
                        (word >= W_EST_POWER && word <= W_POOL_STATUS);
+  assign hot_banks_hit = in_counters && addr_q[1:0] == 2'b00 &&
+                         (word >= W_RH_HOT_BANKS0 && word < W_RH_HOT_BANKS0 + WORD_W'(NUM_SUBCH));
+  assign rh_status_hit = in_counters && addr_q[1:0] == 2'b00 && word == W_RH_STATUS;
+  assign rh_force_hit = in_counters && addr_q[1:0] == 2'b00 && word == W_RH_FORCE;
   assign log_status_hit = in_log && addr_q[3:0] == REG_LOG_STATUS[3:0];
   assign log_index_hit = in_log && addr_q[3:0] == REG_LOG_INDEX[3:0];
   assign log_data_hit = in_log && (addr_q[3:0] == REG_LOG_DATA_LO[3:0] ||
                                    addr_q[3:0] == REG_LOG_DATA_HI[3:0]);
-  assign mapped = counter_hit || readout_hit || tenant_sum_hit || at_limit_hit || log_status_hit ||
-                  log_index_hit || log_data_hit;
-  assign writable = counter_hit || at_limit_hit || log_status_hit || log_index_hit;
+  assign mapped = counter_hit || readout_hit || tenant_sum_hit || at_limit_hit || hot_banks_hit ||
+                  rh_status_hit || rh_force_hit || log_status_hit || log_index_hit || log_data_hit;
+  assign writable = counter_hit || at_limit_hit || rh_status_hit || log_status_hit || log_index_hit;
 
   always_comb begin
     for (int b = 0; b < APB_STRB_W; b++) byte_mask[b*8+:8] = {8{strb_q[b]}};
@@ -271,6 +318,42 @@ module tq_stats
     end
   end
 
+  // STEERING FLAG AND HOT BANKS
+  // A RAAMMT rise under steering sets MMT_REACHED two cycles later, as a reached pulse sets its
+  // tenant flag. The hot mask is counted per rank as it enters, so only the counts are kept.
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] mmt_event;
+  logic                                mmt_seen_q;
+  logic                                mmt_reached_q;
+  logic                                mmt_clear;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][HOT_COUNT_W-1:0] hot_count;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][HOT_COUNT_W-1:0] hot_count_q;
+
+  assign mmt_event = rh_if.in_force ? ref_if.mmt_reach : '0;
+  assign mmt_clear = load && rh_status_hit && strb_q[0] && wdata_q[0];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        hot_count[s][r] = '0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          hot_count[s][r] += HOT_COUNT_W'(ref_if.hot[s][r][b]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mmt_seen_q    <= 1'b0;
+      mmt_reached_q <= 1'b0;
+      hot_count_q   <= '0;
+    end else begin
+      mmt_seen_q    <= |mmt_event;
+      mmt_reached_q <= (mmt_reached_q && !mmt_clear) || mmt_seen_q;
+      hot_count_q   <= hot_count;
+    end
+  end
+
   // URGENT RISES
   // One copy of the urgent flags serves both the interrupt cause and the event log.
   logic [NUM_RANKS_TOTAL-1:0] urgent_q;
@@ -313,6 +396,8 @@ module tq_stats
       .issue_epoch(pool_if.events.issue_epoch),
       .reached    (tenant_if.reached),
       .tenant_sum (tenant_sum),
+      .mmt_reach  (mmt_event),
+      .mmt_bank   (ref_if.mmt_bank),
       .clear      (load && log_status_hit && strb_q != '0),
       .read       (stats_bus.req),
       .index      (log_index_q),
@@ -349,6 +434,23 @@ module tq_stats
     pool_status_word[28:16] = pool_if.state.claim;
   end
 
+  // Steering readouts
+  logic [NUM_SUBCH-1:0][APB_DATA_W-1:0] hot_banks_word;
+  logic [APB_DATA_W-1:0]                rh_force_word;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      hot_banks_word[s] = '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        hot_banks_word[s][r*HOT_FIELD_W+:HOT_COUNT_W] = hot_count_q[s][r];
+      end
+    end
+    rh_force_word                         = '0;
+    rh_force_word[RH_GAP_W-1:0]           = rh_if.gap;
+    rh_force_word[FORCE_HOT_LSB+:RAA_W]   = rh_if.hot_level;
+    rh_force_word[APB_DATA_W-1]           = rh_if.in_force;
+  end
+
   always_comb begin
     read_word = '0;
     for (int j = 0; j < NUM_COUNTERS; j++) begin
@@ -373,6 +475,13 @@ module tq_stats
       end
     end
     if (at_limit_hit) read_word = APB_DATA_W'(at_limit_q);
+    if (hot_banks_hit) begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        if (word == W_RH_HOT_BANKS0 + WORD_W'(s)) read_word = hot_banks_word[s];
+      end
+    end
+    if (rh_status_hit) read_word = APB_DATA_W'(mmt_reached_q);
+    if (rh_force_hit) read_word = rh_force_word;
     if (log_status_hit) read_word = APB_DATA_W'({log_overflow, 1'b0, log_count});
     if (log_index_hit) read_word = APB_DATA_W'(log_index_q);
     if (log_data_hit) begin
@@ -413,6 +522,7 @@ module tq_stats
       cause_q[INT_POOL_LEASE]   <= pool_if.events.expiry;
       cause_q[INT_POOL_REGEN]   <= pool_if.events.issue;
       cause_q[INT_TENANT_LIMIT] <= |(tenant_if.reached & cfg_if.cfg.tenant_int_enable);
+      cause_q[INT_RH_MMT]       <= |mmt_event;
     end
   end
 
@@ -426,11 +536,8 @@ module tq_stats
                            telem_if.temp_raw, telem_if.temp_lost, energy_if.est_valid,
                            energy_if.est_cmd_mw, therm_if.pd_req, loop_if.safe, loop_if.update,
                            loop_if.in_force, ecredit_if.in_force, ecredit_if.refill,
-                           ecredit_if.level[EFRAC_W-1:0], issue_if.outcome, issue_if.stalled,
-                           issue_if.offered, issue_if.charged, issue_if.credit_out,
-                           issue_if.other_out, issue_if.split_out, issue_if.split_clear,
-                           issue_if.hot_pass, issue_if.steered, ref_if.hot, ref_if.mmt_reach,
-                           ref_if.mmt_bank, rh_if.hot_level, rh_if.in_force, rh_if.gap,
-                           rh_if.dropped};
+                           ecredit_if.level[EFRAC_W-1:0], issue_if.stalled, issue_if.offered,
+                           issue_if.charged, issue_if.credit_out, issue_if.other_out,
+                           issue_if.split_out, issue_if.split_clear, issue_if.hot_pass};
 
 endmodule

@@ -20,6 +20,8 @@ module tq_stats_log
     input logic [EPOCH_W-1:0] issue_epoch,
     input logic [NUM_TENANTS-1:0] reached,  // a tenant reached its limit
     input logic [NUM_TENANTS-1:0][TENANT_SUM_W-1:0] tenant_sum,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] mmt_reach,  // RAAMMT rise under steering
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][BANK_W-1:0] mmt_bank,
     input logic clear,  // empty the log, clear overflow
     input logic read,  // read entry index this cycle
     input logic [5:0] index,  // entry to read, 0 is the oldest
@@ -47,7 +49,8 @@ module tq_stats_log
   localparam int unsigned E_EXPIRY = E_FORCED0 + NUM_SUBCH * NUM_PASS;
   localparam int unsigned E_ISSUE = E_EXPIRY + 1;
   localparam int unsigned E_TENANT0 = E_ISSUE + 1;
-  localparam int unsigned NUM_SOURCES = E_TENANT0 + NUM_TENANTS;
+  localparam int unsigned E_MMT0 = E_TENANT0 + NUM_TENANTS;
+  localparam int unsigned NUM_SOURCES = E_MMT0 + NUM_RANKS_TOTAL;
   localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
 
   typedef enum logic [CODE_W-1:0] {
@@ -59,7 +62,8 @@ module tq_stats_log
     CODE_FORCED    = 8'd6,
     CODE_EXPIRY    = 8'd7,
     CODE_ISSUE     = 8'd8,
-    CODE_TENANT    = 8'd9
+    CODE_TENANT    = 8'd9,
+    CODE_MMT       = 8'd10
   } code_e;
 
   // CAPTURE
@@ -73,6 +77,7 @@ module tq_stats_log
   logic [            POOL_W-1:0]                   expiry_mw_q;
   logic [           EPOCH_W-1:0]                   issue_epoch_q;
   logic [       NUM_TENANTS-1:0][TENANT_SUM_W-1:0] tenant_sum_q;
+  logic [   NUM_RANKS_TOTAL-1:0][      BANK_W-1:0] mmt_bank_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,6 +99,7 @@ module tq_stats_log
       seen_q[E_ISSUE]  <= pool_issue;
 
       seen_q[E_TENANT0+:NUM_TENANTS] <= reached;
+      seen_q[E_MMT0+:NUM_RANKS_TOTAL] <= mmt_reach;
     end
   end
 
@@ -102,6 +108,7 @@ module tq_stats_log
     expiry_mw_q   <= expiry_mw;
     issue_epoch_q <= issue_epoch;
     tenant_sum_q  <= tenant_sum;
+    mmt_bank_q    <= mmt_bank;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
         forced_arg_q[s*NUM_PASS+l]   <= ARG_W'(s * RANK_SLOTS) + ARG_W'(lane[s][l].rank);
@@ -140,6 +147,10 @@ module tq_stats_log
     for (int u = 0; u < NUM_TENANTS; u++) begin
       info[E_TENANT0+u] = {VALUE_W'(tenant_sum_q[u]), ARG_W'(u)};
       code[E_TENANT0+u] = CODE_TENANT;
+    end
+    for (int r = 0; r < NUM_RANKS_TOTAL; r++) begin
+      info[E_MMT0+r] = {VALUE_W'(mmt_bank_q[r]), ARG_W'(r / NUM_RANKS * RANK_SLOTS + r % NUM_RANKS)};
+      code[E_MMT0+r] = CODE_MMT;
     end
   end
 
