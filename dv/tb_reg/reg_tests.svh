@@ -32,7 +32,7 @@ endtask
 
 // Leaves INT_ENABLE at the given value with every INT_STATUS cause cleared
 task arm_irq(bit [31:0] enable);
-  wr(REG_INT_STATUS, 32'h1FFF);
+  wr(REG_INT_STATUS, 32'h3FFF);
   wr(REG_INT_ENABLE, enable);
 endtask
 
@@ -200,6 +200,7 @@ task random_stim();
     else if (f.name == "ROUND") edges = '{8};
     else if (f.name == "LEASE") edges = '{8, 128};
     else if (f.name == "FLOOR") edges = '{get_field(12'h1AC, 0, 16)};
+    else if (f.reg_name == "RH_HOT") edges = '{1, get_field(12'h16C, 16, 9)};
     else edges = '{1};
 
     case ($urandom_range(0, 9))
@@ -242,6 +243,7 @@ task random_stim();
   if ($urandom_range(0, 2) == 0) set_field(12'h1D4, 0, 16, near(get_field(12'h1D4, 16, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h208, 0, 16, near(get_field(12'h1AC, 0, 16), 16));
   if ($urandom_range(0, 2) == 0) set_field(12'h20C, 0, 20, near(get_field(12'h210, 0, 16), 20));
+  if ($urandom_range(0, 2) == 0) set_field(12'h23C, 0, 9, near(get_field(12'h16C, 16, 9), 9));
   if ($urandom_range(0, 2) == 0) begin
     set_field(REG_MODE, MODE_BUDGET, 1, 1);
     for (int u = 0; u < NUM_TENANTS; u++)
@@ -378,6 +380,17 @@ task directed_stim(rule_e rule);
       set_field(12'h138, 0, 16, $urandom_range(8 * NUM_RANKS_TOTAL, 4 * c - 1));
       set_field(random_tenant_limit(), 0, 16, $urandom_range(get_field(12'h138, 0, 16) + 1, 4 * c));
     end
+    RULE_RH_HOT_ZERO: set_field(12'h23C, 0, 9, 0);
+    RULE_RH_GAP_ZERO: set_field(12'h240, 0, 16, 0);
+    RULE_RH_BURST_ZERO: set_field(12'h244, 0, 8, 0);
+    // at or above RAAMMT, the reset one or a lower one
+    RULE_RH_HOT_MMT:
+      if ($urandom_range(0, 1)) begin
+        set_field(12'h23C, 0, 9, $urandom_range(96, 511));
+      end else begin
+        set_field(12'h16C, 16, 9, $urandom_range(32, 63));
+        set_field(12'h170, 0, 9, 16);
+      end
     RULE_STARVE_CAP: begin
       int rate = $urandom_range(1, 8 * NUM_RANKS);
       int floor = (256 * NUM_RANKS + rate - 1) / rate;
@@ -392,6 +405,7 @@ endtask
 task clear_some();
   if ($urandom_range(0, 1)) wr(REG_CLAMP_FLAGS0, $urandom());
   if ($urandom_range(0, 1)) wr(REG_CLAMP_FLAGS1, $urandom());
+  if ($urandom_range(0, 1)) wr(REG_CLAMP_FLAGS2, $urandom());
   if ($urandom_range(0, 2) == 0) wr(REG_CLAMP_COUNT, $urandom());
   if ($urandom_range(0, 1)) wr(REG_INT_STATUS, 32'h3);
 endtask
@@ -535,8 +549,9 @@ task test_reg_access();
   load_stim();
   do_commit();
   check_active();
-  repeat (24) begin
+  repeat (32) begin
     bit [11:0] a = $urandom_range(0, 2) == 0 ? REG_CLAMP_FLAGS0 :
+                   $urandom_range(0, 2) == 0 ? REG_CLAMP_FLAGS2 :
                    $urandom_range(0, 1) ? REG_CLAMP_FLAGS1 : REG_INT_STATUS;
     wr(a, $urandom() & $urandom(), 4'($urandom()));
     rd_check(a);
@@ -548,6 +563,7 @@ task test_reg_access();
   do_commit();
   wr(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
   wr(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
+  wr(REG_CLAMP_FLAGS2, 32'hFFFF_FFFF);
   wr(REG_INT_STATUS, 32'h3);
   check_active();
 
@@ -1186,6 +1202,16 @@ task test_reg_stats();
     wr(REG_TENANT_AT_LIMIT, 32'hFFFF_FFFF, strb[3:0]);
     rd_check(REG_TENANT_AT_LIMIT);
   end
+  // Steering stays out of force without a commit, so no RAAMMT rise sets MMT_REACHED and the
+  // settings in force keep their reset values
+  model.set_stat(REG_RH_STATUS, 0);
+  for (int strb = 0; strb < 2; strb++) begin
+    wr(REG_RH_STATUS, 32'hFFFF_FFFF, strb[3:0]);
+    rd_check(REG_RH_STATUS);
+  end
+  model.set_stat(REG_RH_FORCE, 32'h0040_0040);
+  rd_check(REG_RH_FORCE);
+  for (int s = 0; s < NUM_SUBCH; s++) rd_check(REG_RH_HOT_BANKS0 + 12'(4 * s));
   for (int strb = 0; strb < 16; strb++) begin
     wr(REG_LOG_INDEX, $urandom(), strb[3:0]);
     rd_check(REG_LOG_INDEX);

@@ -33,6 +33,7 @@ module tb_reg_top;
     .hint_urgent_o   (hint_urgent),
     .hint_rfm_o      (hint_rfm),
     .hint_powerdown_o(hint_powerdown),
+    .hint_rh_hot_o   (tb.rh_hot),
     .phy_valid_o     (tb.phy_valid),
     .phy_ca0_o       (tb.phy_ca0),
     .phy_ca1_o       (phy_ca1),

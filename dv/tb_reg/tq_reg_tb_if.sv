@@ -28,6 +28,9 @@ interface tq_reg_tb_if
   logic [FLIT_W-1:0] inject_data = '0;
   logic              pool_valid_out;
   logic [FLIT_W-1:0] pool_data_out;
+
+  // HOT-BANK HINT
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] rh_hot;
   int                flits_out = 0;
   longint            flit_out_cycle = -1;
   logic [FLIT_W-1:0] flit_out_data;

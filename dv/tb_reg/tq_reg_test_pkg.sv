@@ -108,10 +108,19 @@ package tq_reg_test_pkg;
                       reg_name(addr), data, strb, prot, tb.cycle - 1, expected, err));
     endtask
 
+    // RH_HOT_BANKS of a subchannel as the hint port shows the mask, one count per rank
+    function bit [31:0] hot_banks_word(int s);
+      bit [31:0] w = 0;
+      for (int r = 0; r < NUM_RANKS; r++) w[8*r+:8] = 8'($countones(tb.rh_hot[s][r]));
+      return w;
+    endfunction
+
     task rd(bit [11:0] addr, output bit [31:0] data);
       bit err, expected_err;
       bit [31:0] expected, mask;
       agent.read(addr, data, err);
+      if (addr >= REG_RH_HOT_BANKS0 && addr < REG_RH_HOT_BANKS0 + 12'(4 * NUM_SUBCH) && addr[1:0] == 0)
+        model.set_stat(addr, hot_banks_word((addr - REG_RH_HOT_BANKS0) >> 2));
       expected_err = model.read(addr, expected, mask);
       if (tb.cycle - 1 - first_cycle < SETTLE_CYCLES) mask &= ~tq_reg_model::settling(addr);
       check_wait(addr, 0);
@@ -143,6 +152,7 @@ package tq_reg_test_pkg;
       rd_check(REG_EST_RECIP);
       rd_check(REG_CLAMP_FLAGS0);
       rd_check(REG_CLAMP_FLAGS1);
+      rd_check(REG_CLAMP_FLAGS2);
       rd_check(REG_CLAMP_COUNT);
       rd_check(REG_INT_STATUS);
       rd_check(REG_CTRL);

@@ -12,8 +12,8 @@ typedef enum int {
 
 typedef enum int {ERR_NONE, ERR_UNMAPPED, ERR_MISALIGNED, ERR_READ_ONLY, ERR_UNPRIV} err_e;
 
-localparam int NUM_REGS = 244;  // mapped registers, active copies and statistics included
-localparam int NUM_SHADOW = 79;  // shadow words from 0x100 to 0x238
+localparam int NUM_REGS = 266;  // mapped registers, active copies and statistics included
+localparam int NUM_SHADOW = 82;  // shadow words from 0x100 to 0x244
 
 typedef enum int {
   RULE_BUCKET_LOW, RULE_BUCKET_HIGH,
@@ -41,7 +41,8 @@ typedef enum int {
   RULE_POOL_STEP_ZERO, RULE_POOL_FLOOR_HIGH, RULE_POOL_BORROW_ZERO, RULE_POOL_ROUND_LOW,
   RULE_POOL_LEASE_LOW,
   RULE_TENANT_ZERO, RULE_TENANT_CEIL, RULE_TENANT_CHAN,
-  RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP,
+  RULE_RH_HOT_ZERO, RULE_RH_GAP_ZERO, RULE_RH_BURST_ZERO,
+  RULE_SHARE_SUBCH, RULE_SHARE_CHAN, RULE_STARVE_CAP, RULE_RH_HOT_MMT,
   NUM_RULES
 } rule_e;
 
@@ -66,7 +67,7 @@ typedef struct {
 typedef struct {
   bit [31:0] value[NUM_SHADOW];  // active set, indexed by shadow word from 0x100
   bit [31:0] recip;
-  bit [63:0] flags;
+  bit [95:0] flags;
   int        count;      // clamped fields
   bit [NUM_RULES-1:0] rules;
 } sanitized_t;
@@ -201,13 +202,14 @@ class tq_reg_model;
     field(12'h008, "STATUS", "LOOP_SAFE", 15, 15, ACC_RO, 0, all);
     field(12'h008, "STATUS", "CREDIT_IN_FORCE", STATUS_IN_FORCE, STATUS_IN_FORCE, ACC_RO, 0, all);
     field(12'h00C, "CLAMP_FLAGS0", "FLAGS", 31, 0, ACC_W1C, 0);
-    field(12'h010, "CLAMP_FLAGS1", "FLAGS", tq_pkg::NUM_CLAMP_FLAGS - 33, 0, ACC_W1C, 0);
+    field(12'h010, "CLAMP_FLAGS1", "FLAGS", 31, 0, ACC_W1C, 0);
     field(12'h014, "CLAMP_COUNT", "COUNT", 31, 0, ACC_WC, 0);
     // Causes other than CLAMP and COMMIT_DONE come from units these tests keep idle
-    field(12'h018, "INT_STATUS", "CAUSE", tq_pkg::NUM_INT - 1, 0, ACC_W1C, 0, 32'h1FFC);
+    field(12'h018, "INT_STATUS", "CAUSE", tq_pkg::NUM_INT - 1, 0, ACC_W1C, 0, 32'h3FFC);
     field(12'h01C, "INT_ENABLE", "ENABLE", tq_pkg::NUM_INT - 1, 0, ACC_RW, 0);
     field(12'h020, "EST_RECIP", "RECIP", 31, 0, ACC_RO, 262144);
     field(12'h024, "TENANT_INT_ENABLE", "ENABLE", tq_pkg::NUM_TENANTS - 1, 0, ACC_RW, 0);
+    field(12'h028, "CLAMP_FLAGS2", "FLAGS", tq_pkg::NUM_CLAMP_FLAGS - 65, 0, ACC_W1C, 0);
 
     // Shadow set
     shadow(12'h100, "MODE", "MODE", tq_pkg::NUM_MODES - 1, 0, 0);
@@ -309,6 +311,9 @@ class tq_reg_model;
                  4 * k + TENANT_BITS - 1, 4 * k, 0);
     for (int u = 0; u < TENANT_SLOTS; u++)
       shadow(12'h21C + 4 * u, $sformatf("TENANT_ACT_LIMIT%0d", u), "LIMIT", 15, 0, 4096);
+    shadow(12'h23C, "RH_HOT", "HOT", 8, 0, 64);
+    shadow(12'h240, "RH_GAP", "GAP", 15, 0, 64);
+    shadow(12'h244, "RH_BURST", "BURST", 7, 0, 4);
 
     // Active copies, read-only
     foreach (order[i]) begin
@@ -361,6 +366,18 @@ class tq_reg_model;
     for (int u = 0; u < TENANT_SLOTS; u++)
       field(12'h920 + 4 * u, $sformatf("TENANT_SUM%0d", u), "SUM", 14, 0, ACC_RO, 0, all);
     field(12'h940, "TENANT_AT_LIMIT", "FLAGS", tq_pkg::NUM_TENANTS - 1, 0, ACC_W1C, 0, all);
+    for (int i = 0; i < tq_pkg::NUM_SUBCH * RANK_SLOTS; i++)
+      field(12'h960 + 4 * i, $sformatf("RH_WITHHELD%0d", i), "COUNT", 31, 0, ACC_RW, 0, all);
+    field(12'h980, "RH_DROPPED", "COUNT", 31, 0, ACC_RW, 0, all);
+    for (int s = 0; s < tq_pkg::NUM_SUBCH; s++)
+      field(12'h984 + 4 * s, $sformatf("RAA_LEFT_OUT%0d", s), "COUNT", 31, 0, ACC_RW, 0, all);
+    // The hot-bank counts follow the refresh guard's mask, which the tests set from the hint port
+    for (int s = 0; s < tq_pkg::NUM_SUBCH; s++)
+      field(12'h98C + 4 * s, $sformatf("RH_HOT_BANKS%0d", s), "RANKS", 29, 0, ACC_RO, 0, all);
+    field(12'h994, "RH_STATUS", "MMT_REACHED", 0, 0, ACC_W1C, 0, all);
+    field(12'h998, "RH_FORCE", "GAP", 15, 0, ACC_RO, 64, all);
+    field(12'h998, "RH_FORCE", "HOT", 24, 16, ACC_RO, 64, all);
+    field(12'h998, "RH_FORCE", "MODE", 31, 31, ACC_RO, 0, all);
     field(12'hC00, "LOG_STATUS", "COUNT", 6, 0, ACC_WC, 0, all);
     field(12'hC00, "LOG_STATUS", "OVERFLOW", 8, 8, ACC_WC, 0, all);
     field(12'hC04, "LOG_INDEX", "INDEX", 5, 0, ACC_RW, 0);
@@ -403,8 +420,8 @@ class tq_reg_model;
     return value[12'h504][8:0];
   endfunction
 
-  function bit [63:0] flags();
-    return {value[12'h010], value[12'h00C]};
+  function bit [95:0] flags();
+    return {value[12'h028], value[12'h010], value[12'h00C]};
   endfunction
 
   // RESET
@@ -537,6 +554,7 @@ class tq_reg_model;
     if (shadow_addr >= 12'h110 && shadow_addr < 12'h130)
       return !slot_has_rank((shadow_addr - 12'h110) >> 2);
     if (addr >= 12'h820 && addr < 12'h880) return !slot_has_rank(((addr - 12'h820) >> 2) % 8);
+    if (addr >= 12'h960 && addr < 12'h980) return !slot_has_rank((addr - 12'h960) >> 2);
     return 0;
   endfunction
 
@@ -580,7 +598,8 @@ class tq_reg_model;
     foreach (shadow_addrs[i]) value[shadow_addrs[i] + 12'h400] = next_set.value[ix(shadow_addrs[i])];
     value[12'h020] = next_set.recip;
     value[12'h00C] |= next_set.flags[31:0];
-    value[12'h010] |= next_set.flags[63:32] & desc[12'h010].mask;
+    value[12'h010] |= next_set.flags[63:32];
+    value[12'h028] |= next_set.flags[95:64] & desc[12'h028].mask;
     value[12'h014] += next_set.count;
     value[12'h018][1] = 1;
     if (next_set.count != 0) value[12'h018][0] = 1;
@@ -800,6 +819,19 @@ class tq_reg_model;
     store(12'h16C, 16, 9, 31, raw, raammt);
     raw = get(12'h170, 0, 9);
     store(12'h170, 0, 9, 32, raw, cap(raw, raammt, RULE_REF_DEC_HIGH));
+
+    // Steering; RH_HOT against the sanitized RAAMMT, with its own flag and count
+    raw = get(12'h23C, 0, 9);
+    r = floor_one(raw, RULE_RH_HOT_ZERO);
+    store(12'h23C, 0, 9, tq_pkg::CLF_RH_HOT, raw, r);
+    raw = r;
+    if (r >= raammt) begin
+      work.rules[RULE_RH_HOT_MMT] = 1;
+      r = raammt > 1 ? raammt - 1 : 1;
+    end
+    store(12'h23C, 0, 9, tq_pkg::CLF_RH_HOT_MMT, raw, r);
+    one_field(12'h240, 0, 16, tq_pkg::CLF_RH_GAP, RULE_RH_GAP_ZERO);
+    one_field(12'h244, 0, 8, tq_pkg::CLF_RH_BURST, RULE_RH_BURST_ZERO);
 
     // Thermal, with thresholds compared as signed temperatures
     prev_up = get(12'h178, 0, 16);
