@@ -3860,7 +3860,9 @@ own event (see `Statistics and events`_).
        limit
    * - RH_MMT
      - a pulse of ``ref_if.mmt_reach[s][r]`` for some rank in a cycle with ``rh_if.in_force`` set.
-       The same event sets RH_STATUS.MMT_REACHED, whatever the enable
+       The same event sets RH_STATUS.MMT_REACHED in the cycle in which it sets the cause, whatever
+       the enable. A write of 1 clears the flag at the end of cycle ``a + 1``, and a flag set in that
+       cycle stays set
 
 Event log
 ~~~~~~~~~
