@@ -613,9 +613,10 @@ task check_absent();
         $sformatf("CLAMP_FLAGS0 reads 0x%08h after zero rank limits, absent flags 0x%016h", data,
                   tq_reg_model::absent_flags()));
 
-  check(seen == 5 * tq_reg_model::num_absent(),
+  // Per absent slot: RANK_ACT_LIMIT and its active copy, three WITHHELD kinds and RH_WITHHELD
+  check(seen == 6 * tq_reg_model::num_absent(),
         $sformatf("%0d registers of absent ranks in the map, expected %0d", seen,
-                  5 * tq_reg_model::num_absent()));
+                  6 * tq_reg_model::num_absent()));
   $display("INFO %s seed=%0d: %0d registers of absent ranks checked", test, seed, seen);
 
   check_absent_tenants();
