@@ -27,7 +27,6 @@ module tq_formal_tenant_window
     input cfg_t commit_value
 );
 
-  localparam int unsigned BUCKET_W = $clog2(NUM_BUCKETS);
   localparam int unsigned AGE_W = $clog2(MAX_BUCKET_LEN);
   localparam int unsigned MAX_ADD = NUM_SUBCH * NUM_PASS;
   localparam int unsigned ADD_W = $clog2(MAX_ADD + 1);
@@ -148,9 +147,9 @@ module tq_formal_tenant_window
   // WINDOW HISTORY
   // The harness keeps its own counts by age, newest bucket first, with a registered sum of the
   // counts younger than each age. A bucket end shifts both by one place and only adds, so every
-  // helper invariant below follows from the cycle before. A sum over the unit's circular buffer
-  // did not close by induction in ten minutes. The window sums are the last prefixes, because an
-  // adder chain over the counts took more than twice as long to prove.
+  // helper invariant below follows from the cycle before. A sum over the unit's counts, when they
+  // were a circular buffer, did not close by induction in ten minutes. The window sums are the
+  // last prefixes, because an adder chain over the counts took more than twice as long to prove.
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] all_count;  // index is the age in buckets
   logic [NUM_BUCKETS-1:0][  COUNT_W-1:0] plain_count;
   logic [NUM_BUCKETS:1  ][    SUM_W-1:0] all_prefix;  // counts of ages below the index
@@ -192,14 +191,11 @@ module tq_formal_tenant_window
   logic [NUM_BUCKETS-1:0][    COUNT_W-1:0]              unit_by_age;
 
   for (genvar u = 0; u < NUM_TENANTS; u++) begin : g_unit
-    assign unit_count[u] = u_tenant.g_window[u].u_window.count_q;
+    assign unit_count[u] = {u_tenant.g_window[u].u_window.finished_q,
+                            u_tenant.g_window[u].u_window.current_q};
   end
 
-  always_comb begin
-    for (int i = 0; i < NUM_BUCKETS; i++) begin
-      unit_by_age[i] = unit_count[tenant][cfg_if.bucket-BUCKET_W'(i)];
-    end
-  end
+  assign unit_by_age = unit_count[tenant];
 
   // Limit behind the permits of the latest plain pass
   logic [ACT_LIMIT_W-1:0] last_limit;

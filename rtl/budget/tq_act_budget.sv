@@ -89,7 +89,6 @@ module tq_act_budget
           .clk       (clk),
           .rst_n     (rst_n),
           .bucket_end(cfg_if.bucket_end),
-          .bucket    (cfg_if.bucket),
           .add       (rank_add[s][r]),
           .sum_next  (rank_next[s][r]),
           .sum       (rank_sum[s][r])
@@ -115,7 +114,6 @@ module tq_act_budget
         .clk       (clk),
         .rst_n     (rst_n),
         .bucket_end(cfg_if.bucket_end),
-        .bucket    (cfg_if.bucket),
         .add       (subch_add[s]),
         .sum_next  (subch_next[s]),
         .sum       (subch_sum[s])
@@ -131,7 +129,6 @@ module tq_act_budget
       .clk       (clk),
       .rst_n     (rst_n),
       .bucket_end(cfg_if.bucket_end),
-      .bucket    (cfg_if.bucket),
       .add       (chan_add),
       .sum_next  (chan_next),
       .sum       (chan_sum)

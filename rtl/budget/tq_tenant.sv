@@ -63,7 +63,6 @@ module tq_tenant
         .clk       (clk),
         .rst_n     (rst_n),
         .bucket_end(cfg_if.bucket_end),
-        .bucket    (cfg_if.bucket),
         .add       (add[u]),
         .sum_next  (sum_next[u]),
         .sum       (sum[u])
