@@ -24,17 +24,7 @@ module tq_act_budget
   localparam int unsigned CHAN_MAX_ADD = NUM_SUBCH * NUM_PASS;
   localparam int unsigned SUBCH_ADD_W = $clog2(SUBCH_MAX_ADD + 1);
   localparam int unsigned CHAN_ADD_W = $clog2(CHAN_MAX_ADD + 1);
-  localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
-  localparam logic [ALLOW_W-1:0] ALLOW_MAX = ALLOW_W'(NUM_PASS);
-
-  function automatic logic [ALLOW_W-1:0] allow_of(input logic [ACT_LIMIT_W-1:0] limit,
-                                                  input logic [SUBCH_SUM_W-1:0] sum);
-    logic signed [DIFF_W-1:0] diff;
-    diff = signed'(DIFF_W'(limit)) - signed'(DIFF_W'(sum));
-    if (diff <= 0) return '0;
-    if (diff >= signed'(DIFF_W'(ALLOW_MAX))) return ALLOW_MAX;
-    return diff[ALLOW_W-1:0];
-  endfunction
+  localparam logic [ACT_LIMIT_W-1:0] ALLOW_MAX = ACT_LIMIT_W'(NUM_PASS);
 
   // LANE DECODE
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0] lane_act;
@@ -157,7 +147,9 @@ module tq_act_budget
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       for (int unsigned k = 0; k <= SUBCH_MAX_ADD; k++) begin
-        subch_allow_next[s][k] = allow_of(limit_if.subch_act_limit[s], subch_next[s][k]);
+        logic [ACT_LIMIT_W-1:0] sum;
+        sum = ACT_LIMIT_W'(subch_next[s][k]);
+        subch_allow_next[s][k] = ALLOW_W'(limit_room(limit_if.subch_act_limit[s], sum, ALLOW_MAX));
       end
     end
   end

@@ -21,17 +21,7 @@ module tq_act_split
     output logic [  NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant
 );
 
-  localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
-  localparam logic [HEAD_W-1:0] HEAD_MAX = HEAD_W'(NUM_SUBCH * NUM_PASS);
-
-  function automatic logic [HEAD_W-1:0] headroom(input logic [ACT_LIMIT_W-1:0] limit,
-                                                 input logic [SUM_W-1:0] sum);
-    logic signed [DIFF_W-1:0] diff;
-    diff = signed'(DIFF_W'(limit)) - signed'(DIFF_W'(sum));
-    if (diff <= 0) return '0;
-    if (diff >= signed'(DIFF_W'(HEAD_MAX))) return HEAD_MAX;
-    return diff[HEAD_W-1:0];
-  endfunction
+  localparam logic [ACT_LIMIT_W-1:0] HEAD_MAX = ACT_LIMIT_W'(NUM_SUBCH * NUM_PASS);
 
   // RESERVED DEMAND
   // A flag registered in the last cycle stands for a replay that C1 may not show yet, so it
@@ -52,7 +42,7 @@ module tq_act_split
   always_comb begin
     for (int unsigned k = 0; k <= MAX_ADD; k++) begin
       logic [HEAD_W-1:0] head;
-      head = headroom(chan_limit, sum_next[k]);
+      head = HEAD_W'(limit_room(chan_limit, ACT_LIMIT_W'(sum_next[k]), HEAD_MAX));
       for (int unsigned p = 0; p < NUM_SUBCH; p++) begin
         share[k][p] = split_allow(head, demand_held, p[0]);
       end

@@ -16,23 +16,13 @@ module tq_tenant
   localparam int unsigned ADD_W = $clog2(MAX_ADD + 1);
   localparam int unsigned COUNT_W = $clog2(MAX_ADD * MAX_BUCKET_LEN + 1);
   localparam int unsigned SUM_W = TENANT_SUM_W;
-  localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
   localparam int unsigned NEAR_W = 4;  // differences clipped to 0..8, enough for four passes
+  localparam logic [ACT_LIMIT_W-1:0] NEAR_MAX = ACT_LIMIT_W'(2 * MAX_ADD);
   localparam int unsigned CEILING_SHIFT = $clog2(NUM_BUCKETS) + 2;  // 4W from BUCKET_LEN
   localparam logic [ALLOW_W-1:0] ALLOW_MAX = ALLOW_W'(NUM_PASS);
   localparam logic [HEAD_W-1:0] HEAD_MAX = HEAD_W'(MAX_ADD);
   localparam logic [ACT_LIMIT_W-1:0] RESET_CEILING =
       ACT_LIMIT_W'(tq_csr_pkg::CFG_RESET.bucket_len) << CEILING_SHIFT;
-
-  // Difference a - b clipped to 0..8
-  function automatic logic [NEAR_W-1:0] near(input logic [ACT_LIMIT_W-1:0] a,
-                                             input logic [SUM_W-1:0] b);
-    logic signed [DIFF_W-1:0] diff;
-    diff = signed'(DIFF_W'(a)) - signed'(DIFF_W'(b));
-    if (diff <= 0) return '0;
-    if (diff >= signed'(DIFF_W'(2 * MAX_ADD))) return NEAR_W'(2 * MAX_ADD);
-    return diff[NEAR_W-1:0];
-  endfunction
 
   // LANE DECODE
   logic [NUM_TENANTS-1:0][ADD_W-1:0] add;
@@ -149,11 +139,13 @@ module tq_tenant
 
   always_comb begin
     for (int unsigned u = 0; u < NUM_TENANTS; u++) begin
+      logic [ACT_LIMIT_W-1:0] kept;
       logic [NEAR_W-1:0] room;
       logic [NEAR_W-1:0] short;
       logic [NUM_SUBCH-1:0][ALLOW_W-1:0] demand;
-      room = near(limit[u], sum_next[u][0]);
-      short = near(cfg_if.cfg.tenant_act_limit[u], sum_next[u][0]);
+      kept = ACT_LIMIT_W'(sum_next[u][0]);
+      room = NEAR_W'(limit_room(limit[u], kept, NEAR_MAX));
+      short = NEAR_W'(limit_room(cfg_if.cfg.tenant_act_limit[u], kept, NEAR_MAX));
       unbound[u] = !mode_on && limit[u] >= ceiling;
       for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
         demand[s] = cand_if.demand_tenant[s][u];

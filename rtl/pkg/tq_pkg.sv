@@ -532,4 +532,16 @@ package tq_pkg;
     return allow;
   endfunction
 
+  // LIMIT HEADROOM
+  // Limit less a window sum, clipped to 0..ceiling. Every window sum fits in ACT_LIMIT_W bits.
+  function automatic logic [ACT_LIMIT_W-1:0] limit_room(input logic [ACT_LIMIT_W-1:0] limit,
+                                                        input logic [ACT_LIMIT_W-1:0] sum,
+                                                        input logic [ACT_LIMIT_W-1:0] ceiling);
+    logic signed [ACT_LIMIT_W+1:0] diff;
+    diff = signed'({2'b00, limit}) - signed'({2'b00, sum});
+    if (diff <= 0) return '0;
+    if (diff >= signed'({2'b00, ceiling})) return ceiling;
+    return diff[ACT_LIMIT_W-1:0];
+  endfunction
+
 endpackage
