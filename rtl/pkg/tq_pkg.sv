@@ -453,9 +453,9 @@ package tq_pkg;
   localparam int unsigned INT_POOL_REGEN = 11;
   localparam int unsigned INT_TENANT_LIMIT = 12;
   localparam int unsigned INT_RH_MMT = 13;
-  localparam int unsigned NUM_INT = 13;
+  localparam int unsigned NUM_INT = 14;
 
-  // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63)
+  // Sanitizer clamp flags (CLAMP_FLAGS0 bits 0..31, CLAMP_FLAGS1 bits 32..63, CLAMP_FLAGS2 64..66)
   localparam int unsigned CLF_BUCKET_LEN = 0;
   localparam int unsigned CLF_EST_PERIOD = 1;
   localparam int unsigned CLF_TRRD_S = 2;
@@ -506,7 +506,7 @@ package tq_pkg;
   localparam int unsigned CLF_RH_GAP = 64;
   localparam int unsigned CLF_RH_BURST = 65;
   localparam int unsigned CLF_RH_HOT_MMT = 66;
-  localparam int unsigned NUM_CLAMP_FLAGS = 63;
+  localparam int unsigned NUM_CLAMP_FLAGS = 67;
 
   // ENERGY WEIGHTS
   // One select for every unit that charges or counts command energy
@@ -552,6 +552,18 @@ package tq_pkg;
     allow[!priority_subch] = other[ALLOW_W-1:0];
     allow[priority_subch] = (rest >= HEAD_W'(NUM_PASS)) ? ALLOW_W'(NUM_PASS) : rest[ALLOW_W-1:0];
     return allow;
+  endfunction
+
+  // LIMIT HEADROOM
+  // Limit less a window sum, clipped to 0..ceiling. Every window sum fits in ACT_LIMIT_W bits.
+  function automatic logic [ACT_LIMIT_W-1:0] limit_room(input logic [ACT_LIMIT_W-1:0] limit,
+                                                        input logic [ACT_LIMIT_W-1:0] sum,
+                                                        input logic [ACT_LIMIT_W-1:0] ceiling);
+    logic signed [ACT_LIMIT_W+1:0] diff;
+    diff = signed'({2'b00, limit}) - signed'({2'b00, sum});
+    if (diff <= 0) return '0;
+    if (diff >= signed'({2'b00, ceiling})) return ceiling;
+    return diff[ACT_LIMIT_W-1:0];
   endfunction
 
 endpackage
