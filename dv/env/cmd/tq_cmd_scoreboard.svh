@@ -144,13 +144,14 @@ class tq_cmd_e2e;
 endclass
 
 // SCHEDULER OBLIGATIONS ON THE OFFER STREAM
-// Rules 1, 2, 4 and 5 of the specification, checked on the scheduler's own commands.
+// Rules 1, 2, 4, 5 and 6 of the specification, checked on the scheduler's own commands.
 class tq_cmd_obligations;
   longint errors, checked;
   int max_report = 20;
   tq_cmd flight[NUM_SUBCH][$];
   tq_cmd waiting[NUM_SUBCH][$];  // left out, known to the scheduler, not yet offered again
   longint spill[NUM_SUBCH];
+  bit act_passed[longint][NUM_SUBCH][NUM_RANKS][NUM_BANKS];  // activates passed, by offer cycle
 
   function new();
     foreach (spill[s]) spill[s] = -10;
@@ -213,6 +214,7 @@ class tq_cmd_obligations;
   // Responses to offer o, made three cycles before
   function void response(tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept);
     if (o == null) return;
+    rule6(o, accept);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int j = 0; j < NUM_CAND; j++) begin
         tq_cmd x = o.cmd[s][j];
@@ -230,6 +232,23 @@ class tq_cmd_obligations;
         end
       end
     end
+  endfunction
+
+  // Rule 6: no activate to a bank to which an activate passed in the offer before
+  function void rule6(tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept);
+    bit before = act_passed.exists(o.cycle - 1);
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int j = 0; j < NUM_CAND; j++) begin
+        int r, b;
+        if (!o.valid[s][j] || o.cmd[s][j] == null || o.cmd[s][j].directed || tq_decode(o.ca0[s][j]) != CLS_ACT) continue;
+        r = int'(o.cs[s][j]);
+        b = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
+        if (before && act_passed[o.cycle - 1][s][r][b])
+          err(o.cycle, s, $sformatf("%s offered after an activate to its bank passed in the offer before", o.cmd[s][j].image()));
+        if (accept[s][j] === 1'b1) act_passed[o.cycle][s][r][b] = 1'b1;
+      end
+    end
+    act_passed.delete(o.cycle - 4);
   endfunction
 
   // Rule 5: a left-out activate returned to the scheduler's queue is no longer owed
