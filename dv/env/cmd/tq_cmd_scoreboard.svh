@@ -236,14 +236,14 @@ class tq_cmd_obligations;
 
   // Rule 6: no activate to a bank to which an activate passed in the offer before
   function void rule6(tq_offer o, logic [NUM_SUBCH-1:0][NUM_CAND-1:0] accept);
-    bit before = act_passed.exists(o.cycle - 1);
+    bit earlier = act_passed.exists(o.cycle - 1);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int j = 0; j < NUM_CAND; j++) begin
         int r, b;
         if (!o.valid[s][j] || o.cmd[s][j] == null || o.cmd[s][j].directed || tq_decode(o.ca0[s][j]) != CLS_ACT) continue;
         r = int'(o.cs[s][j]);
         b = int'(o.ca0[s][j][CA_BA_LSB+:BA_W+BG_W]);
-        if (before && act_passed[o.cycle - 1][s][r][b])
+        if (earlier && act_passed[o.cycle - 1][s][r][b])
           err(o.cycle, s, $sformatf("%s offered after an activate to its bank passed in the offer before", o.cmd[s][j].image()));
         if (accept[s][j] === 1'b1) act_passed[o.cycle][s][r][b] = 1'b1;
       end
