@@ -280,6 +280,22 @@ from flops two cycles after the request. ``tq_stats_log`` registers every event 
 one pending event per source with its time, and writes one per cycle, in round-robin order, into a
 64 x 64 ``tq_ram_2p``.
 
+The log's RAM is the platform's register-file macro ``fakeregfile_64x64``: 64 words of 64 bits,
+one write port with a bit write mask and one read port with registered read data.
+``tq_ram_2p`` instantiates the cell by name at that size and builds every other size from flops.
+The platform's Verilog model of the cell has a single address, so
+``rtl/lib/tq_regfile_64x64_model.sv`` models it from the pins of its liberty view for simulation.
+Enables and mask bits are taken as active high, the read data changes only at a clock edge with
+the read enable and holds otherwise, and a read of the word written at the same edge returns X.
+The log never relies on that read, because an entry at or past the count reads 0. The synthesis
+flows read the liberty view in place and name its cells black boxes, so the model among the
+sources is never synthesized: ``syn/synth.tcl`` does it for the cells of ``MACRO_LIBS`` in
+``syn/flow.mk``, and the stock flow for those of ``ADDITIONAL_LIBS``, which ``syn/config.mk``
+sets with the abstract for ``tq_stats`` and the whole block only. The netlist simulations of
+``dv/gate`` take the model in place of the black box. In the hierarchical run of ``make synth``
+the macro took ``tq_stats`` from 39,442 to 18,424 cells: the RAM went from 21,009 cells
+(3,050 µm²) to the macro and one tie cell (229 µm²).
+
 Budget pooling
 --------------
 
@@ -415,17 +431,20 @@ to 56,416 cells in the hierarchical run, and a flat synthesis of the refresh gua
 The next candidates are not changed yet. The figures for a single module come from a flat
 synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no make target.
 
-- The event log RAM of ``tq_stats`` (``tq_ram_2p``, 64 x 64) is built from flops and takes 21,009
-  of its cells. A register-file macro would remove nearly all of them.
 - ``tq_act_window`` reads its 16 bucket counts at ``bucket`` and ``bucket + 1`` through two 16:1
   multiplexers. Kept as a count of the current bucket and a shift register of 15 finished buckets,
   which is the same window because ``bucket`` only advances at a bucket end, a rank window went
   from 1,002 to 475 cells, a subchannel window from 1,189 to 607 and the channel window from
   1,385 to 790. That is about 6,000 cells over the 11 windows.
-- The 39 statistics counters of ``tq_stats`` each carry a 32-bit incrementer. An 8-bit low part
-  per counter with a pending carry, and one shared incrementer for the upper 24 bits served in
-  turn, would save about 1,500 cells by our estimate (not synthesized). A read then adds the
-  pending carry on the way out.
+- The 55 statistics counters of ``tq_stats`` each carry a 32-bit incrementer. On a copy of the
+  unit, an 8-bit low part per counter with a pending carry and one 24-bit incrementer that serves
+  the pending carries in round-robin order (a read or a load adds the carry on the way out) took
+  a flat synthesis of ``tq_stats`` with the macro from 18,690 to 18,539 cells, but its area from
+  2,928 to 2,944 µm², with 61 more flops. Serving the counters in a fixed rotation gave
+  18,555 cells. The incrementers saved are paid back by the 55-way select of the upper parts
+  into the shared incrementer and a hold select on every upper bit. A counter that adds up to
+  eight a cycle carries out of its low byte every 32 cycles, while a carry can wait for the other
+  54, so it would need a second pending bit as well. We left the counters as they are.
 
 Layout
 ------

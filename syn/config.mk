@@ -22,6 +22,16 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export ADDER_MAP_FILE    :=
 
+# MACROS
+# The event log of tq_stats is the platform's 64 x 64 register file (rtl/lib/tq_ram_2p.sv), so the
+# stats partition and the whole block read its abstract and its liberty view in place. The flow
+# keeps every cell of ADDITIONAL_LIBS a black box, so the model of the macro among the sources is
+# left out of synthesis. The other partitions have no macro.
+ifneq ($(filter $(PNR_TOP),tq_stats tq_top),)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+endif
+
 # CORNERS
 export CORNER        = WC
 export CORNERS       = WC BC

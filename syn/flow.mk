@@ -37,6 +37,11 @@ ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/lib/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib \
                 INVBUF_RVT_SS_nldm_220122.lib OA_RVT_SS_nldm_211120.lib \
                 SIMPLE_RVT_SS_nldm_211120.lib SEQ_RVT_SS_nldm_220123.lib)
+# The event log of tq_stats is the platform's 64 x 64 register file (rtl/lib/tq_ram_2p.sv). Its
+# liberty view is read in place, so synthesis keeps the macro as a black box with timing. A
+# simulation of a netlist takes the model of the macro.
+MACRO_LIBS   = $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
+MACRO_MODELS = rtl/lib/tq_regfile_64x64_model.sv
 TIMING_SECTIONS := "Cell count" "Setup WNS and TNS" "Hold worst slack" "Worst 10 setup paths" \
                    "Decision to permit loop" "Decision into the energy credit"
 
@@ -51,12 +56,13 @@ $(SYNTH_DIR)/lib/%.lib:
 include syn/reduced.mk
 
 # $(call synth_run,folder,defines,hierarchical)
-synth_run = env TOP=$(TOP) RTL_F=$(RTL_F) LIBS="$(SYNTH_LIBS)" CLOCK_PS=$(CLOCK_PS) OUT=$(1) \
-	  DEFINES="$(2)" HIER=$(3) TMPDIR=/tmp $(YOSYS) -q -l $(1)/synth.log -c syn/synth.tcl
+synth_run = env TOP=$(TOP) RTL_F=$(RTL_F) LIBS="$(SYNTH_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  CLOCK_PS=$(CLOCK_PS) OUT=$(1) DEFINES="$(2)" HIER=$(3) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(1)/synth.log -c syn/synth.tcl
 
 # $(call sta_run,folder) times a flat netlist and checks that every report section is there
 define sta_run
-	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" NETLIST=$(1)/$(TOP).v SDC=syn/tq.sdc \
+	env TOP=$(TOP) LIBS="$(SYNTH_LIBS) $(MACRO_LIBS)" NETLIST=$(1)/$(TOP).v SDC=syn/tq.sdc \
 	  REPORT=$(1)/timing.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl > $(1)/sta.log 2>&1 \
 	  || { tail -n 20 $(1)/sta.log; exit 1; }
 	@for section in $(TIMING_SECTIONS); do \
@@ -78,6 +84,13 @@ synth: $(SYNTH_LIBS)
 	$(call sta_run,$(SYNTH_DIR)/full)
 	$(call synth_run,$(SYNTH_DIR)/reduced,$(TQ_REDUCED_DEFINES),0)
 	$(call sta_run,$(SYNTH_DIR)/reduced)
+	$(call synth_run,$(SYNTH_DIR)/units,,1)
+	$(PYTHON) scripts/unit_cells.py $(SYNTH_DIR)/units/stat.txt
+
+# make synth_units runs the hierarchical synthesis of make synth alone, for the cells per unit.
+.PHONY: synth_units
+synth_units: $(SYNTH_LIBS)
+	@mkdir -p $(SYNTH_DIR)/units
 	$(call synth_run,$(SYNTH_DIR)/units,,1)
 	$(PYTHON) scripts/unit_cells.py $(SYNTH_DIR)/units/stat.txt
 
@@ -119,12 +132,17 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
 pnr: $(PNR_TARGETS)
 	$(PYTHON) scripts/pnr_report.py $(foreach part,$(PNR_PARTS),$(PNR_TOP_$(part))=$(PNR_DIR)/$(part))
 
+# PNR_STOP names a stage of the stock flow (synth, floorplan, place, ...) to stop after, with no
+# timing of the corners, for example make pnr_stats PNR_STOP=floorplan.
+PNR_STOP ?=
+
 $(PNR_TARGETS): pnr_%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_TOP_$*)" || { echo "no partition named $*"; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
 	$(call pnr_sources,$(PNR_TOP_$*),$(PNR_DIR)/$*/verilog_files.txt)
-	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt $(call pnr_flow,$*)
+	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt $(call pnr_flow,$*) $(PNR_STOP)
+	@if [ -n "$(PNR_STOP)" ]; then echo "$@ stopped after $(PNR_STOP)"; exit 0; fi; \
 	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta run \
 	  > /dev/null || { tail -n 20 $(PNR_DIR)/$*/logs/asap7/$(PNR_TOP_$*)/base/7_pnr_sta.log; exit 1; }
 

@@ -11,6 +11,21 @@ foreach lib $::env(LIBS) {
   lappend lib_args -liberty $lib
 }
 
+# Macros: the liberty views of the platform's macros (the event log's register file). Their cells
+# are black boxes with timing, which stat counts with their area and STA times.
+set macro_libs [expr {[info exists ::env(MACRO_LIBS)] ? $::env(MACRO_LIBS) : {}}]
+set macro_lib_args {}
+set blackbox_args {}
+foreach lib $macro_libs {
+  lappend macro_lib_args -liberty $lib
+  set channel [open $lib r]
+  set text [read $channel]
+  close $channel
+  foreach {match cell} [regexp -all -inline {\mcell\s*\(\s*"?([A-Za-z_][A-Za-z0-9_]*)"?\s*\)} $text] {
+    lappend blackbox_args --blackboxed-module $cell
+  }
+}
+
 # Cells the platform keeps out of every netlist
 set dont_use_args {}
 foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
@@ -18,13 +33,15 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 }
 
 # READ
-foreach lib $::env(LIBS) {
+foreach lib [concat $::env(LIBS) $macro_libs] {
   yosys read_liberty -lib -overwrite $lib
 }
 if {$hierarchical} {
   lappend defines --best-effort-hierarchy
 }
-yosys read_slang -f $::env(RTL_F) --top $top --ignore-assertions {*}$defines
+# The sources hold a simulation model of each macro under the cell's name, which read_slang
+# would elaborate in place of the liberty cell unless it is named a black box.
+yosys read_slang -f $::env(RTL_F) --top $top --ignore-assertions {*}$defines {*}$blackbox_args
 yosys hierarchy -check -top $top
 
 # The issue bus lanes stay as nets, so STA can time the decision-to-permit loop through them.
@@ -63,8 +80,8 @@ yosys check -assert -mapped
 
 # OUTPUT
 if {$hierarchical} {
-  yosys tee -q -o $out/stat.txt stat -top $top {*}$lib_args
+  yosys tee -q -o $out/stat.txt stat -top $top {*}$lib_args {*}$macro_lib_args
 } else {
-  yosys tee -q -o $out/stat.txt stat {*}$lib_args
+  yosys tee -q -o $out/stat.txt stat {*}$lib_args {*}$macro_lib_args
   yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 }

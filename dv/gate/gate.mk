@@ -40,7 +40,7 @@ netlist_present:
 gate_x: netlist_present
 	@mkdir -p $(NETLIST_DIR)
 	$(IVERILOG) -g2012 $(NETLIST_DEFINES) -s tb_gate_x -o $(NETLIST_DIR)/gate_x.vvp \
-	  rtl/pkg/tq_pkg.sv $(NETLIST) $(NETLIST_CELLS) dv/gate/tb_gate_x.sv
+	  rtl/pkg/tq_pkg.sv $(NETLIST) $(NETLIST_CELLS) $(MACRO_MODELS) dv/gate/tb_gate_x.sv
 	@$(call run_test,gate_x,$(VVP) -n $(NETLIST_DIR)/gate_x.vvp)
 
 # TOP-LEVEL TEST ON THE NETLIST
@@ -48,9 +48,9 @@ gate_x: netlist_present
 # bound checkers and the cover probe need the RTL hierarchy and are left out.
 NETLIST_TB_SRCS = $(filter-out $(COV_PROBE_SRCS),$(TOP_TB_SRCS))
 
-$(NETLIST_DIR)/flat.v: $(NETLIST) $(SYNTH_LIBS) dv/gate/netlist_flat.tcl | netlist_present
+$(NETLIST_DIR)/flat.v: $(NETLIST) $(SYNTH_LIBS) $(MACRO_MODELS) dv/gate/netlist_flat.tcl | netlist_present
 	@mkdir -p $(@D)
-	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" NETLIST=$(NETLIST) OUT=$@ TMPDIR=/tmp \
+	env TOP=$(TOP) LIBS="$(SYNTH_LIBS)" MODELS="$(MACRO_MODELS)" NETLIST=$(NETLIST) OUT=$@ TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(NETLIST_DIR)/flat.log -c dv/gate/netlist_flat.tcl
 
 $(NETLIST_DIR)/top/sim: $(NETLIST_DIR)/flat.v $(NETLIST_TB_SRCS)

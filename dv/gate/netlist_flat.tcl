@@ -3,8 +3,13 @@
 foreach lib $::env(LIBS) {
   yosys read_liberty -ignore_miss_func $lib
 }
+# Macros are black boxes in the netlist, and their simulation models take their place.
+foreach model [expr {[info exists ::env(MODELS)] ? $::env(MODELS) : {}}] {
+  yosys read_verilog -sv $model
+}
 yosys read_verilog $::env(NETLIST)
 yosys hierarchy -check -top $::env(TOP)
+yosys proc
 yosys flatten
 yosys opt_clean -purge
 yosys check -assert

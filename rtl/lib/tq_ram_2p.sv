@@ -1,4 +1,8 @@
-// Two-port RAM model, one read and one write port, with registered read data.
+// Two-port RAM, one read and one write port on one clock, with registered read data.
+//
+// The 64 x 64 size is the platform's register-file macro fakeregfile_64x64. Synthesis and layout
+// read its liberty view and keep it as a black box, and simulation runs the model of the macro in
+// tq_regfile_64x64_model.sv. Every other size is built from flops.
 module tq_ram_2p #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -13,16 +17,30 @@ module tq_ram_2p #(
     output logic [ WIDTH-1:0] rdata   // valid the cycle after re, held until the next read
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // A read of the word written in the same cycle returns the old word from flops and X from the
+  // macro's model, so users must not depend on it.
+  if (DEPTH == 64 && WIDTH == 64) begin : g_macro
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (re),
+        .raddr_in (raddr),
+        .rdata_out(rdata),
+        .wclk     (clk),
+        .wen_in   (we),
+        .waddr_in (waddr),
+        .wdata_in (wdata),
+        .wmask_in ({WIDTH{1'b1}})
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
 
-  // A read of the word written in the same cycle returns the old word. A register-file macro
-  // may not, so users must not depend on it.
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
-    end
-    if (re) begin
-      rdata <= mem[raddr];
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+      if (re) begin
+        rdata <= mem[raddr];
+      end
     end
   end
 
