@@ -1,8 +1,4 @@
 // Two-port RAM, one read and one write port on one clock, with registered read data.
-//
-// The 64 x 64 size is the platform's register-file macro fakeregfile_64x64. Synthesis and layout
-// read its liberty view and keep it as a black box, and simulation runs the model of the macro in
-// tq_regfile_64x64_model.sv. Every other size is built from flops.
 module tq_ram_2p #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
@@ -17,8 +13,9 @@ module tq_ram_2p #(
     output logic [ WIDTH-1:0] rdata   // valid the cycle after re, held until the next read
 );
 
-  // A read of the word written in the same cycle returns the old word from flops and X from the
-  // macro's model, so users must not depend on it.
+  // The 64 x 64 size is the register-file macro, every other size is built from flops. A read of
+  // the word written in the same cycle returns the old word from flops and X from the macro's
+  // model, so users must not depend on it.
   if (DEPTH == 64 && WIDTH == 64) begin : g_macro
     fakeregfile_64x64 u_macro (
         .rclk     (clk),

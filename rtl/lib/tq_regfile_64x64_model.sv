@@ -1,18 +1,11 @@
-// Simulation model of the ASAP7 platform's 64 x 64 register-file macro, written from the pins of
-// its liberty cell (platforms/asap7/lib/NLDM/fakeregfile_64x64.lib): a write port on wclk with a
-// bit write mask and a read port on rclk with registered read data. The platform's own Verilog
-// model has a single address and does not match the cell. The module takes the cell's name and
-// pins, so the synthesis flows, which read the liberty view, keep it as a black box
-// (syn/synth.tcl and the stock flow name it with --blackboxed-module) and only simulation uses
-// this body.
-//
-// Where the liberty view says nothing, the model assumes:
-// - the enables and the mask bits are active high, and a mask bit of 1 writes its data bit;
-// - rdata_out changes only at a rising rclk with ren_in high, and holds its word otherwise;
-// - with both clocks on one clock, a read of the word written at the same edge is undefined and
-//   returns X, so a user that relies on it fails in simulation.
-//
-// The file is not named after the cell, so it is not taken for the platform's own model.
+// Simulation model of the platform's 64 x 64 register-file macro, from the pins of its liberty cell.
+
+// The platform's own Verilog model has a single address, so this model is written from the cell's
+// pins and keeps the cell's name. Synthesis reads the liberty view and keeps the cell a black box.
+// Where the liberty view is silent we take active-high enables and mask bits, read data that holds
+// between reads, and X for a read of the word written at the same edge, so a user that relies on
+// that read fails in simulation. The file name differs from the cell to keep it apart from the
+// platform's model.
 /* verilator lint_off DECLFILENAME */
 module fakeregfile_64x64 (
     input  logic        rclk,
