@@ -28,6 +28,8 @@ rtl/chk/tq_thermal_chk.sv
 rtl/chk/tq_thermal_bind.sv
 rtl/chk/tq_pool_chk.sv
 rtl/chk/tq_pool_bind.sv
+rtl/chk/tq_rh_steer_chk.sv
+rtl/chk/tq_rh_steer_bind.sv
 rtl/chk/tq_formal_props_faw.sv
 rtl/chk/tq_formal_props_faw_bind.sv
 rtl/chk/tq_formal_props_gate.sv
@@ -38,3 +40,5 @@ rtl/chk/tq_formal_props_pool.sv
 rtl/chk/tq_formal_props_pool_bind.sv
 rtl/chk/tq_formal_props_tenant.sv
 rtl/chk/tq_formal_props_tenant_bind.sv
+rtl/chk/tq_formal_props_rh.sv
+rtl/chk/tq_formal_props_rh_bind.sv
