@@ -71,3 +71,23 @@ formal:
 	$(formal_pool_runs); \
 	$(formal_tenant_runs); \
 	exit $$status
+
+# Row-hammer steering: the hot-activate bound at full register ranges, the bound as written with
+# RH_GAP up to 15, RH_BURST up to 7 and intervals under 1,023 cycles, and a bounded reach run that
+# must fail its one assertion.
+# make formal takes formal_rh as a prerequisite, so a failed proof fails make formal.
+formal_rh_reach = { rm -rf $(FORMAL_BUILD)/rh_reach; \
+                    scripts/run_test.sh $(TEST_LOGS) formal_rh_reach \
+                      $(SBY) -f -d $(FORMAL_BUILD)/rh_reach dv/formal/rh.sby reach; }
+
+formal_rh_runs = $(call formal_run,rh_bound,dv/formal/rh.sby bound) || status=1; \
+	$(call formal_run,rh_claim,dv/formal/rh.sby claim) || status=1; \
+	$(formal_rh_reach) || status=1
+
+.PHONY: formal_rh
+
+formal_rh:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; $(formal_rh_runs); exit $$status
+
+formal: formal_rh
