@@ -1409,12 +1409,19 @@ Bound
 
 With ``M = 1`` in every cycle of an interval of ``t`` cycles, the activates that pass to hot banks
 of one rank, apart from minimum-share and forced passes, are at most
-``RH_BURST + ceil((t - 1) / G)``, where ``G`` is the smallest gap in force in the interval and
-RH_BURST its largest value there. The bucket holds at most RH_BURST tokens when the interval starts,
-and only the refills of the first ``t - 1`` cycles can serve a pass inside it. While a bank stays
-hot its count therefore rises by at most that many above RH_HOT in force, plus its minimum-share and
-forced passes. The bound checker of tq_rh_steer asserts the bound over every interval, the floor
-and the hot mask against the counts, and ``make formal`` proves the bound.
+``RH_BURST + ceil((t - 1) / G)``. Here ``G`` is the smallest gap in force in the interval, and
+RH_BURST is its largest value in the interval or in the cycle before it. The bucket holds at most
+the RH_BURST of the cycle before when the interval starts, because a smaller RH_BURST clamps the
+bucket one cycle later, and only the refills of the first ``t - 1`` cycles can serve a pass inside
+it. For example, when RH_BURST falls from 4 to 1 in the first cycle of the interval, a full bucket
+can pass three activates in 20 cycles at a gap of 64, where the new RH_BURST alone would allow two.
+While a bank stays hot its count therefore rises by at most that many above RH_HOT in force, plus
+its minimum-share and forced passes.
+
+Minimum share is not on the issue bus, so the bound checker of tq_rh_steer and ``make formal`` hold
+every charge of a cycle in which the rank's permit is 1 to the bound. This covers the passes above.
+The checker also asserts the floor, the cap, the permit and the ramp of the settings. The hot mask
+is formed in tq_ref_guard and is checked against the counts there.
 
 Statistics and events
 ~~~~~~~~~~~~~~~~~~~~~
