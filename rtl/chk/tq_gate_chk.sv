@@ -1,27 +1,40 @@
-// Bound checks of the gate: scheduler obligations, holds, lanes, responses, energy credit, tenants.
+// Bound checks of the gate: scheduler obligations, holds, lanes, responses, leave-out sorting.
 module tq_gate_chk
   import tq_pkg::*;
 (
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input cand_t    [NUM_SUBCH-1:0][   NUM_CAND-1:0]              cand,
-    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              col_exempt,
-    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              min_share_ok,
-    input logic                                                   credit_ok,
-    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              credit_out,
-    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              other_out,
-    input logic     [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
-    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]              chan_allow,
-    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              tenant_out,
-    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              split_out,
-    input outcome_e [NUM_SUBCH-1:0][   NUM_CAND-1:0]              outcome,
-    input issue_t   [NUM_SUBCH-1:0][   NUM_PASS-1:0]              lane,
-    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              sched_accept,
-    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0]              phy_valid,
-    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca0,
-    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca1,
-    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ RANK_W-1:0] phy_cs,
-    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][ SLOT_W-1:0] phy_slot
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input cand_t    [NUM_SUBCH-1:0][   NUM_CAND-1:0]                cand,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                col_exempt,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                rank_ok,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                min_share_ok,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                emer_rank_ok,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                subch_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                rd_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                wr_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                emer_rd_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                emer_wr_allow,
+    input logic                                                     emergency,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0][NUM_BANKS-1:0] hot,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                steer_permit,
+    input logic                                                     credit_ok,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                credit_out,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                other_out,
+    input logic     [NUM_SUBCH-1:0][NUM_TENANTS-1:0][  ALLOW_W-1:0] tenant_allow,
+    input logic     [NUM_SUBCH-1:0][    ALLOW_W-1:0]                chan_allow,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                tenant_out,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                split_out,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                split_clear,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                hot_pass,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]                steered,
+    input outcome_e [NUM_SUBCH-1:0][   NUM_CAND-1:0]                outcome,
+    input issue_t   [NUM_SUBCH-1:0][   NUM_PASS-1:0]                lane,
+    input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]                sched_accept,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0]                phy_valid,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][     CA_W-1:0] phy_ca0,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][     CA_W-1:0] phy_ca1,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   RANK_W-1:0] phy_cs,
+    input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   SLOT_W-1:0] phy_slot
 );
 
   localparam int unsigned HOLD_OFFERS = 3;
@@ -65,30 +78,76 @@ module tq_gate_chk
     end
   end
 
-  // ACTIVATE COUNTS OF THE OFFER
-  // n and m of every candidate: the activates, and the activates of its tenant, that passed
-  // earlier in the offer, plus one.
+  // COUNTS OF THE OFFER
+  // n and m of every candidate: the passes of its kind, and the activates of its tenant, earlier
+  // in the offer, plus one.
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              is_act;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              is_rd;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              is_wr;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][COUNT_W-1:0] act_n;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][COUNT_W-1:0] act_m;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][COUNT_W-1:0] col_n;  // reads, or writes, of the offer
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][ALLOW_W-1:0] own_allow;  // permit of the tenant
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              split_applies;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              hot_hit;  // activate to a hot bank
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              steer_refuses;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              rest_ok;  // no throttle but a channel-wide one
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]              other_refuses;  // with the credit open
 
   always_comb begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
+        logic [RANK_W-1:0] rank;
+        rank         = cand[s][c].rank;
         is_act[s][c] = cand[s][c].valid && cand[s][c].cls == CLS_ACT;
+        is_rd[s][c]  = cand[s][c].valid && cand[s][c].cls == CLS_RD;
+        is_wr[s][c]  = cand[s][c].valid && cand[s][c].cls == CLS_WR;
         act_n[s][c]  = COUNT_W'(1);
         act_m[s][c]  = COUNT_W'(1);
+        col_n[s][c]  = COUNT_W'(1);
         for (int e = 0; e < c; e++) begin
           if (passed[s][e] && cand[s][e].cls == CLS_ACT) begin
             act_n[s][c] += COUNT_W'(1);
             if (cand[s][e].tenant == cand[s][c].tenant) act_m[s][c] += COUNT_W'(1);
           end
+          if (passed[s][e] && cand[s][e].cls == cand[s][c].cls) col_n[s][c] += COUNT_W'(1);
         end
         own_allow[s][c] = tenant_allow[s][cand[s][c].tenant];
         split_applies[s][c] = outcome[s][c] == OUT_THROTTLE && is_act[s][c] &&
-                              !min_share_ok[s][cand[s][c].rank];
+                              !min_share_ok[s][rank];
+        hot_hit[s][c] = is_act[s][c] && |(hot[s][rank] & cand[s][c].scope);
+        steer_refuses[s][c] = hot_hit[s][c] && !steer_permit[s][rank];
+        rest_ok[s][c] = rank_ok[s][rank] && COUNT_W'(subch_allow[s]) >= act_n[s][c] &&
+                        !steer_refuses[s][c] && (!emergency || emer_rank_ok[s][rank]);
+        if (is_act[s][c])
+          other_refuses[s][c] = (emergency && !emer_rank_ok[s][rank]) ||
+                                !(min_share_ok[s][rank] ||
+                                  (rest_ok[s][c] && COUNT_W'(chan_allow[s]) >= act_n[s][c] &&
+                                   COUNT_W'(own_allow[s][c]) >= act_m[s][c]));
+        else if (is_rd[s][c])
+          other_refuses[s][c] = COUNT_W'(rd_allow[s]) < col_n[s][c] ||
+                                (emergency && COUNT_W'(emer_rd_allow[s]) < col_n[s][c]);
+        else if (is_wr[s][c])
+          other_refuses[s][c] = COUNT_W'(wr_allow[s]) < col_n[s][c] ||
+                                (emergency && COUNT_W'(emer_wr_allow[s]) < col_n[s][c]);
+        else other_refuses[s][c] = 1'b0;
+      end
+    end
+  end
+
+  // ACTIVATES OF THE LAST OFFER
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] act_passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_passed_q <= '0;
+    end else begin
+      act_passed_q <= '0;
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int l = 0; l < NUM_PASS; l++) begin
+          if (lane[s][l].valid && lane[s][l].cls == CLS_ACT)
+            act_passed_q[s][lane[s][l].rank][{lane[s][l].bg, lane[s][l].ba}] <= 1'b1;
+        end
       end
     end
   end
@@ -225,6 +284,16 @@ module tq_gate_chk
     end
 
     for (genvar c = 0; c < NUM_CAND; c++) begin : g_cand
+      a_no_act_after_act :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(is_act[s][c] &&
+          act_passed_q[s][cand[s][c].rank][{cand[s][c].bg, cand[s][c].ba}]))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d activates rank %0d bank %0d again after a pass", c,
+               s, cand[s][c].rank, {cand[s][c].bg, cand[s][c].ba});
+      end
+
       // RESET OUTCOMES
       a_quiet_before_offer_one :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,13 +365,19 @@ module tq_gate_chk
 
       a_other_out :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (other_out[s][c] |-> outcome[s][c] == OUT_THROTTLE) and
-        ((outcome[s][c] == OUT_THROTTLE && credit_ok) |-> other_out[s][c]) and
-        (outcome[s][c] == OUT_THROTTLE |-> (credit_out[s][c] || other_out[s][c])))
+        other_out[s][c] == (outcome[s][c] == OUT_THROTTLE && other_refuses[s][c]))
       else begin
         failures++;
-        $error("candidate %0d of subchannel %0d: other_out %0b does not sort its throttle", c, s,
+        $error("candidate %0d of subchannel %0d: other_out %0b off its definition", c, s,
                other_out[s][c]);
+      end
+
+      a_throttle_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        outcome[s][c] == OUT_THROTTLE |-> (credit_out[s][c] || other_out[s][c]))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: THROTTLE that no permit refused", c, s);
       end
 
       // TENANT PERMITS
@@ -327,13 +402,38 @@ module tq_gate_chk
 
       a_split_out :
       assert property (@(posedge clk) disable iff (!rst_n)
-        split_out[s][c] == (split_applies[s][c] &&
+        split_out[s][c] == (split_applies[s][c] && rest_ok[s][c] &&
                             (COUNT_W'(chan_allow[s]) < act_n[s][c] ||
                              COUNT_W'(own_allow[s][c]) < act_m[s][c])))
       else begin
         failures++;
         $error("candidate %0d of subchannel %0d: split_out %0b off its definition", c, s,
                split_out[s][c]);
+      end
+
+      a_split_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        split_clear[s][c] ==
+          (is_act[s][c] &&
+           (outcome[s][c] == OUT_TIMING || outcome[s][c] == OUT_RAA ||
+            (outcome[s][c] == OUT_THROTTLE &&
+             ((emergency && !emer_rank_ok[s][cand[s][c].rank]) ||
+              (!min_share_ok[s][cand[s][c].rank] && !rest_ok[s][c]))))))
+      else begin
+        failures++;
+        $error("candidate %0d of subchannel %0d: split_clear %0b off its definition", c, s,
+               split_clear[s][c]);
+      end
+
+      // STEERING
+      a_steer_pass :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (outcome[s][c] == OUT_PASS && steer_refuses[s][c]) |->
+          min_share_ok[s][cand[s][c].rank])
+      else begin
+        failures++;
+        $error("activate %0d of subchannel %0d passed to a hot bank of rank %0d without a permit",
+               c, s, cand[s][c].rank);
       end
 
       // A tenant or channel permit refuses with the energy credit open as well
@@ -355,6 +455,37 @@ module tq_gate_chk
       else begin
         failures++;
         $error("passed candidate %0d of subchannel %0d is on no lane", c, s);
+      end
+    end
+
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+      logic hot_passed;
+      logic steer_out;
+
+      always_comb begin
+        hot_passed = 1'b0;
+        steer_out  = 1'b0;
+        for (int c = 0; c < NUM_CAND; c++) begin
+          if (cand[s][c].rank == RANK_W'(r) && hot_hit[s][c]) begin
+            if (passed[s][c]) hot_passed = 1'b1;
+            if (outcome[s][c] == OUT_THROTTLE && !steer_permit[s][r] && !min_share_ok[s][r])
+              steer_out = 1'b1;
+          end
+        end
+      end
+
+      a_hot_pass :
+      assert property (@(posedge clk) disable iff (!rst_n) hot_pass[s][r] == hot_passed)
+      else begin
+        failures++;
+        $error("rank %0d of subchannel %0d: hot_pass %0b off its definition", r, s, hot_pass[s][r]);
+      end
+
+      a_steered :
+      assert property (@(posedge clk) disable iff (!rst_n) steered[s][r] == steer_out)
+      else begin
+        failures++;
+        $error("rank %0d of subchannel %0d: steered %0b off its definition", r, s, steered[s][r]);
       end
     end
 

@@ -2,25 +2,25 @@
 module tq_gate
   import tq_pkg::*;
 (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-           tq_cfg_if.unit                                              cfg_if,
-           tq_cand_if.unit                                             cand_if,
-           tq_faw_if.gate                                              faw_if,
-           tq_budget_if.gate                                           budget_if,
-           tq_cas_if.gate                                              cas_if,
-           tq_ref_if.gate                                              ref_if,
-           tq_therm_if.unit                                            therm_if,
-           tq_ecredit_if.gate                                          ecredit_if,
-           tq_tenant_if.gate                                           tenant_if,
-           tq_rh_if.gate                                               rh_if,
-           tq_issue_if.gate                                            issue_if,
-    output logic             [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept,
-    output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid,
-    output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca0,
-    output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca1,
-    output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] phy_cs,
-    output logic             [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] phy_slot
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+           tq_cfg_if.unit                                               cfg_if,
+           tq_cand_if.unit                                              cand_if,
+           tq_faw_if.gate                                               faw_if,
+           tq_budget_if.gate                                            budget_if,
+           tq_cas_if.gate                                               cas_if,
+           tq_ref_if.gate                                               ref_if,
+           tq_therm_if.unit                                             therm_if,
+           tq_ecredit_if.gate                                           ecredit_if,
+           tq_tenant_if.gate                                            tenant_if,
+           tq_rh_if.gate                                                rh_if,
+           tq_issue_if.gate                                             issue_if,
+    output logic              [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept,
+    output logic              [NUM_SUBCH-1:0][NUM_PASS-1:0]             phy_valid,
+    output logic              [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca0,
+    output logic              [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] phy_ca1,
+    output logic              [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] phy_cs,
+    output logic              [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] phy_slot
 );
 
   // Two cycles before offer 1 reaches C2, then offers 1 to 3
@@ -50,7 +50,7 @@ module tq_gate
   // A shorter STARVE_BOUND committed while the counter is past the new length ticks at once.
   logic [STARVE_EPOCH_W-1:0] epoch_count;
   logic [STARVE_EPOCH_W-1:0] epoch_len;
-  logic               epoch_tick;
+  logic                      epoch_tick;
 
   assign epoch_len  = (cfg_if.cfg.starve_bound[BOUND_W-1:2] == '0) ? STARVE_EPOCH_W'(1) :
                       cfg_if.cfg.starve_bound[BOUND_W-1:2];
@@ -72,6 +72,7 @@ module tq_gate
   logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]                tracked;
   logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]                leave_out;
   logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]                clear_age;
+  logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0]                cand_valid;
   logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0][   RANK_W-1:0] cand_rank;
   logic     [NUM_SUBCH-1:0][ NUM_CAND-1:0][NUM_BANKS-1:0] cand_scope;
   logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] held;
@@ -79,6 +80,7 @@ module tq_gate
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     for (genvar c = 0; c < NUM_CAND; c++) begin : g_cand
+      assign cand_valid[s][c] = cand[s][c].valid;
       assign cand_rank[s][c]  = cand[s][c].rank;
       assign cand_scope[s][c] = cand[s][c].scope;
       assign leave_out[s][c]  = cand[s][c].valid && !pass[s][c];
@@ -104,6 +106,8 @@ module tq_gate
         .tenant_allow (tenant_if.allow[s]),
         .col_exempt   (col_exempt[s]),
         .act_block    (ref_if.act_block[s]),
+        .hot          (ref_if.hot[s]),
+        .steer_permit (rh_if.permit[s]),
         .emergency    (therm_if.emergency),
         .outcome      (outcome[s]),
         .pass         (pass[s]),
@@ -119,7 +123,10 @@ module tq_gate
         .credit_out   (issue_if.credit_out[s]),
         .other_out    (issue_if.other_out[s]),
         .tenant_out   (issue_if.tenant_out[s]),
-        .split_out    (issue_if.split_out[s])
+        .split_out    (issue_if.split_out[s]),
+        .split_clear  (issue_if.split_clear[s]),
+        .hot_pass     (issue_if.hot_pass[s]),
+        .steered      (issue_if.steered[s])
     );
 
     tq_gate_hold u_hold (
@@ -137,6 +144,7 @@ module tq_gate
         .tick   (epoch_tick),
         .clear  (clear_age[s]),
         .start  (throttle[s]),
+        .offer  (cand_valid[s]),
         .rank   (cand_rank[s]),
         .scope  (cand_scope[s]),
         .expired(expired[s])
@@ -145,9 +153,6 @@ module tq_gate
 
   assign issue_if.lane    = lane;
   assign issue_if.outcome = outcome;
-  assign issue_if.split_clear = '0;  // PLACEHOLDER
-  assign issue_if.hot_pass    = '0;  // PLACEHOLDER
-  assign issue_if.steered     = '0;  // PLACEHOLDER
 
   // RESPONSES AND PHY LANES
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             accept_q;
@@ -193,6 +198,6 @@ module tq_gate
   assign unused_inputs = ^{cand_if.now, cfg_if.commit, cfg_if.bucket_end, cfg_if.window_end,
                            cfg_if.period_end, cfg_if.bucket, cfg_if.cfg.starve_bound[1:0],
                            therm_if.emergency_rise, therm_if.step, therm_if.step_change,
-                           therm_if.pd_req, rh_if.permit, ref_if.hot};
+                           therm_if.pd_req};
 
 endmodule

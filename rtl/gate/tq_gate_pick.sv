@@ -20,6 +20,8 @@ module tq_gate_pick
     input logic [NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
     input logic [NUM_RANKS-1:0] col_exempt,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0] act_block,
+    input logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hot,
+    input logic [NUM_RANKS-1:0] steer_permit,  // a hot activate of the rank may pass
     input logic emergency,
     output outcome_e [NUM_CAND-1:0] outcome,
     output logic [NUM_CAND-1:0] pass,
@@ -35,7 +37,10 @@ module tq_gate_pick
     output logic [NUM_CAND-1:0] credit_out,
     output logic [NUM_CAND-1:0] other_out,
     output logic [NUM_CAND-1:0] tenant_out,
-    output logic [NUM_CAND-1:0] split_out
+    output logic [NUM_CAND-1:0] split_out,
+    output logic [NUM_CAND-1:0] split_clear,
+    output logic [NUM_RANKS-1:0] hot_pass,
+    output logic [NUM_RANKS-1:0] steered
 );
 
   // PERMITS FOR n = 1 AND n = 2
@@ -82,6 +87,8 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] held_hit;
   logic [NUM_CAND-1:0] early;  // activate before the first legal slot
   logic [NUM_CAND-1:0] raa_hit;
+  logic [NUM_CAND-1:0] hot_hit;  // activate to a hot bank
+  logic [NUM_CAND-1:0] steer_ok;
   logic [NUM_CAND-1:0] expired_hit;
   logic [NUM_CAND-1:0] permit_one;
   logic [NUM_CAND-1:0] permit_two;
@@ -93,6 +100,10 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] tenant_two;
   logic [NUM_CAND-1:0] chan_one;
   logic [NUM_CAND-1:0] chan_two;
+  logic [NUM_CAND-1:0] rest_one;  // no throttle but a channel-wide one or the credit
+  logic [NUM_CAND-1:0] rest_two;
+  logic [NUM_CAND-1:0] hard_one;  // refused by a throttle that no channel-wide headroom frees
+  logic [NUM_CAND-1:0] hard_two;
   logic [NUM_CAND-1:0] split_applies;  // an activate outside the minimum share
   logic [NUM_CAND-1:0] credit_applies;  // the energy credit can refuse the candidate
   logic [NUM_CAND-1:0] base_ok;  // valid, out of reset, not held, legal
@@ -107,6 +118,8 @@ module tq_gate_pick
       held_hit[c] = |(held[cand[c].rank] & cand[c].scope);
       early[c] = is_act[c] && ({1'b0, cand[c].slot} < first_slot[cand[c].rank][cand[c].bg]);
       raa_hit[c] = is_act[c] && |(act_block[cand[c].rank] & cand[c].scope);
+      hot_hit[c] = is_act[c] && |(hot[cand[c].rank] & cand[c].scope);
+      steer_ok[c] = !hot_hit[c] || steer_permit[cand[c].rank];
       expired_hit[c] = |(expired[cand[c].rank] & cand[c].scope);
       tenant_one[c] = tenant_allow[cand[c].tenant] >= ALLOW_W'(1);
       tenant_two[c] = tenant_allow[cand[c].tenant] >= ALLOW_W'(2);
@@ -114,21 +127,29 @@ module tq_gate_pick
       chan_two[c] = chan_allow >= ALLOW_W'(2);
       split_applies[c] = is_act[c] && !min_share_ok[cand[c].rank];
       permit_one[c]  = (is_act[c] && act_ok_one[cand[c].rank] &&
-                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                        (min_share_ok[cand[c].rank] || (tenant_one[c] && steer_ok[c]))) ||
                        (is_rd[c] && rd_ok_one) || (is_wr[c] && wr_ok_one);
       permit_two[c]  = (is_act[c] && act_ok_two[cand[c].rank] &&
-                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                        (min_share_ok[cand[c].rank] || (tenant_one[c] && steer_ok[c]))) ||
                        (is_rd[c] && rd_ok_two) || (is_wr[c] && wr_ok_two);
       permit_pair[c] = is_act[c] && act_ok_two[cand[c].rank] &&
-                       (min_share_ok[cand[c].rank] || tenant_two[c]);
+                       (min_share_ok[cand[c].rank] || (tenant_two[c] && steer_ok[c]));
       other_one[c]   = (is_act[c] && act_other_one[cand[c].rank] &&
-                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                        (min_share_ok[cand[c].rank] || (tenant_one[c] && steer_ok[c]))) ||
                        (is_rd[c] && rd_other_one) || (is_wr[c] && wr_other_one);
       other_two[c]   = (is_act[c] && act_other_two[cand[c].rank] &&
-                        (min_share_ok[cand[c].rank] || tenant_one[c])) ||
+                        (min_share_ok[cand[c].rank] || (tenant_one[c] && steer_ok[c]))) ||
                        (is_rd[c] && rd_other_two) || (is_wr[c] && wr_other_two);
       other_pair[c]  = is_act[c] && act_other_two[cand[c].rank] &&
-                       (min_share_ok[cand[c].rank] || tenant_two[c]);
+                       (min_share_ok[cand[c].rank] || (tenant_two[c] && steer_ok[c]));
+      rest_one[c] = rank_ok[cand[c].rank] && subch_allow >= ALLOW_W'(1) && steer_ok[c] &&
+                    (!emergency || emer_rank_ok[cand[c].rank]);
+      rest_two[c] = rank_ok[cand[c].rank] && subch_allow >= ALLOW_W'(2) && steer_ok[c] &&
+                    (!emergency || emer_rank_ok[cand[c].rank]);
+      hard_one[c] = is_act[c] && ((emergency && !emer_rank_ok[cand[c].rank]) ||
+                                  (!min_share_ok[cand[c].rank] && !rest_one[c]));
+      hard_two[c] = is_act[c] && ((emergency && !emer_rank_ok[cand[c].rank]) ||
+                                  (!min_share_ok[cand[c].rank] && !rest_two[c]));
       credit_applies[c] = is_rd[c] || is_wr[c] || (is_act[c] && !min_share_ok[cand[c].rank]);
       base_ok[c] = cand[c].valid && !reset_phase && !held_hit[c] && !early[c] && !raa_hit[c];
     end
@@ -145,6 +166,8 @@ module tq_gate_pick
   logic [NUM_CAND-1:0][NUM_CAND-1:0] other_after;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] tenant_after;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] chan_after;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] rest_after;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] hard_after;
 
   always_comb begin
     overlap     = '0;
@@ -168,6 +191,8 @@ module tq_gate_pick
     other_after  = '0;
     tenant_after = '0;
     chan_after   = '0;
+    rest_after   = '0;
+    hard_after   = '0;
     for (int c = 1; c < NUM_CAND; c++) begin
       for (int e = 0; e < c; e++) begin
         if (tenant_acts[c][e]) begin
@@ -182,6 +207,8 @@ module tq_gate_pick
         end
         tenant_after[c][e] = tenant_acts[c][e] ? tenant_two[c] : tenant_one[c];
         chan_after[c][e]   = same_kind[c][e] ? chan_two[c] : chan_one[c];
+        rest_after[c][e]   = same_kind[c][e] ? rest_two[c] : rest_one[c];
+        hard_after[c][e]   = same_kind[c][e] ? hard_two[c] : hard_one[c];
       end
     end
   end
@@ -196,6 +223,9 @@ module tq_gate_pick
   logic [NUM_CAND-1:0] other_permitted;
   logic [NUM_CAND-1:0] tenant_ok;
   logic [NUM_CAND-1:0] chan_ok;
+  logic [NUM_CAND-1:0] rest_ok;
+  logic [NUM_CAND-1:0] hard_fail;
+  logic [NUM_CAND-1:0] legal_fail;  // outcome TIMING or RAA
   logic [NUM_CAND-1:0] forced;
 
   always_comb begin
@@ -220,6 +250,8 @@ module tq_gate_pick
       other_permitted[c] = first_pass[c] ? other_one[c] : |(other_after[c] & pass);
       tenant_ok[c]       = first_pass[c] ? tenant_one[c] : |(tenant_after[c] & pass);
       chan_ok[c]         = first_pass[c] ? chan_one[c] : |(chan_after[c] & pass);
+      rest_ok[c]         = first_pass[c] ? rest_one[c] : |(rest_after[c] & pass);
+      hard_fail[c]       = first_pass[c] ? hard_one[c] : |(hard_after[c] & pass);
     end
   end
 
@@ -241,7 +273,22 @@ module tq_gate_pick
       credit_out[c] = throttle[c] && !credit_ok && credit_applies[c];
       other_out[c] = throttle[c] && !other_permitted[c];
       tenant_out[c] = throttle[c] && split_applies[c] && !tenant_ok[c];
-      split_out[c] = throttle[c] && split_applies[c] && (!tenant_ok[c] || !chan_ok[c]);
+      split_out[c] = throttle[c] && split_applies[c] && (!tenant_ok[c] || !chan_ok[c]) &&
+                     rest_ok[c];
+      legal_fail[c] = cand[c].valid && !reset_phase && !held_hit[c] && !order_fail[c] &&
+                      !width_fail[c] && (early[c] || second_act[c] || raa_hit[c]);
+      split_clear[c] = legal_fail[c] || (throttle[c] && hard_fail[c]);
+    end
+  end
+
+  // STEERING PER RANK
+  always_comb begin
+    hot_pass = '0;
+    steered  = '0;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      if (pass[c] && hot_hit[c]) hot_pass[cand[c].rank] = 1'b1;
+      if (throttle[c] && hot_hit[c] && !steer_permit[cand[c].rank] && !min_share_ok[cand[c].rank])
+        steered[cand[c].rank] = 1'b1;
     end
   end
 

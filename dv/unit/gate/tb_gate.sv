@@ -30,9 +30,6 @@ module tb_gate;
   tq_issue_if issue_if ();
   tq_rh_if rh_if ();
 
-  // Steering never refuses in this bench
-  assign rh_if.permit = '1;
-
   tq_gate dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -113,6 +110,15 @@ module tb_gate;
   int unsigned tenant_min_share_hits;
   int unsigned tenant_forced_hits;
 
+  // Steering: leave-outs, passes to hot banks by reason, and split_clear by reason
+  int unsigned steered_hits;
+  int unsigned hot_pass_hits;
+  int unsigned steer_share_hits;  // hot pass under the minimum share, permit 0
+  int unsigned steer_forced_hits;  // forced hot pass, permit 0
+  int unsigned clear_legal_hits;  // split_clear for TIMING or RAA
+  int unsigned clear_throttle_hits;
+  int unsigned split_steered_hits;  // channel-wide headroom short, steering refuses as well
+
   // DRIVE, SAMPLE AND COMPARE
   task automatic drive(input stim_t stim);
     rst_n                   = stim.rst_n;
@@ -130,6 +136,8 @@ module tb_gate;
     cas_if.emer_wr_allow    = stim.emer_wr_allow;
     ref_if.col_exempt       = stim.col_exempt;
     ref_if.act_block        = stim.act_block;
+    ref_if.hot              = stim.hot;
+    rh_if.permit            = stim.steer_permit;
     therm_if.emergency      = stim.emergency;
     ecredit_if.permit       = stim.credit_ok;
     tenant_if.allow         = stim.tenant_allow;
@@ -147,6 +155,9 @@ module tb_gate;
     seen.other_out  = issue_if.other_out;
     seen.tenant_out = issue_if.tenant_out;
     seen.split_out  = issue_if.split_out;
+    seen.split_clear = issue_if.split_clear;
+    seen.hot_pass   = issue_if.hot_pass;
+    seen.steered    = issue_if.steered;
     seen.accept     = sched_accept;
     seen.phy_valid  = phy_valid;
     seen.phy_ca0    = phy_ca0;
@@ -219,6 +230,13 @@ module tb_gate;
                ));
     if (seen.split_out !== expected.split_out)
       mismatch("split_out", $sformatf("%b", expected.split_out), $sformatf("%b", seen.split_out));
+    if (seen.split_clear !== expected.split_clear)
+      mismatch("split_clear", $sformatf("%b", expected.split_clear), $sformatf(
+               "%b", seen.split_clear));
+    if (seen.hot_pass !== expected.hot_pass)
+      mismatch("hot_pass", $sformatf("%b", expected.hot_pass), $sformatf("%b", seen.hot_pass));
+    if (seen.steered !== expected.steered)
+      mismatch("steered", $sformatf("%b", expected.steered), $sformatf("%b", seen.steered));
     if (seen.accept !== expected.accept)
       mismatch("sched_accept", $sformatf("%b", expected.accept), $sformatf("%b", seen.accept));
     if (seen.phy_valid !== expected.phy_valid)
@@ -247,9 +265,12 @@ module tb_gate;
           else if (model.resp.other_out[s][c]) other_only_hits++;
           if (model.resp.tenant_out[s][c]) tenant_out_hits++;
           else if (model.resp.split_out[s][c]) chan_split_hits++;
+          cover_steering(stim, s, c);
         end
       end
       cover_tenants(stim, s);
+      if (model.resp.steered[s] != '0) steered_hits++;
+      if (model.resp.hot_pass[s] != '0) hot_pass_hits++;
       // Passes over a closed energy credit, by the reason they were let through
       for (int l = 0; l < NUM_PASS; l++) begin
         issue_t lane;
@@ -261,6 +282,27 @@ module tb_gate;
         else if ((lane.cls == CLS_RD || lane.cls == CLS_WR) && lane.exempt) closed_urgent_hits++;
       end
     end
+  endfunction
+
+  function automatic void cover_steering(const ref stim_t stim, input int s, input int c);
+    cand_t    cand;
+    outcome_e outcome;
+    bit       refused;
+    cand = stim.cand[s][c];
+    outcome = model.resp.outcome[s][c];
+    if (cand.cls != CLS_ACT) return;
+    refused = stim.hot[s][cand.rank][int'(cand.bg)*BANKS_PER_BG+int'(cand.ba)] &&
+        !stim.steer_permit[s][cand.rank];
+    if (model.resp.split_clear[s][c]) begin
+      if (outcome == OUT_THROTTLE) clear_throttle_hits++;
+      else clear_legal_hits++;
+    end
+    if (!refused) return;
+    if (outcome == OUT_PASS_FORCED) steer_forced_hits++;
+    if (outcome == OUT_PASS && stim.min_share_ok[s][cand.rank]) steer_share_hits++;
+    if (outcome == OUT_THROTTLE && !stim.min_share_ok[s][cand.rank] &&
+        (stim.tenant_allow[s][cand.tenant] == '0 || stim.chan_allow[s] == '0))
+      split_steered_hits++;
   endfunction
 
   // Activates that pass although their tenant permit is short, and second activates of a tenant
@@ -461,6 +503,7 @@ module tb_gate;
             overlap = 1;
         end
         if (overlap && !(illegal_offers && $urandom_range(99) < overlap_pct)) continue;
+        if (cand.cls == CLS_ACT && (model.act_last[s][cand.rank] & cand.scope) != '0) continue;
         if (model.is_held(s, int'(cand.rank), cand.scope) && $urandom_range(99) < avoid_held_pct)
           continue;
         slot = $urandom_range(NUM_SLOTS - 1);
@@ -490,6 +533,8 @@ module tb_gate;
         stim.col_exempt[s][r]   = $urandom_range(99) < 15;
         stim.act_block[s][r]    = '0;
         if ($urandom_range(99) < pct / 4) stim.act_block[s][r] = NUM_BANKS'($urandom & $urandom);
+        stim.hot[s][r] = ($urandom_range(99) < pct) ? NUM_BANKS'($urandom) : '0;
+        stim.steer_permit[s][r] = !($urandom_range(99) < pct);
       end
       stim.subch_allow[s] = ($urandom_range(99) < pct) ? ALLOW_W'($urandom_range(1)) :
           ALLOW_W'(NUM_PASS);
@@ -531,6 +576,8 @@ module tb_gate;
               )));
             if ($urandom_range(99) < pct / 3)
               stim.act_block[s][cand.rank][int'(cand.bg)*BANKS_PER_BG+int'(cand.ba)] = 1'b1;
+            if ($urandom_range(99) < pct)
+              stim.hot[s][cand.rank][int'(cand.bg)*BANKS_PER_BG+int'(cand.ba)] = 1'b1;
           end
         end
       end
@@ -626,6 +673,16 @@ module tb_gate;
           tenant_forced_hits);
       missing++;
     end
+    if (steered_hits == 0 || hot_pass_hits == 0 || steer_share_hits == 0 ||
+        steer_forced_hits == 0 || clear_legal_hits == 0 || clear_throttle_hits == 0 ||
+        split_steered_hits == 0 || model.restarts == 0 || model.expired_restarts == 0) begin
+      $display(
+          "COVERAGE seed=%0d steered %0d hot passes %0d: min share %0d forced %0d split_clear %0d/%0d split held by steering %0d restarts %0d/%0d",
+          seed, steered_hits, hot_pass_hits, steer_share_hits, steer_forced_hits,
+          clear_legal_hits, clear_throttle_hits, split_steered_hits, model.restarts,
+          model.expired_restarts);
+      missing++;
+    end
     if (closed_min_share_hits == 0 || closed_urgent_hits == 0 || closed_forced_hits == 0 ||
         closed_pass_hits[CLS_REF_AB] == 0 || closed_pass_hits[CLS_PRE_PB] == 0) begin
       $display(
@@ -672,6 +729,13 @@ module tb_gate;
     second_tenant_passes = 0;
     tenant_min_share_hits = 0;
     tenant_forced_hits = 0;
+    steered_hits = 0;
+    hot_pass_hits = 0;
+    steer_share_hits = 0;
+    steer_forced_hits = 0;
+    clear_legal_hits = 0;
+    clear_throttle_hits = 0;
+    split_steered_hits = 0;
     foreach (closed_pass_hits[cls]) closed_pass_hits[cls] = 0;
     foreach (hits_by_class[o, cls]) hits_by_class[o][cls] = 0;
     foreach (hits_by_index[o, c]) hits_by_index[o][c] = 0;
@@ -713,7 +777,9 @@ module tb_gate;
     end
     if ($value$plusargs("cases=%s", case_index)) replay_cases(case_index);
     test_starvation();
+    test_starve_restart();
     test_tenant_override();
+    test_steering();
     test_bound_change();
     test_reset();
     test_scheduler();
@@ -763,6 +829,20 @@ module tb_gate;
           second_tenant_passes,
           tenant_min_share_hits,
           tenant_forced_hits
+      )
+    };
+    summary = {
+      summary,
+      $sformatf(
+          " steering=%0d/%0d/%0d/%0d split_clear=%0d/%0d restarts=%0d/%0d",
+          steered_hits,
+          hot_pass_hits,
+          steer_share_hits,
+          steer_forced_hits,
+          clear_legal_hits,
+          clear_throttle_hits,
+          model.restarts,
+          model.expired_restarts
       )
     };
     summary = {

@@ -560,12 +560,13 @@ endtask
 
 // STARVATION GUARD
 // Cycle j after reset (j = 1 first) ticks when j is a multiple of E. A throttle in cycle j0
-// sets age 1, the third tick after j0 makes it 4, and the next offer is forced.
+// sets age 1, the third tick after j0 makes it 4, and the next offer is forced. The offers come
+// at most E cycles apart, so no tick finds the bank unoffered.
 task automatic test_starvation();
-  int unsigned lengths[3] = '{4, 5, 1};
+  int unsigned lengths[3] = '{4, 5, 8};
   foreach (lengths[i]) begin
     for (int phase = 0; phase < int'(lengths[i]) + 1; phase++) begin
-      for (int spacing = 4; spacing <= 5; spacing++) begin
+      for (int spacing = 4; spacing <= 5 && spacing <= int'(lengths[i]); spacing++) begin
         int unsigned epoch;
         int unsigned first;
         int unsigned third_tick;
@@ -622,17 +623,20 @@ task automatic test_starvation();
   end
 
   // Legality is never overridden: an expired bank still gets TIMING and RAA
-  base.starve_bound = 16'd4;
+  base.starve_bound = 16'd16;
   reset_block(1);
   begin
-    stim_t stim;
-    // With E = 1 the age is 4 three cycles after the throttle
+    stim_t       stim;
+    int unsigned third_tick;
     stim = empty_stim();
     close_throttles(stim);
     stim.cand[1][0] = make_cand(CLS_ACT, 3, 4, 0, 2);
-    run_cycle(stim);
-    expect_outcome("expire", 1, 0, OUT_THROTTLE);
-    idle(HOLD_OFFERS);
+    third_tick = ((after_reset + 1) / 4 + 3) * 4;
+    while (after_reset + 1 <= third_tick) begin
+      run_cycle(stim);
+      expect_outcome("expire", 1, 0, OUT_THROTTLE);
+      idle(HOLD_OFFERS);
+    end
     stim.act_block[1][3][16] = 1'b1;
     run_cycle(stim);
     expect_outcome("expired raa", 1, 0, OUT_RAA);
@@ -645,6 +649,83 @@ task automatic test_starvation();
     stim.first_slot = '0;
     run_cycle(stim);
     expect_outcome("expired forced", 1, 0, OUT_PASS_FORCED);
+    idle(HOLD_OFFERS);
+  end
+  base.starve_bound = BOUND_QUIET;
+  reset_block(1);
+endtask
+
+// AGE RESTART
+// An age goes back to 0 at a tick when no candidate covered the bank since the tick before.
+task automatic test_starve_restart();
+  stim_t throttled;
+  throttled = empty_stim();
+  close_throttles(throttled);
+  throttled.cand[0][2] = make_cand(CLS_RD, 3, 2, 1, 4);
+
+  // No two ticks in a row find the bank offered, so it never expires: E = 1 with an offer every
+  // four cycles, and E = 4 with an offer every nine
+  for (int epoch = 1; epoch <= 4; epoch += 3) begin
+    base.starve_bound = BOUND_W'(4 * epoch);
+    reset_block(1);
+    for (int attempt = 0; attempt < 10; attempt++) begin
+      run_cycle(throttled);
+      expect_outcome($sformatf("restart E %0d attempt %0d", epoch, attempt), 0, 2, OUT_THROTTLE);
+      idle(HOLD_OFFERS + ((epoch == 4) ? 5 : 0));
+    end
+  end
+
+  // With E = 4 the bank is left alone for three epochs after its first throttle. A precharge of
+  // the bank every four cycles keeps the age rising, and the read is forced on its return.
+  // Without it the age restarts and the read is throttled again.
+  for (int keep = 0; keep < 2; keep++) begin
+    stim_t       precharge;
+    int unsigned third_tick;
+    string       tag;
+    tag = keep ? "restart kept by a precharge" : "restart after a gap";
+    base.starve_bound = 16'd16;
+    reset_block(1);
+    third_tick = ((after_reset + 1) / 4 + 3) * 4;
+    run_cycle(throttled);
+    expect_outcome(tag, 0, 2, OUT_THROTTLE);
+    idle(HOLD_OFFERS);
+    precharge = empty_stim();
+    precharge.cand[0][0] = make_cand(CLS_PRE_PB, 3, 2, 1, 1);
+    while (after_reset + 1 <= third_tick) begin
+      if (keep) begin
+        run_cycle(precharge);
+        expect_outcome(tag, 0, 0, OUT_PASS);
+      end else begin
+        idle(1);
+      end
+      idle(HOLD_OFFERS);
+    end
+    run_cycle(throttled);
+    expect_outcome(tag, 0, 2, keep ? OUT_PASS_FORCED : OUT_THROTTLE);
+    idle(HOLD_OFFERS);
+  end
+
+  // A held candidate counts as an offer
+  base.starve_bound = 16'd16;
+  reset_block(1);
+  begin
+    int unsigned third_tick;
+    stim_t       held;
+    held = empty_stim();
+    held.cand[0][1] = make_cand(CLS_PRE_SB, 3, 0, 1, 6);
+    third_tick = ((after_reset + 1) / 4 + 3) * 4;
+    run_cycle(throttled);
+    expect_outcome("restart held", 0, 2, OUT_THROTTLE);
+    idle(1);
+    while (after_reset + 1 <= third_tick) begin
+      run_cycle(held);
+      expect_outcome("restart held", 0, 1, OUT_HELD);
+      idle(1);
+    end
+    // The last held offer holds the bank for three more offers, and the read comes right after
+    idle(HOLD_OFFERS - 1);
+    run_cycle(throttled);
+    expect_outcome("restart held forced", 0, 2, OUT_PASS_FORCED);
     idle(HOLD_OFFERS);
   end
   base.starve_bound = BOUND_QUIET;
@@ -1010,7 +1091,7 @@ task automatic test_tenant_sorting();
       '{"credit alone", 1, 0, 2, 2, 0, 0, 1, OUT_THROTTLE, 0, 0, 0, 1},
       '{"credit and tenant", 1, 0, 2, 0, 0, 0, 1, OUT_THROTTLE, 1, 1, 1, 1},
       '{"channel and tenant", 1, 0, 0, 0, 1, 0, 1, OUT_THROTTLE, 1, 1, 1, 0},
-      '{"emergency and tenant", 1, 0, 2, 0, 1, 1, 0, OUT_THROTTLE, 1, 1, 1, 0},
+      '{"emergency and tenant", 1, 0, 2, 0, 1, 1, 0, OUT_THROTTLE, 1, 0, 1, 0},
       '{"minimum share, emergency", 1, 1, 0, 0, 0, 1, 0, OUT_THROTTLE, 0, 0, 1, 0},
       '{"minimum share", 0, 1, 0, 0, 0, 0, 1, OUT_PASS, 0, 0, 0, 0}
   };
@@ -1079,17 +1160,21 @@ endtask
 // The starvation guard forces an activate that its tenant permit withholds, and the forced pass
 // counts in m for a later activate of the tenant
 task automatic test_tenant_override();
-  stim_t stim;
-  base.starve_bound = 16'd4;
+  stim_t       stim;
+  int unsigned third_tick;
+  base.starve_bound = 16'd16;
   reset_block(1);
-  // With E = 1 the age is 4 three cycles after the first withhold
+  // With E = 4 and an offer every four cycles the age is 4 after the third tick
   stim = empty_stim();
   stim.tenant_allow[1][7] = '0;
   stim.cand[1][0] = tenant_act(7, 3, 4, 0, 2);
-  run_cycle(stim);
-  expect_codes("tenant age start", 1, "T---");
-  expect_sorted("tenant age start", 1, 4'b0001, 4'b0001, 4'b0001, '0);
-  idle(HOLD_OFFERS);
+  third_tick = ((after_reset + 1) / 4 + 3) * 4;
+  while (after_reset + 1 <= third_tick) begin
+    run_cycle(stim);
+    expect_codes("tenant age start", 1, "T---");
+    expect_sorted("tenant age start", 1, 4'b0001, 4'b0001, 4'b0001, '0);
+    idle(HOLD_OFFERS);
+  end
   stim.tenant_allow[1][7] = 2'd1;
   stim.rank_ok[1][3] = 1'b0;
   stim.cand[1][1] = tenant_act(7, 2, 5, 0, 4);
@@ -1101,4 +1186,160 @@ task automatic test_tenant_override();
   idle(HOLD_OFFERS);
   base.starve_bound = BOUND_QUIET;
   reset_block(1);
+endtask
+
+// STEERING
+// One activate of tenant 7 to rank 2, bank 16, under the permits of a row
+typedef struct {
+  string    name;
+  bit       hot;
+  bit       steer_permit;
+  bit       min_share_ok;
+  bit       rank_ok;
+  int       chan_allow;
+  int       tenant_allow;
+  bit       credit_ok;
+  bit       emergency;
+  bit       emer_rank_ok;
+  outcome_e outcome;
+  bit       other_out;
+  bit       split_out;
+  bit       split_clear;
+  bit       steered;
+  bit       hot_pass;
+} steer_row_t;
+
+function automatic void expect_steering(string tag, int s, int c, int rank, bit other_out,
+                                        bit split_out, bit split_clear, bit steered, bit hot_pass);
+  expect_true(tag,
+              seen.other_out[s][c] == other_out && seen.split_out[s][c] == split_out &&
+              seen.split_clear[s][c] == split_clear && seen.steered[s][rank] == steered &&
+              seen.hot_pass[s][rank] == hot_pass,
+              $sformatf(
+              "other_out %b split_out %b split_clear %b steered %b hot_pass %b, expected %b %b %b %b %b",
+              seen.other_out[s][c],
+              seen.split_out[s][c],
+              seen.split_clear[s][c],
+              seen.steered[s][rank],
+              seen.hot_pass[s][rank],
+              other_out,
+              split_out,
+              split_clear,
+              steered,
+              hot_pass
+              ));
+endfunction
+
+task automatic test_steering();
+  steer_row_t rows[13] = '{
+      '{"cold bank, permit 0", 0, 0, 0, 1, 2, 2, 1, 0, 1, OUT_PASS, 0, 0, 0, 0, 0},
+      '{"hot bank, permit 1", 1, 1, 0, 1, 2, 2, 1, 0, 1, OUT_PASS, 0, 0, 0, 0, 1},
+      '{"hot bank, permit 0", 1, 0, 0, 1, 2, 2, 1, 0, 1, OUT_THROTTLE, 1, 0, 1, 1, 0},
+      '{"hot bank, minimum share", 1, 0, 1, 0, 0, 0, 0, 0, 1, OUT_PASS, 0, 0, 0, 0, 1},
+      '{"steering and channel", 1, 0, 0, 1, 0, 2, 1, 0, 1, OUT_THROTTLE, 1, 0, 1, 1, 0},
+      '{"steering and tenant", 1, 0, 0, 1, 2, 0, 1, 0, 1, OUT_THROTTLE, 1, 0, 1, 1, 0},
+      '{"permit 1 and channel", 1, 1, 0, 1, 0, 2, 1, 0, 1, OUT_THROTTLE, 1, 1, 0, 0, 0},
+      '{"permit 1 and tenant", 1, 1, 0, 1, 2, 0, 1, 0, 1, OUT_THROTTLE, 1, 1, 0, 0, 0},
+      '{"steering and credit", 1, 0, 0, 1, 2, 2, 0, 0, 1, OUT_THROTTLE, 1, 0, 1, 1, 0},
+      '{"credit alone", 1, 1, 0, 1, 2, 2, 0, 0, 1, OUT_THROTTLE, 0, 0, 0, 0, 0},
+      '{"rank and channel", 0, 1, 0, 0, 0, 2, 1, 0, 1, OUT_THROTTLE, 1, 0, 1, 0, 0},
+      '{"emergency, minimum share", 1, 0, 1, 1, 2, 2, 1, 1, 0, OUT_THROTTLE, 1, 0, 1, 0, 0},
+      '{"emergency and channel", 0, 1, 0, 1, 0, 2, 1, 1, 0, OUT_THROTTLE, 1, 0, 1, 0, 0}
+  };
+  foreach (rows[i]) begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.hot[0][2][16]      = rows[i].hot;
+    stim.hot[0][2][17]      = 1'b1;
+    stim.steer_permit[0][2] = rows[i].steer_permit;
+    stim.min_share_ok[0][2] = rows[i].min_share_ok;
+    stim.rank_ok[0][2]      = rows[i].rank_ok;
+    stim.chan_allow[0]      = ALLOW_W'(rows[i].chan_allow);
+    stim.tenant_allow[0][7] = ALLOW_W'(rows[i].tenant_allow);
+    stim.credit_ok          = rows[i].credit_ok;
+    stim.emergency          = rows[i].emergency;
+    stim.emer_rank_ok[0][2] = rows[i].emer_rank_ok;
+    stim.cand[0][1]         = tenant_act(7, 2, 4, 0, 3);
+    // A read of a hot bank is never steered, only the energy credit can refuse it here
+    stim.cand[1][0]         = make_cand(CLS_RD, 2, 4, 1, 0);
+    stim.hot[1][2][17]      = 1'b1;
+    stim.steer_permit[1][2] = 1'b0;
+    run_cycle(stim);
+    expect_outcome(rows[i].name, 0, 1, rows[i].outcome);
+    expect_steering(rows[i].name, 0, 1, 2, rows[i].other_out, rows[i].split_out,
+                    rows[i].split_clear, rows[i].steered, rows[i].hot_pass);
+    expect_outcome({rows[i].name, ", hot read"}, 1, 0,
+                   rows[i].credit_ok ? OUT_PASS : OUT_THROTTLE);
+    expect_true({rows[i].name, ", hot read"}, seen.hot_pass[1] == '0 && seen.steered[1] == '0,
+                "a read sets no steering output");
+    idle(HOLD_OFFERS);
+  end
+
+  // The second activate meets n = 2: a subchannel share of one is a rank-side refusal, a channel
+  // share of one a channel-wide one
+  for (int side = 0; side < 2; side++) begin
+    stim_t stim;
+    string tag;
+    tag = side ? "channel share of one" : "subchannel share of one";
+    stim = empty_stim();
+    if (side) stim.chan_allow[1] = 2'd1;
+    else stim.subch_allow[1] = 2'd1;
+    stim.cand[1][0] = tenant_act(0, 0, 0, 0, 0);
+    stim.cand[1][1] = tenant_act(1, 1, 0, 0, 2);
+    run_cycle(stim);
+    expect_codes(tag, 1, "PT--");
+    expect_steering(tag, 1, 1, 1, 1, side, !side, 0, 0);
+    idle(HOLD_OFFERS);
+  end
+
+  // TIMING and RAA clear the flag, WIDTH and HELD do not
+  begin
+    stim_t stim;
+    stim = empty_stim();
+    stim.first_slot[0][0][1] = FIRST_SLOT_W'(NUM_SLOTS);
+    stim.act_block[0][1][8]  = 1'b1;
+    stim.cand[0][0] = make_cand(CLS_ACT, 0, 1, 0, 0);
+    stim.cand[0][1] = make_cand(CLS_ACT, 1, 2, 0, 2);
+    stim.cand[0][2] = make_cand(CLS_ACT, 2, 3, 0, 4);
+    stim.cand[1][0] = make_cand(CLS_PRE_PB, 0, 0, 0, 0);
+    stim.cand[1][1] = make_cand(CLS_ACT, 1, 0, 0, 2);
+    stim.cand[1][2] = make_cand(CLS_ACT, 2, 0, 0, 4);
+    stim.cand[1][3] = make_cand(CLS_ACT, 3, 0, 0, 6);
+    run_cycle(stim);
+    expect_offer("legal leave-outs", 0, OUT_TIMING, OUT_RAA, OUT_PASS, OUT_NONE);
+    expect_offer("width", 1, OUT_PASS, OUT_PASS, OUT_WIDTH, OUT_WIDTH);
+    expect_true("legal leave-outs", seen.split_clear[0] == 4'b0011 && seen.split_clear[1] == '0,
+                $sformatf("split_clear %b", seen.split_clear));
+    stim = empty_stim();
+    stim.cand[0][0] = make_cand(CLS_ACT, 0, 1, 0, 0);
+    run_cycle(stim);
+    expect_outcome("held", 0, 0, OUT_HELD);
+    expect_true("held", seen.split_clear[0] == '0, $sformatf("split_clear %b", seen.split_clear));
+    idle(HOLD_OFFERS);
+  end
+
+  // The starvation guard passes a steered activate, and the pass is a hot pass
+  begin
+    stim_t       stim;
+    int unsigned third_tick;
+    base.starve_bound = 16'd16;
+    reset_block(1);
+    stim = empty_stim();
+    stim.hot[1][3][5] = 1'b1;
+    stim.steer_permit[1] = '0;
+    stim.cand[1][2] = make_cand(CLS_ACT, 3, 1, 1, 5);
+    third_tick = ((after_reset + 1) / 4 + 3) * 4;
+    while (after_reset + 1 <= third_tick) begin
+      run_cycle(stim);
+      expect_outcome("steered age", 1, 2, OUT_THROTTLE);
+      expect_steering("steered age", 1, 2, 3, 1, 0, 1, 1, 0);
+      idle(HOLD_OFFERS);
+    end
+    run_cycle(stim);
+    expect_outcome("steered forced", 1, 2, OUT_PASS_FORCED);
+    expect_steering("steered forced", 1, 2, 3, 0, 0, 0, 0, 1);
+    idle(HOLD_OFFERS);
+    base.starve_bound = BOUND_QUIET;
+    reset_block(1);
+  end
 endtask

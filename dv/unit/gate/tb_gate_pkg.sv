@@ -27,6 +27,8 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]                tenant_allow;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                               col_exempt;
     logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                act_block;
+    logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                hot;
+    logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                               steer_permit;
     logic                                                              emergency;
     logic [BOUND_W-1:0]                                                starve_bound;
   } stim_t;
@@ -43,6 +45,9 @@ package tb_gate_pkg;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 other_out;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 tenant_out;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 split_out;
+    logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 split_clear;
+    logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                hot_pass;
+    logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                steered;
     logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                 accept;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0]                 phy_valid;
     logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0]       phy_ca0;
@@ -113,6 +118,8 @@ package tb_gate_pkg;
     end
     stim.col_exempt   = '0;
     stim.act_block    = '0;
+    stim.hot          = '0;
+    stim.steer_permit = '1;
     stim.emergency    = 1'b0;
     stim.starve_bound = starve_bound;
     for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -133,14 +140,20 @@ package tb_gate_pkg;
     int unsigned high_cycles;  // cycles with rst_n high since the last cycle with it low
     scope_t left_out[NUM_SUBCH][HOLD_OFFERS][NUM_RANKS];  // index 0 is the last offer
     int unsigned age[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
+    bit offered_since[NUM_SUBCH][NUM_RANKS][NUM_BANKS];  // covered by a candidate since the tick
+    scope_t act_last[NUM_SUBCH][NUM_RANKS];  // activates passed in the last cycle
     int unsigned epoch_count;
     bit ticked;
+    int unsigned restarts;  // ages returned to 0 at a tick for want of an offer
+    int unsigned expired_restarts;
 
     resp_t resp;
     bit passed[NUM_SUBCH][NUM_CAND];
     resp_t registered;  // lanes and responses loaded at the end of the cycle
 
     function new();
+      restarts = 0;
+      expired_restarts = 0;
       clear();
     endfunction
 
@@ -150,6 +163,8 @@ package tb_gate_pkg;
       ticked      = 0;
       foreach (left_out[s, k, r]) left_out[s][k][r] = '0;
       foreach (age[s, r, b]) age[s][r][b] = 0;
+      foreach (offered_since[s, r, b]) offered_since[s][r][b] = 0;
+      foreach (act_last[s, r]) act_last[s][r] = '0;
       registered.accept    = '0;
       registered.phy_valid = '0;
       registered.phy_ca0   = '0;
@@ -175,16 +190,32 @@ package tb_gate_pkg;
       return (len == 0) ? 1 : len;
     endfunction
 
+    // An activate to a hot bank needs the steering permit of its rank
+    function bit steer_ok(const ref stim_t in, input int s, input int kind, input int rank,
+                          input int bank);
+      return kind != 0 || !in.hot[s][rank][bank] || in.steer_permit[s][rank];
+    endfunction
+
+    // Every activate throttle but the channel and tenant headroom and the energy credit
+    function bit rest_ok(const ref stim_t in, input int s, input int rank, input int bank,
+                         input int n);
+      return in.rank_ok[s][rank] && int'(in.subch_allow[s]) >= n && steer_ok(
+          in, s, 0, rank, bank
+      ) && (!in.emergency || in.emer_rank_ok[s][rank]);
+    endfunction
+
     // The energy credit permit is passed in, so the same rule with the credit open tells whether
     // another throttle refused the candidate on its own. An activate of tenant u is the m-th of u.
     function bit permitted(const ref stim_t in, input int s, input int kind, input int rank,
-                           input int n, input int tenant, input int m, input bit credit_ok);
+                           input int bank, input int n, input int tenant, input int m,
+                           input bit credit_ok);
       bit ok;
       case (kind)
         0: begin
           ok = in.min_share_ok[s][rank] ||
                (in.rank_ok[s][rank] && int'(in.subch_allow[s]) >= n &&
-                int'(in.chan_allow[s]) >= n && int'(in.tenant_allow[s][tenant]) >= m && credit_ok);
+                int'(in.chan_allow[s]) >= n && int'(in.tenant_allow[s][tenant]) >= m &&
+                steer_ok(in, s, kind, rank, bank) && credit_ok);
           if (in.emergency) ok = ok && in.emer_rank_ok[s][rank];
         end
         1: begin
@@ -214,6 +245,9 @@ package tb_gate_pkg;
       resp.other_out  = '0;
       resp.tenant_out = '0;
       resp.split_out  = '0;
+      resp.split_clear = '0;
+      resp.hot_pass   = '0;
+      resp.steered    = '0;
 
       for (int s = 0; s < NUM_SUBCH; s++) begin
         int passes;
@@ -267,7 +301,7 @@ package tb_gate_pkg;
                    (int'(cand.slot) < int'(in.first_slot[s][rank][cand.bg]) || rank_activated[rank]))
             outcome = OUT_TIMING;
           else if (kind == 0 && in.act_block[s][rank][bank]) outcome = OUT_RAA;
-          else if (!exempt && !permitted(in, s, kind, rank, n, tenant, m, in.credit_ok))
+          else if (!exempt && !permitted(in, s, kind, rank, bank, n, tenant, m, in.credit_ok))
             outcome = (age[s][rank][bank] == AGE_EXPIRED) ? OUT_PASS_FORCED : OUT_THROTTLE;
           else outcome = OUT_PASS;
 
@@ -277,13 +311,22 @@ package tb_gate_pkg;
             resp.stalled[s][rank] = 1'b1;
             resp.withheld[s][rank][kind] = 1'b1;
             resp.credit_out[s][c] = !in.credit_ok && (kind != 0 || !in.min_share_ok[s][rank]);
-            resp.other_out[s][c] = !permitted(in, s, kind, rank, n, tenant, m, 1'b1);
+            resp.other_out[s][c] = !permitted(in, s, kind, rank, bank, n, tenant, m, 1'b1);
             if (kind == 0 && !in.min_share_ok[s][rank]) begin
               resp.tenant_out[s][c] = int'(in.tenant_allow[s][tenant]) < m;
-              resp.split_out[s][c]  = int'(in.tenant_allow[s][tenant]) < m ||
-                                      int'(in.chan_allow[s]) < n;
+              resp.split_out[s][c]  = (int'(in.tenant_allow[s][tenant]) < m ||
+                                       int'(in.chan_allow[s]) < n) && rest_ok(in, s, rank, bank, n);
+              if (!steer_ok(in, s, kind, rank, bank)) resp.steered[s][rank] = 1'b1;
             end
+            if (kind == 0)
+              resp.split_clear[s][c] =
+                  (in.emergency && !in.emer_rank_ok[s][rank]) ||
+                  (!in.min_share_ok[s][rank] && !rest_ok(in, s, rank, bank, n));
           end
+          if (outcome == OUT_TIMING || outcome == OUT_RAA) resp.split_clear[s][c] = 1'b1;
+          if (kind == 0 && in.hot[s][rank][bank] &&
+              (outcome == OUT_PASS || outcome == OUT_PASS_FORCED))
+            resp.hot_pass[s][rank] = 1'b1;
 
           if (outcome == OUT_PASS || outcome == OUT_PASS_FORCED) begin
             issue_t lane;
@@ -349,6 +392,17 @@ package tb_gate_pkg;
         end
       end
 
+      // Activates of this cycle, which the next offer must not repeat
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        foreach (act_last[s][r]) act_last[s][r] = '0;
+        for (int l = 0; l < NUM_PASS; l++) begin
+          issue_t lane;
+          lane = resp.lane[s][l];
+          if (lane.valid && lane.cls == CLS_ACT)
+            act_last[s][lane.rank][int'(lane.bg)*BANKS_PER_BG+int'(lane.ba)] = 1'b1;
+        end
+      end
+
       // Holds
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int k = HOLD_OFFERS - 1; k > 0; k--) left_out[s][k] = left_out[s][k-1];
@@ -366,9 +420,25 @@ package tb_gate_pkg;
       epoch_count = ticked ? 0 : epoch_count + 1;
       for (int s = 0; s < NUM_SUBCH; s++) begin
         int unsigned next_age[NUM_RANKS][NUM_BANKS];
+        for (int c = 0; c < NUM_CAND; c++) begin
+          cand_t  cand;
+          scope_t scope;
+          cand = in.cand[s][c];
+          scope = scope_of(cand.cls, int'(cand.bg), int'(cand.ba));
+          if (cand.valid) begin
+            for (int b = 0; b < NUM_BANKS; b++) if (scope[b]) offered_since[s][cand.rank][b] = 1;
+          end
+        end
         foreach (next_age[r, b]) begin
           next_age[r][b] = age[s][r][b];
-          if (ticked && age[s][r][b] >= 1 && age[s][r][b] < AGE_EXPIRED) next_age[r][b]++;
+          if (ticked && age[s][r][b] >= 1 && !offered_since[s][r][b]) begin
+            next_age[r][b] = 0;
+            restarts++;
+            if (age[s][r][b] == AGE_EXPIRED) expired_restarts++;
+          end else if (ticked && age[s][r][b] >= 1 && age[s][r][b] < AGE_EXPIRED) begin
+            next_age[r][b]++;
+          end
+          if (ticked) offered_since[s][r][b] = 0;
         end
         for (int c = 0; c < NUM_CAND; c++) begin
           cand_t cand;
@@ -408,6 +478,7 @@ package tb_gate_pkg;
     entry_t                     queue          [        $];
     logic        [NUM_CAND-1:0] responses[int];
     int                         last_seq       [NUM_RANKS] [NUM_BANKS];
+    scope_t                     act_prev       [NUM_RANKS];  // activates of the last offer
     int unsigned                next_seq;
     int unsigned                passes;
     int unsigned                replays;
@@ -421,6 +492,7 @@ package tb_gate_pkg;
       replays   = 0;
       errors    = 0;
       foreach (last_seq[r, b]) last_seq[r][b] = -1;
+      foreach (act_prev[r]) act_prev[r] = '0;
     endfunction
 
     function void add_random();
@@ -525,7 +597,8 @@ package tb_gate_pkg;
         ok = count < NUM_CAND && (cand.scope & waiting[cand.rank]) == '0 &&
              (cand.scope & picked[cand.rank]) == '0 &&
              !(queue[i].returned && (cand.scope & flight[cand.rank]) != '0) &&
-             !(cand.cls == CLS_ACT && activated[cand.rank]);
+             !(cand.cls == CLS_ACT && activated[cand.rank]) &&
+             !(cand.cls == CLS_ACT && (cand.scope & act_prev[cand.rank]) != '0);
         slot = -1;
         for (int k = 0; k < NUM_SLOTS && ok && slot < 0; k++) begin
           if (!busy[k] && !(cand.two_cycle && busy[k+1])) slot = k;
@@ -544,6 +617,11 @@ package tb_gate_pkg;
         end else begin
           waiting[cand.rank] |= cand.scope;
         end
+      end
+      // Rule 6: an activate that may pass now is not followed by one to its bank in the next offer
+      foreach (act_prev[r]) act_prev[r] = '0;
+      for (int c = 0; c < count; c++) begin
+        if (cands[c].cls == CLS_ACT) act_prev[cands[c].rank] |= cands[c].scope;
       end
     endfunction
   endclass
