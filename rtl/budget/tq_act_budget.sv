@@ -43,6 +43,11 @@ module tq_act_budget
   logic [CHAN_ADD_W-1:0] chan_add;
   logic [NUM_SUBCH-1:0] split_withheld;
   logic [NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant;
+  logic [NUM_SUBCH-1:0][RANK_W-1:0] split_rank;
+  logic [NUM_SUBCH-1:0][BANK_W-1:0] split_bank;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] cand_rank;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BANK_W-1:0] cand_bank;
+  logic [NUM_SUBCH-1:0] split_release;
   logic [NUM_SUBCH-1:0] act_passed;
 
   always_comb begin
@@ -61,12 +66,22 @@ module tq_act_budget
     end
   end
 
-  // Tenant of the first split withhold in offer order, kept with a rising flag
+  // Tenant, rank and bank of the first split withhold in offer order, kept by an armed flag
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        cand_rank[s][c] = cand_if.cand[s][c].rank;
+        cand_bank[s][c] = {cand_if.cand[s][c].bg, cand_if.cand[s][c].ba};
+      end
       split_tenant[s] = '0;
+      split_rank[s]   = '0;
+      split_bank[s]   = '0;
       for (int c = NUM_CAND - 1; c >= 0; c--) begin
-        if (issue_if.split_out[s][c]) split_tenant[s] = cand_if.cand[s][c].tenant;
+        if (issue_if.split_out[s][c]) begin
+          split_tenant[s] = cand_if.cand[s][c].tenant;
+          split_rank[s]   = cand_rank[s][c];
+          split_bank[s]   = cand_bank[s][c];
+        end
       end
     end
   end
@@ -170,6 +185,21 @@ module tq_act_budget
   logic split_priority;
   logic [NUM_SUBCH-1:0] split_flag;
   logic [NUM_SUBCH-1:0][TENANT_W-1:0] split_flag_tenant;
+  logic [NUM_SUBCH-1:0][RANK_W-1:0] split_flag_rank;
+  logic [NUM_SUBCH-1:0][BANK_W-1:0] split_flag_bank;
+
+  // A leave-out that no headroom frees, of the activate the flag remembers. Both sides are
+  // registered, so the compare stays off the decision.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      split_release[s] = 1'b0;
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        if (issue_if.split_clear[s][c] && cand_rank[s][c] == split_flag_rank[s] &&
+            cand_bank[s][c] == split_flag_bank[s])
+          split_release[s] = 1'b1;
+      end
+    end
+  end
 
   tq_act_split #(
       .MAX_ADD(CHAN_MAX_ADD),
@@ -184,11 +214,16 @@ module tq_act_budget
       .demand        (cand_if.demand_act),
       .split_withheld(split_withheld),
       .split_tenant  (split_tenant),
+      .split_rank    (split_rank),
+      .split_bank    (split_bank),
+      .split_release (split_release),
       .act_passed    (act_passed),
       .chan_allow    (chan_allow),
       .priority_subch(split_priority),
       .flag          (split_flag),
-      .flag_tenant   (split_flag_tenant)
+      .flag_tenant   (split_flag_tenant),
+      .flag_rank     (split_flag_rank),
+      .flag_bank     (split_flag_bank)
   );
 
   // Every tenant split of this cycle takes the same priority and the same reservations

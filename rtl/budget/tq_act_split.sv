@@ -14,11 +14,16 @@ module tq_act_split
     input  logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] demand,          // activates of the next offer
     input  logic [  NUM_SUBCH-1:0]               split_withheld,  // on a channel-wide headroom
     input  logic [  NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant,    // of the first such withhold
+    input  logic [  NUM_SUBCH-1:0][  RANK_W-1:0] split_rank,
+    input  logic [  NUM_SUBCH-1:0][  BANK_W-1:0] split_bank,
+    input  logic [  NUM_SUBCH-1:0]               split_release,   // remembered activate cleared
     input  logic [  NUM_SUBCH-1:0]               act_passed,
     output logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow,
     output logic                                 priority_subch,  // for the permits registered now
     output logic [  NUM_SUBCH-1:0]               flag,
-    output logic [  NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant
+    output logic [  NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant,
+    output logic [  NUM_SUBCH-1:0][  RANK_W-1:0] flag_rank,
+    output logic [  NUM_SUBCH-1:0][  BANK_W-1:0] flag_bank
 );
 
   localparam int unsigned DIFF_W = ACT_LIMIT_W + 2;
@@ -62,18 +67,25 @@ module tq_act_split
   // WITHHELD FLAGS
   // A pass clears the flag even when another activate of the subchannel is withheld in the same
   // cycle, to avoid one subchannel keeping the last unit while it has two activates queued.
+  // A leave-out of the remembered activate that no headroom frees clears it too, unless another
+  // channel-wide withhold in the same cycle takes the flag over.
   logic [NUM_SUBCH-1:0]               older_q;
   logic [NUM_SUBCH-1:0]               flag_next;
   logic [NUM_SUBCH-1:0]               older_next;
+  logic [NUM_SUBCH-1:0]               arm;  // remember the first withhold of this cycle
   logic                               turn_q;  // tie priority, toggles every cycle
   logic [NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant_q;
+  logic [NUM_SUBCH-1:0][  RANK_W-1:0] flag_rank_q;
+  logic [NUM_SUBCH-1:0][  BANK_W-1:0] flag_bank_q;
   logic [NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow_q;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       if (act_passed[s]) flag_next[s] = 1'b0;
       else if (split_withheld[s]) flag_next[s] = 1'b1;
+      else if (split_release[s]) flag_next[s] = 1'b0;
       else flag_next[s] = flag_q[s];
+      arm[s] = !act_passed[s] && split_withheld[s] && (!flag_q[s] || split_release[s]);
     end
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
       older_next[s] = flag_next[s] && (!flag_next[NUM_SUBCH-1-s] || older_q[s]);
@@ -94,6 +106,8 @@ module tq_act_split
       older_q       <= '0;
       turn_q        <= 1'b0;
       flag_tenant_q <= '0;
+      flag_rank_q   <= '0;
+      flag_bank_q   <= '0;
       chan_allow_q  <= '0;
     end else begin
       flag_q       <= flag_next;
@@ -101,7 +115,11 @@ module tq_act_split
       turn_q       <= !turn_q;
       chan_allow_q <= share[add][priority_subch];
       for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
-        if (flag_next[s] && !flag_q[s]) flag_tenant_q[s] <= split_tenant[s];
+        if (arm[s]) begin
+          flag_tenant_q[s] <= split_tenant[s];
+          flag_rank_q[s]   <= split_rank[s];
+          flag_bank_q[s]   <= split_bank[s];
+        end
       end
     end
   end
@@ -109,5 +127,7 @@ module tq_act_split
   assign chan_allow  = chan_allow_q;
   assign flag        = flag_q;
   assign flag_tenant = flag_tenant_q;
+  assign flag_rank   = flag_rank_q;
+  assign flag_bank   = flag_bank_q;
 
 endmodule

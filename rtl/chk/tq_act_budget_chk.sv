@@ -20,9 +20,12 @@ module tq_act_budget_chk
     input logic   [  NUM_SUBCH-1:0][    ALLOW_W-1:0]                  demand,
     input cand_t  [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  cand,
     input logic   [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  split_out,
+    input logic   [  NUM_SUBCH-1:0][   NUM_CAND-1:0]                  split_clear,
     input logic                                                       split_priority,
     input logic   [  NUM_SUBCH-1:0]                                   flag,
     input logic   [  NUM_SUBCH-1:0][   TENANT_W-1:0]                  flag_tenant,
+    input logic   [  NUM_SUBCH-1:0][     RANK_W-1:0]                  flag_rank,
+    input logic   [  NUM_SUBCH-1:0][     BANK_W-1:0]                  flag_bank,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  rank_ok,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  min_share_ok,
     input logic   [  NUM_SUBCH-1:0][  NUM_RANKS-1:0]                  emer_rank_ok,
@@ -41,6 +44,8 @@ module tq_act_budget_chk
   logic priority_q;
   logic [NUM_SUBCH-1:0] flag_expect;
   logic [NUM_SUBCH-1:0][TENANT_W-1:0] tenant_expect;
+  logic [NUM_SUBCH-1:0][RANK_W-1:0] rank_expect;
+  logic [NUM_SUBCH-1:0][BANK_W-1:0] bank_expect;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ACT_LIMIT_W-1:0] rank_limit_q;
   logic [NUM_SUBCH-1:0][ACT_LIMIT_W-1:0] subch_limit_q;
   logic [ACT_LIMIT_W-1:0] chan_limit_q;
@@ -70,8 +75,11 @@ module tq_act_budget_chk
     end
   end
 
-  // A pass clears the flag, and a withhold on a channel-wide headroom sets it
+  // A pass clears the flag and a withhold on a channel-wide headroom sets it. A leave-out of the
+  // remembered activate that no headroom frees clears it, unless a withhold takes it over.
   logic [NUM_SUBCH-1:0] act_passed;
+  logic [NUM_SUBCH-1:0] released;
+  logic [NUM_SUBCH-1:0] armed;
 
   always_comb begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -79,6 +87,13 @@ module tq_act_budget_chk
       for (int l = 0; l < NUM_PASS; l++) begin
         act_passed[s] |= lane[s][l].valid && lane[s][l].cls == CLS_ACT;
       end
+      released[s] = 1'b0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (split_clear[s][c] && cand[s][c].rank == flag_rank[s] &&
+            {cand[s][c].bg, cand[s][c].ba} == flag_bank[s])
+          released[s] = 1'b1;
+      end
+      armed[s] = !act_passed[s] && |split_out[s] && (!flag[s] || released[s]);
     end
   end
 
@@ -87,16 +102,23 @@ module tq_act_budget_chk
       if (!rst_n) flag_expect[s] <= 1'b0;
       else if (act_passed[s]) flag_expect[s] <= 1'b0;
       else if (|split_out[s]) flag_expect[s] <= 1'b1;
+      else if (flag[s] && released[s]) flag_expect[s] <= 1'b0;
       else flag_expect[s] <= flag[s];
     end
   end
 
-  // A rising flag takes the tenant of the first withhold in offer order, and a held flag keeps it
+  // An armed flag takes the withhold that is first in offer order, and a held flag keeps it
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
       tenant_expect[s] <= flag_tenant[s];
+      rank_expect[s]   <= flag_rank[s];
+      bank_expect[s]   <= flag_bank[s];
       for (int c = NUM_CAND - 1; c >= 0; c--) begin
-        if (!flag[s] && split_out[s][c]) tenant_expect[s] <= cand[s][c].tenant;
+        if (armed[s] && split_out[s][c]) begin
+          tenant_expect[s] <= cand[s][c].tenant;
+          rank_expect[s]   <= cand[s][c].rank;
+          bank_expect[s]   <= {cand[s][c].bg, cand[s][c].ba};
+        end
       end
     end
   end
@@ -110,6 +132,7 @@ module tq_act_budget_chk
   logic                                split_order;
   logic                                flag_update;
   logic [NUM_SUBCH-1:0]                tenant_update;
+  logic [NUM_SUBCH-1:0]                remembered_update;
   logic [NUM_SUBCH-1:0]                subch_mismatch;
   logic                                chan_mismatch;
   logic                                sum_range;
@@ -147,6 +170,8 @@ module tq_act_budget_chk
     flag_update = live_q && (flag != flag_expect);
     for (int s = 0; s < NUM_SUBCH; s++) begin
       tenant_update[s] = live_q && flag[s] && flag_tenant[s] != tenant_expect[s];
+      remembered_update[s]  = live_q && flag[s] && (flag_rank[s] != rank_expect[s] ||
+                                               flag_bank[s] != bank_expect[s]);
     end
     sum_range = 1'b0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -242,6 +267,18 @@ module tq_act_budget_chk
     a_reserve_tenant :
     assert property (@(posedge clk) disable iff (!rst_n) !tenant_update[s])
     else $error("subchannel %0d reserves tenant %0d, not %0d", s, flag_tenant[s], tenant_expect[s]);
+
+    a_remembered_activate :
+    assert property (@(posedge clk) disable iff (!rst_n) !remembered_update[s])
+    else
+      $error(
+          "subchannel %0d flag remembers rank %0d bank %0d, not %0d %0d",
+          s,
+          flag_rank[s],
+          flag_bank[s],
+          rank_expect[s],
+          bank_expect[s]
+      );
 
     a_allow_range :
     assert property (@(posedge clk) disable iff (!rst_n) !allow_range[s])

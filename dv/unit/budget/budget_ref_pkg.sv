@@ -14,6 +14,11 @@ package budget_ref_pkg;
     bit act_withheld[NUM_SUBCH];
     bit split_withheld[NUM_SUBCH];  // an activate withheld with chan_allow below its n
     int split_tenant[NUM_SUBCH];  // tenant of the first such activate in offer order
+    int split_rank[NUM_SUBCH];  // and its rank and bank
+    int split_bank[NUM_SUBCH];
+    bit split_clear[NUM_SUBCH][NUM_CAND];  // activate left out by a rule no headroom frees
+    int cand_rank[NUM_SUBCH][NUM_CAND];
+    int cand_bank[NUM_SUBCH][NUM_CAND];
     int demand[NUM_SUBCH];  // activates of the next offer, at most 2
   } bus_t;
 
@@ -39,6 +44,8 @@ package budget_ref_pkg;
     bit      flag                                           [NUM_SUBCH];
     longint  flag_since                                     [NUM_SUBCH];
     int      flag_tenant                                    [NUM_SUBCH];
+    int      flag_rank                                      [NUM_SUBCH];
+    int      flag_bank                                      [NUM_SUBCH];
     longint  cycle;  // 1 in the first cycle with rst_n high
 
     // Permits in force in the next cycle
@@ -50,9 +57,15 @@ package budget_ref_pkg;
     int      priority_subch;
     int      headroom;
     int      reserve_raises;  // splits of a headroom in which a reservation raised a demand
+    int      releases;  // flags cleared by a leave-out of their activate
+    int      rearms;  // flags kept by another withhold in the cycle of such a leave-out
+    int      misses;  // such leave-outs to another rank or bank while a flag is set
 
     function new();
       reserve_raises = 0;
+      releases = 0;
+      rearms = 0;
+      misses = 0;
       reset();
     endfunction
 
@@ -66,6 +79,8 @@ package budget_ref_pkg;
         flag[s] = 0;
         flag_since[s] = 0;
         flag_tenant[s] = 0;
+        flag_rank[s] = 0;
+        flag_bank[s] = 0;
         subch_allow[s] = 0;
         chan_allow[s] = 0;
         foreach (rank_ok[s][r]) begin
@@ -114,14 +129,32 @@ package budget_ref_pkg;
         end
       end
 
-      // Split flags, set by a withhold on the channel headroom
+      // Split flags, set by a withhold on the channel headroom and cleared by a pass or by a
+      // leave-out of the remembered activate that no headroom frees
       for (int s = 0; s < NUM_SUBCH; s++) begin
+        bit released;
+        bit other;
+        released = 0;
+        other = 0;
+        for (int c = 0; c < NUM_CAND; c++) begin
+          if (!bus.split_clear[s][c]) continue;
+          if (bus.cand_rank[s][c] == flag_rank[s] && bus.cand_bank[s][c] == flag_bank[s])
+            released = 1;
+          else other = 1;
+        end
+        if (flag[s] && other && !released) misses++;
         if (passed[s]) begin
           flag[s] = 0;
-        end else if (bus.split_withheld[s] && !flag[s]) begin
+        end else if (bus.split_withheld[s] && (!flag[s] || released)) begin
+          if (!flag[s]) flag_since[s] = cycle;
+          else rearms++;
           flag[s] = 1;
-          flag_since[s] = cycle;
           flag_tenant[s] = bus.split_tenant[s];
+          flag_rank[s] = bus.split_rank[s];
+          flag_bank[s] = bus.split_bank[s];
+        end else if (flag[s] && released && !bus.split_withheld[s]) begin
+          flag[s] = 0;
+          releases++;
         end
       end
 

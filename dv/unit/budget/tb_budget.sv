@@ -62,6 +62,8 @@ module tb_budget;
     bit         exempt;   // read or write under a refresh exemption
     bit         expired;  // the starvation guard would force it
     int         tenant;
+    int         bank;
+    bit         blocked;  // an activate to a bank at RAAMMT
   } cand_s;
 
   act_budget_ref act_model;
@@ -104,6 +106,7 @@ module tb_budget;
     flags += $countones(u_budget.u_act_budget_chk.split_contest);
     flags += $countones(u_budget.u_act_budget_chk.flag_update);
     flags += $countones(u_budget.u_act_budget_chk.tenant_update);
+    flags += $countones(u_budget.u_act_budget_chk.remembered_update);
     flags += $countones(u_budget.u_act_budget_chk.subch_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.chan_mismatch);
     flags += $countones(u_budget.u_act_budget_chk.sum_range);
@@ -161,20 +164,20 @@ module tb_budget;
   task automatic clear_cands();
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
-        cand[s][c]  = lookahead ? ahead[s][c] : '{0, CLS_NONE, 0, 0, 0, 0};
-        ahead[s][c] = '{0, CLS_NONE, 0, 0, 0, 0};
+        cand[s][c]  = lookahead ? ahead[s][c] : '{0, CLS_NONE, 0, 0, 0, 0, 0, 0};
+        ahead[s][c] = '{0, CLS_NONE, 0, 0, 0, 0, 0, 0};
       end
     end
   endtask
 
   task automatic put_cand(int s, int c, cmd_class_e cls, int rank, bit exempt = 0, bit expired = 0,
-                          int tenant = 0);
-    cand[s][c] = '{1, cls, rank, exempt, expired, tenant};
+                          int tenant = 0, int bank = 0, bit blocked = 0);
+    cand[s][c] = '{1, cls, rank, exempt, expired, tenant, bank, blocked};
   endtask
 
   task automatic put_ahead(int s, int c, cmd_class_e cls, int rank, bit exempt = 0,
-                           bit expired = 0, int tenant = 0);
-    ahead[s][c] = '{1, cls, rank, exempt, expired, tenant};
+                           bit expired = 0, int tenant = 0, int bank = 0, bit blocked = 0);
+    ahead[s][c] = '{1, cls, rank, exempt, expired, tenant, bank, blocked};
   endtask
 
   // Activates of the next offer, clipped to 2, as the tap counts them in C1
@@ -203,6 +206,7 @@ module tb_budget;
     issue_if.other_out = '0;
     issue_if.tenant_out = '0;
     issue_if.split_out = '0;
+    issue_if.split_clear = '0;
     cand_if.cand = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       int passes = 0;
@@ -215,11 +219,18 @@ module tb_budget;
       bus.act_withheld[s] = 0;
       bus.split_withheld[s] = 0;
       bus.split_tenant[s] = 0;
+      bus.split_rank[s] = 0;
+      bus.split_bank[s] = 0;
       for (int c = 0; c < NUM_CAND; c++) begin
         cand_if.cand[s][c].valid = cand[s][c].valid;
         cand_if.cand[s][c].cls = cand[s][c].cls;
         cand_if.cand[s][c].rank = RANK_W'(cand[s][c].rank);
         cand_if.cand[s][c].tenant = TENANT_W'(cand[s][c].tenant);
+        cand_if.cand[s][c].bg = BG_W'(cand[s][c].bank / BANKS_PER_BG);
+        cand_if.cand[s][c].ba = BA_W'(cand[s][c].bank % BANKS_PER_BG);
+        bus.cand_rank[s][c] = cand[s][c].rank;
+        bus.cand_bank[s][c] = cand[s][c].bank;
+        bus.split_clear[s][c] = 0;
       end
       for (int l = 0; l < NUM_PASS; l++) begin
         bus.act[s][l]  = 0;
@@ -239,7 +250,12 @@ module tb_budget;
         by_share = 0;
         case (cand[s][c].cls)
           CLS_ACT: begin
-            if (rank_act[r]) continue;
+            // TIMING and RAA leave-outs, which no headroom frees
+            if (rank_act[r] || cand[s][c].blocked) begin
+              issue_if.split_clear[s][c] = 1'b1;
+              bus.split_clear[s][c] = 1;
+              continue;
+            end
             kind = KIND_ACT;
             n = acts + 1;
             by_share = budget_if.min_share_ok[s][r] && (!emergency || budget_if.emer_rank_ok[s][r]);
@@ -311,11 +327,24 @@ module tb_budget;
           if (kind == KIND_ACT) begin
             bus.act_withheld[s] = 1;
             acts_withheld++;
-            // A withhold on the channel headroom, the only channel-wide one in this bench
-            if (!budget_if.min_share_ok[s][r] && int'(budget_if.chan_allow[s]) < n) begin
+            // A withhold on the channel headroom alone, the only channel-wide one in this bench,
+            // and a withhold that no headroom frees
+            if (!budget_if.min_share_ok[s][r] && int'(budget_if.chan_allow[s]) < n &&
+                budget_if.rank_ok[s][r] && int'(budget_if.subch_allow[s]) >= n &&
+                (!emergency || budget_if.emer_rank_ok[s][r])) begin
               issue_if.split_out[s][c] = 1'b1;
-              if (!bus.split_withheld[s]) bus.split_tenant[s] = cand[s][c].tenant;
+              if (!bus.split_withheld[s]) begin
+                bus.split_tenant[s] = cand[s][c].tenant;
+                bus.split_rank[s]   = r;
+                bus.split_bank[s]   = cand[s][c].bank;
+              end
               bus.split_withheld[s] = 1;
+            end
+            if ((emergency && !budget_if.emer_rank_ok[s][r]) ||
+                (!budget_if.min_share_ok[s][r] &&
+                 (!budget_if.rank_ok[s][r] || int'(budget_if.subch_allow[s]) < n))) begin
+              issue_if.split_clear[s][c] = 1'b1;
+              bus.split_clear[s][c] = 1;
             end
           end else begin
             cols_withheld++;
@@ -348,6 +377,13 @@ module tb_budget;
       if (act_model.flag[s] && int'(tenant_if.reserve_tenant[s]) != act_model.flag_tenant[s])
         mismatch($sformatf("reserve_tenant[%0d]", s), act_model.flag_tenant[s],
                  tenant_if.reserve_tenant[s]);
+      checks += 2;
+      if (act_model.flag[s] && int'(u_budget.split_flag_rank[s]) != act_model.flag_rank[s])
+        mismatch($sformatf("flag rank[%0d]", s), act_model.flag_rank[s],
+                 u_budget.split_flag_rank[s]);
+      if (act_model.flag[s] && int'(u_budget.split_flag_bank[s]) != act_model.flag_bank[s])
+        mismatch($sformatf("flag bank[%0d]", s), act_model.flag_bank[s],
+                 u_budget.split_flag_bank[s]);
       checks += 6;
       if (int'(budget_if.subch_allow[s]) != act_model.subch_allow[s])
         mismatch($sformatf("subch_allow[%0d]", s), act_model.subch_allow[s],
@@ -608,6 +644,63 @@ module tb_budget;
     expect_value("reserve: replay passed", issue_if.lane[1][0].valid, 1);
     expect_value("reserve: flag cleared by the pass", tenant_if.reserve[1], 0);
     lookahead = 1'b0;
+    clear_cands();
+  endtask
+
+  // DIRECTED: RELEASE OF THE REMEMBERED ACTIVATE
+  // Every rank of subchannel 1 is over MIN_SHARE 1 and the channel is at its limit. A withhold of
+  // rank 2 bank 5 sets the flag. A RAA leave-out of another bank keeps it and one of bank 5
+  // clears it. Set again, it is taken over by a withhold of rank 3 bank 1 in the cycle its own
+  // activate is left out, and a rank budget leave-out of that activate then clears it.
+  task automatic case_release();
+    set_defaults();
+    reset_block(2);
+    quiet(2);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      put_cand(1, 0, CLS_ACT, r, 0, 0, 0, r);
+      tick();
+    end
+    limit_if.chan_act_limit = ACT_LIMIT_W'(NUM_RANKS);
+    tick();
+    expect_value("release: channel closed", int'(budget_if.chan_allow[1]), 0);
+
+    put_cand(1, 1, CLS_ACT, 2, 0, 0, 3, 5);
+    tick();
+    expect_value("release: withheld on the split", issue_if.split_out[1], 4'b0010);
+    expect_value("release: flag set", tenant_if.reserve[1], 1);
+    expect_value("release: rank remembered", u_budget.split_flag_rank[1], 2);
+    expect_value("release: bank remembered", u_budget.split_flag_bank[1], 5);
+
+    put_cand(1, 0, CLS_ACT, 2, 0, 0, 3, 6, 1);
+    tick();
+    expect_value("release: other bank left out", issue_if.split_clear[1], 4'b0001);
+    expect_value("release: flag kept", tenant_if.reserve[1], 1);
+
+    put_cand(1, 0, CLS_ACT, 2, 0, 0, 3, 5, 1);
+    tick();
+    expect_value("release: remembered bank left out", issue_if.split_clear[1], 4'b0001);
+    expect_value("release: flag cleared", tenant_if.reserve[1], 0);
+
+    put_cand(1, 1, CLS_ACT, 2, 0, 0, 3, 5);
+    tick();
+    expect_value("release: flag set again", tenant_if.reserve[1], 1);
+    put_cand(1, 0, CLS_ACT, 2, 0, 0, 3, 5, 1);
+    put_cand(1, 2, CLS_ACT, 3, 0, 0, 4, 1);
+    tick();
+    expect_value("release: taken over", issue_if.split_out[1], 4'b0100);
+    expect_value("release: flag kept by the withhold", tenant_if.reserve[1], 1);
+    expect_value("release: new rank", u_budget.split_flag_rank[1], 3);
+    expect_value("release: new bank", u_budget.split_flag_bank[1], 1);
+    expect_value("release: new tenant", tenant_if.reserve_tenant[1], 4);
+
+    limit_if.rank_act_limit[1][3] = ACT_LIMIT_W'(1);
+    tick();
+    expect_value("release: flag held over an empty offer", tenant_if.reserve[1], 1);
+    put_cand(1, 0, CLS_ACT, 3, 0, 0, 4, 1);
+    tick();
+    expect_value("release: rank budget leave-out", issue_if.split_clear[1], 4'b0001);
+    expect_value("release: no split withhold", issue_if.split_out[1], 4'b0000);
+    expect_value("release: flag cleared by the rank budget", tenant_if.reserve[1], 0);
     clear_cands();
   endtask
 
@@ -897,6 +990,9 @@ module tb_budget;
   int exempt_percent;
   int expired_percent;
   int rank_span;
+  int bank_span;
+  int blocked_percent;
+  int replay_percent;  // an activate to the bank a flag remembers
   int load_percent;
 
   task automatic random_limits(bit tight);
@@ -921,6 +1017,9 @@ module tb_budget;
     exempt_percent  = chance(30) ? 0 : below(30);
     expired_percent = chance(50) ? 0 : below(10);
     rank_span       = chance(30) ? 1 + below(2) : NUM_RANKS;
+    bank_span       = chance(50) ? 1 + below(3) : NUM_BANKS;
+    blocked_percent = chance(50) ? 0 : below(20);
+    replay_percent  = chance(30) ? 0 : below(40);
     load_percent    = 30 + below(71);
     emergency       = chance(25);
     if (chance(50)) request_commit(random_cfg());
@@ -974,7 +1073,11 @@ module tb_budget;
         else if (pick < act_weight + rd_weight + wr_weight) cls = CLS_WR;
         else cls = CLS_PRE_PB;
         put_ahead(s, c, cls, below(rank_span), chance(exempt_percent), chance(expired_percent),
-                  below(NUM_TENANTS));
+                  below(NUM_TENANTS), below(bank_span), chance(blocked_percent));
+      end
+      if (act_model.flag[s] && chance(replay_percent)) begin
+        put_ahead(s, below(NUM_CAND), CLS_ACT, act_model.flag_rank[s], 0, chance(expired_percent),
+                  act_model.flag_tenant[s], act_model.flag_bank[s], chance(blocked_percent + 10));
       end
     end
     tick();
@@ -1006,6 +1109,12 @@ module tb_budget;
     expect_value("random run reached an older flag", (older_seen > 0) ? 1 : 0, 1);
     expect_value("random run raised a demand by a reservation",
                  (act_model.reserve_raises > 0) ? 1 : 0, 1);
+    expect_value("random run released a flag by a leave-out of its activate",
+                 (act_model.releases > 0) ? 1 : 0, 1);
+    expect_value("random run kept a flag by another withhold at such a leave-out",
+                 (act_model.rearms > 0) ? 1 : 0, 1);
+    expect_value("random run kept a flag through a leave-out of another activate",
+                 (act_model.misses > 0) ? 1 : 0, 1);
     expect_value("random run reached a debt below minus the depth",
                  (cas_model.deep_hits > 0) ? 1 : 0, 1);
     expect_value("random run saturated no credit", cas_model.saturated_hits, 0);
@@ -1063,6 +1172,7 @@ module tb_budget;
     case_limit_one();
     for (int phase = 0; phase < 4; phase++) case_split_replay(phase);
     case_reserve();
+    case_release();
     case_split_one_side(0);
     case_split_one_side(1);
     case_split_covered();
@@ -1078,6 +1188,9 @@ module tb_budget;
     headroom_seen = '{default: 0};
     older_seen = 0;
     act_model.reserve_raises = 0;
+    act_model.releases = 0;
+    act_model.rearms = 0;
+    act_model.misses = 0;
     cas_model.deep_hits = 0;
     cas_model.emer_deep_hits = 0;
     cas_model.emer_floor_hits = 0;
@@ -1087,6 +1200,8 @@ module tb_budget;
              headroom_seen[0], headroom_seen[1], headroom_seen[2], headroom_seen[3],
              headroom_seen[4], older_seen, cas_model.deep_hits, cas_model.emer_deep_hits);
     $display("reservations that raised a demand %0d", act_model.reserve_raises);
+    $display("flags released %0d, kept by another withhold %0d, kept past another activate %0d",
+             act_model.releases, act_model.rearms, act_model.misses);
     $display("emergency floor met outside emergency %0d", cas_model.emer_floor_hits);
     finish_run();
   end
