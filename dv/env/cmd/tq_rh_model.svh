@@ -232,10 +232,11 @@ class tq_rh_model;
 
   // BOUND ON HOT PASSES
   // Every interval of decision cycles first..last in which M is 1 throughout holds at most
-  // RH_BURST + ceil((t - 1) / G) plain hot passes of rank r, G the smallest gap and RH_BURST the
-  // largest value in the interval. Only intervals from one pass to another need checking, since
-  // a longer one around the same passes has a bound at least as large. Returns the largest excess
-  // (0 or less is within the bound) with its interval and the count there.
+  // RH_BURST + ceil((t - 1) / G) plain hot passes of rank r, G the smallest gap in the interval and
+  // RH_BURST the largest value in it or in the cycle before. Only intervals from one pass to
+  // another need checking, since a longer one around the same passes has a bound at least as
+  // large. Returns the largest excess (0 or less is within the bound) with its interval and the
+  // count there.
   function int worst_interval(int s, int r, longint first, longint last, output longint from,
                               output longint to, output int count, output longint intervals);
     longint p[$];
@@ -251,6 +252,8 @@ class tq_rh_model;
       if (set_cycle.size() == 0 || set_cycle[k] > p[i] || !set_force[k]) continue;
       g = set_gap[k];
       b = set_burst[k];
+      // a smaller RH_BURST clamps the bucket one cycle late, so the cycle before counts too
+      if (set_cycle[k] == p[i] && k > 0) b = max2(b, set_burst[k-1]);
       k++;
       for (int j = i; j < p.size(); j++) begin
         int n = j - i + 1, bound;
