@@ -381,10 +381,13 @@ outcome.
      - A subchannel that holds its split flag and cannot pass keeps a unit of the channel and
        tenant headroom: subchannel 0 serves one rank with a rank limit of 2, then its scheduler
        stops for 2 x STARVE_BOUND + 200 cycles, four times, each stop starting with its flag set.
-       Subchannel 1 saturates the channel. Activates of subchannel 1 must be left out on the kept
-       unit in both parts, and those that the scheduler offered again within a replay must pass
-       within STARVE_BOUND + 8 cycles + tFAW of their first throttle leave-out. No command is
-       throttled STARVE_BOUND cycles or more after its first throttle leave-out.
+       Subchannel 1 saturates the channel. Under the rank limit the owner's activate clears its
+       flag through ``split_clear`` (case H1), so the units kept there are only printed. With the
+       scheduler stopped, activates of subchannel 1 must be left out on the kept unit. In both
+       parts those that the scheduler offered again within a replay must pass within
+       STARVE_BOUND + 8 cycles + tFAW of their first throttle leave-out. No command is throttled
+       STARVE_BOUND cycles or more after its first throttle leave-out or the latest restart of its
+       bank's age.
      -
    * - tenant_pwr_step
      - 1

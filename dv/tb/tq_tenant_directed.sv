@@ -1062,12 +1062,13 @@ package tq_tenant_directed_pkg;
   endclass
 
   // RESERVED UNIT: a subchannel that holds its split flag keeps one unit of the channel headroom
-  // and of its tenant's headroom until it passes an activate. Subchannel 0 holds the flag while it
-  // cannot pass, first under a rank limit of 2 on the only rank it serves, then with its scheduler
-  // stopped. Subchannel 1 saturates the channel. The unit can stay kept for as long as the owner
-  // cannot pass, so only the starvation guard bounds the other subchannel's waits. Its activates
-  // must pass within STARVE_BOUND, one replay and the activate timing of their first throttle
-  // leave-out.
+  // and of its tenant's headroom until it passes an activate. Subchannel 0 serves one rank under a
+  // rank limit of 2, then stops its scheduler with its flag set. Subchannel 1 saturates the
+  // channel. Under the rank limit the owner's activate is refused by a rule that no headroom
+  // frees, which clears its flag (design-review case H1), so units kept there are only printed.
+  // With the scheduler stopped the unit stays kept for as long as the owner cannot pass, so only
+  // the starvation guard bounds the other subchannel's waits. Its activates must pass within
+  // STARVE_BOUND, one replay and the activate timing of their first throttle leave-out.
   class test_tenant_reserve_wait extends tq_tenant_directed_test;
     localparam int OWNER = 0;
     localparam int OTHER = 1;
@@ -1095,7 +1096,7 @@ package tq_tenant_directed_pkg;
     // subchannel's activates from their first throttle leave-out to their pass. The bound assumes
     // that the scheduler offers the command again within a replay, so it is checked on the
     // activates whose offers after that leave-out were never further apart.
-    task measure(string form, longint from, longint to, int bound);
+    task measure(string form, longint from, longint to, int bound, bit kept_unit = 1'b1);
       int refusals = 0, forced = 0, passes = 0, late_offers = 0;
       longint held = 0, span = 0, wait_most = 0, wait_prompt = 0;
       longint run_start = -1, kept_first = -1, kept_last = -1, prev = -1;
@@ -1161,7 +1162,7 @@ package tq_tenant_directed_pkg;
       if (longest_prompt != null && longest_prompt != longest)
         $display("INFO %s %s: longest wait offered within a replay %s, offers%s", name, form, longest_prompt.image(),
                  longest_prompt.trace);
-      if (refusals == 0) fail($sformatf("%s: no activate of subchannel %0d was left out on a unit kept for subchannel %0d", form, OTHER, OWNER));
+      if (kept_unit && refusals == 0) fail($sformatf("%s: no activate of subchannel %0d was left out on a unit kept for subchannel %0d", form, OTHER, OWNER));
       if (passes == 0) fail($sformatf("%s: no activate of subchannel %0d passed", form, OTHER));
       if (wait_prompt > bound)
         fail($sformatf("%s: an activate of subchannel %0d offered within a replay passed %0d cycles after its first throttle leave-out, bound %0d",
@@ -1191,7 +1192,7 @@ package tq_tenant_directed_pkg;
       run_for(window_len());
       from = env.cycle;
       run_for(4000 + $urandom_range(500));
-      measure("rank_limit", from, env.cycle - 1, bound);
+      measure("rank_limit", from, env.cycle - 1, bound, 1'b0);
 
       // OWNER'S SCHEDULER STOPPED
       // Every rank of the owner is served again under the ceiling. Each stop starts in the cycle
