@@ -429,12 +429,12 @@ outcome.
        scale, so the run stays cycle exact) and an emergency of 3,000 cycles. Every leave-out is
        put down to its throttles, and steering is seen alone and together with a budget and with
        the emergency.
-     - hot activates left out by other throttles, flag cleared by a pass
+     - activates left out by other throttles, flag cleared by a pass and by split_clear
    * - rh_reset
      - 1-2
      - A reset of the block in the middle of a hammer with steering in force. After it the mode is
        out of force, every bank is hot and blocked, and steering acts again once committed.
-     - hot activates with RAA and TIMING
+     -
    * - rh_transparency
      - 1-3
      - path_random with MODE bit 5 set and RH_HOT 95: no bank is hot once the counts of reset
@@ -752,11 +752,11 @@ it samples are those of the block.
    * - cg_rh_act cold_throttle, hot_throttle
      - rh_combined
    * - cg_rh_act cold_timing, hot_timing
-     - rh_bound seed 2, rh_reset
+     - rh_bound seed 2
    * - cg_rh_act hot_forced
-     - rh_h4_defer
+     - rh_h4_defer, rh_h3_release
    * - cg_rh_act hot_raa
-     - rh_reset, rh_stats
+     - rh_stats, rh_settings seed 2
    * - cg_rh_bucket closed, open, at_floor, dropped
      - rh_bound, rh_h2_floor
    * - cg_rh_ramp halve, release_done, tighten, shorten
@@ -764,7 +764,7 @@ it samples are those of the block.
    * - cg_rh_flag pass
      - rh_combined, rh_h1_split
    * - cg_rh_flag split_clear
-     - rh_h1_split
+     - rh_h1_split, rh_combined
 
 The tenant groups sample signals that never reach the ports (``tenant_if.allow``,
 ``cand_if.demand_tenant``, ``issue_if.split_out`` and the ramped limits of tq_tenant), so a probe
