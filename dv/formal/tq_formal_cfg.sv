@@ -98,6 +98,10 @@ module tq_formal_cfg
       active.raammt         <= commit_value.raammt;
       active.raa_ref_dec    <= commit_value.raa_ref_dec;
       active.temp_high      <= commit_value.temp_high;
+      active.rh_hot         <= commit_value.rh_hot;
+      active.rh_gap         <= commit_value.rh_gap;
+      active.rh_burst       <= commit_value.rh_burst;
+      active.mode[MODE_RH_STEER] <= commit_value.mode[MODE_RH_STEER];
       if (BUDGET) begin
         active.mode             <= commit_value.mode;
         active.bucket_len       <= commit_value.bucket_len;
@@ -123,6 +127,10 @@ module tq_formal_cfg
     assume (active.raaimt != '0);
     assume (active.raammt >= active.raaimt);
     assume (active.raa_ref_dec <= active.raammt);
+    assume (active.rh_hot != '0);
+    assume (active.rh_hot < active.raammt || active.rh_hot == RAA_W'(1));
+    assume (active.rh_gap != '0);
+    assume (active.rh_burst != '0);
   end
 
   if (BUDGET) begin : g_budget

@@ -36,6 +36,8 @@ module tq_formal_gate
     input logic                                                                 emergency,
     input logic                                                                 credit_permit,
     input logic [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0]                   tenant_allow,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0]                                  rh_permit,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]                   hot,
 
     // Free timebase and commits
     input logic bucket_end,
@@ -62,6 +64,7 @@ module tq_formal_gate
   tq_therm_if therm_if ();
   tq_ecredit_if ecredit_if ();
   tq_tenant_if tenant_if ();
+  tq_rh_if rh_if ();
   tq_issue_if issue_if ();
 
   cand_t [NUM_SUBCH-1:0][NUM_CAND-1:0] cand;
@@ -120,6 +123,9 @@ module tq_formal_gate
     ref_if.pullin           = '0;
     ref_if.urgent           = '0;
     ref_if.rfm_req          = '0;
+    ref_if.hot              = hot;
+    ref_if.mmt_reach        = '0;
+    ref_if.mmt_bank         = '0;
 
     therm_if.emergency      = emergency;
     therm_if.emergency_rise = 1'b0;
@@ -139,6 +145,12 @@ module tq_formal_gate
     tenant_if.split_priority = 1'b0;
     tenant_if.reserve        = '0;
     tenant_if.reserve_tenant = '0;
+
+    rh_if.permit             = rh_permit;
+    rh_if.hot_level          = '0;
+    rh_if.in_force           = 1'b0;
+    rh_if.gap                = '0;
+    rh_if.dropped            = '0;
   end
 
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             sched_accept;
@@ -160,6 +172,7 @@ module tq_formal_gate
       .therm_if    (therm_if),
       .ecredit_if  (ecredit_if),
       .tenant_if   (tenant_if),
+      .rh_if       (rh_if),
       .issue_if    (issue_if),
       .sched_accept(sched_accept),
       .phy_valid   (phy_valid),

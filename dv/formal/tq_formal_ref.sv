@@ -17,6 +17,9 @@ module tq_formal_ref
     input logic [NUM_DIMMS-1:0]             temp_lost,
     input logic [NUM_DIMMS-1:0][TEMP_W-1:0] temp_raw,
 
+    // Free hot level of the steering unit
+    input logic [RAA_W-1:0] hot_level,
+
     // Free timebase and commits
     input logic bucket_end,
     input logic window_end,
@@ -30,6 +33,7 @@ module tq_formal_ref
   tq_issue_if issue_if ();
   tq_telem_if telem_if ();
   tq_ref_if ref_if ();
+  tq_rh_if rh_if ();
 
   tq_formal_cfg u_cfg (
       .clk           (clk),
@@ -74,6 +78,12 @@ module tq_formal_ref
     telem_if.pt_reject  = '0;
     telem_if.tt_reject  = '0;
     telem_if.fallback   = 1'b0;
+
+    rh_if.permit    = '0;
+    rh_if.hot_level = hot_level;
+    rh_if.in_force  = 1'b0;
+    rh_if.gap       = '0;
+    rh_if.dropped   = '0;
   end
 
   tq_ref_guard u_guard (
@@ -82,6 +92,7 @@ module tq_formal_ref
       .cfg_if  (cfg_if),
       .issue_if(issue_if),
       .telem_if(telem_if),
+      .rh_if   (rh_if),
       .ref_if  (ref_if)
   );
 

@@ -59,9 +59,9 @@ module tq_formal_tenant
   );
 
   // DECISION PARTITION
-  // tenant.sby cuts the tFAW tracker, the refresh guard, the CAS limiter and the energy credit
-  // inside u_decide, so the gate takes their permits free in every cycle. The telemetry feeds
-  // only the refresh guard and is left undriven.
+  // tenant.sby cuts the tFAW tracker, the refresh guard, the CAS limiter, the energy credit and
+  // the steering unit inside u_decide, so the gate takes their permits and the hot mask free in
+  // every cycle. The telemetry feeds only the refresh guard and is left undriven.
   tq_telem_if telem_if ();
   tq_therm_if therm_if ();
   tq_limit_if limit_if ();
@@ -70,6 +70,7 @@ module tq_formal_tenant
   tq_issue_if issue_if ();
   tq_ref_if ref_if ();
   tq_tenant_if tenant_if ();
+  tq_rh_if rh_if ();
 
   always_comb begin
     therm_if.emergency       = emergency;
@@ -118,7 +119,8 @@ module tq_formal_tenant
       .cand_out      (cand_if),
       .issue_out     (issue_if),
       .ref_out       (ref_if),
-      .tenant_out    (tenant_if)
+      .tenant_out    (tenant_if),
+      .rh_out        (rh_if)
   );
 
   // ACTIVATES OF THE TENANT ON THE ISSUE BUS
