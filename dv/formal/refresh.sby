@@ -1,19 +1,22 @@
 [tasks]
-guard
+guard ref_guard
+raa ref_guard
 gate
 
 [options]
 mode prove
 timeout 1200
 guard: depth 2
+raa: depth 1
 gate: depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-guard: read_slang -D TQ_RANKS_PER_SUBCH=2 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_issue_if.sv tq_rh_if.sv tq_telem_if.sv tq_ref_if.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_formal_cfg.sv tq_formal_ref.sv --top tq_formal_ref
-guard: prep -top tq_formal_ref
+guard: read_slang -D TQ_RANKS_PER_SUBCH=2 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_issue_if.sv tq_rh_if.sv tq_telem_if.sv tq_ref_if.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_formal_cfg.sv tq_formal_ref.sv --top tq_formal_ref -G PROOF=0
+raa: read_slang -D TQ_RANKS_PER_SUBCH=2 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_issue_if.sv tq_rh_if.sv tq_telem_if.sv tq_ref_if.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_formal_cfg.sv tq_formal_ref.sv --top tq_formal_ref -G PROOF=1
+ref_guard: prep -top tq_formal_ref
 gate: read_slang -D TQ_RANKS_PER_SUBCH=2 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_tenant_if.sv tq_issue_if.sv tq_rh_if.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_formal_cfg.sv tq_formal_gate.sv --top tq_formal_gate -G PROOF=1
 gate: prep -top tq_formal_gate
 
@@ -25,7 +28,7 @@ rtl/if/tq_issue_if.sv
 rtl/if/tq_rh_if.sv
 rtl/if/tq_ref_if.sv
 dv/formal/tq_formal_cfg.sv
-guard:
+ref_guard:
 rtl/if/tq_telem_if.sv
 rtl/ref/tq_ref_rank.sv
 rtl/ref/tq_ref_raa.sv

@@ -1,7 +1,10 @@
 // Formal harness of tq_ref_guard with free issue-bus traffic, temperatures and commits.
 module tq_formal_ref
   import tq_pkg::*;
-(
+  import tq_csr_pkg::CFG_RESET;
+#(
+    parameter int unsigned PROOF = 0  // 0 refresh debt and urgent, 1 RAA counts and flags
+) (
     input logic clk,
     input logic rst_n,
 
@@ -173,14 +176,67 @@ module tq_formal_ref
     end
   end
 
+  // RAA COUNTS
+  // Counted apart from the guard. A bank takes one update per cycle, the highest in the table.
+  localparam logic [RAA_W-1:0] COUNT_RESET = CFG_RESET.raammt;
+  localparam logic [RAA_W-1:0] COUNT_MAX = '1;
+
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0][RAA_W-1:0] raa;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0][RAA_W-1:0] raa_next;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]            activated;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          logic rfm;
+          logic refreshed;
+          activated[s][r][b] = 1'b0;
+          rfm                = 1'b0;
+          refreshed          = 1'b0;
+          for (int l = 0; l < NUM_PASS; l++) begin
+            if (lane_valid[s][l] && lane_rank[s][l] == RANK_W'(r)) begin
+              if (lane_cls[s][l] == CLS_ACT && {lane_bg[s][l], lane_ba[s][l]} == BANK_W'(b))
+                activated[s][r][b] = 1'b1;
+              if (lane_cls[s][l] == CLS_RFM_AB ||
+                  (lane_cls[s][l] == CLS_RFM_SB && lane_ba[s][l] == BA_W'(b % BANKS_PER_BG)))
+                rfm = 1'b1;
+              if (lane_cls[s][l] == CLS_REF_AB ||
+                  (lane_cls[s][l] == CLS_REF_SB && lane_ba[s][l] == BA_W'(b % BANKS_PER_BG)))
+                refreshed = 1'b1;
+            end
+          end
+
+          if (activated[s][r][b])
+            raa_next[s][r][b] = (raa[s][r][b] == COUNT_MAX) ? COUNT_MAX : raa[s][r][b] + 1'b1;
+          else if (rfm)
+            raa_next[s][r][b] = (raa[s][r][b] > cfg_if.cfg.raaimt) ?
+                raa[s][r][b] - cfg_if.cfg.raaimt : '0;
+          else if (refreshed)
+            raa_next[s][r][b] = (raa[s][r][b] > cfg_if.cfg.raa_ref_dec) ?
+                raa[s][r][b] - cfg_if.cfg.raa_ref_dec : '0;
+          else raa_next[s][r][b] = raa[s][r][b];
+        end
+      end
+    end
+  end
+
   // HISTORY
   // POSTPONE of the two cycles before, since urgent is decided on the value a cycle earlier and a
-  // commit that raises it may end urgent with no payment.
+  // commit that raises it may end urgent with no payment. The RAA flags are formed from the count
+  // and the thresholds of the cycle before.
   logic                                  was_running;
   logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] urgent_before;
   logic [  NUM_SUBCH-1:0][NUM_RANKS-1:0] paid_before;
   logic [REF_LIMIT_W-1:0]                postpone_before;
   logic [REF_LIMIT_W-1:0]                postpone_twice;
+
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0][RAA_W-1:0] raa_before;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]            activated_before;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0]            block_before;
+  logic [RAA_W-1:0]                                              raaimt_before;
+  logic [RAA_W-1:0]                                              raammt_before;
+  logic [RAA_W-1:0]                                              hot_level_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,6 +247,7 @@ module tq_formal_ref
       debt          <= {(NUM_SUBCH * NUM_RANKS) {DEBT_RESET}};
       urgent_before <= '0;
       paid_before   <= '0;
+      raa           <= {(NUM_SUBCH * NUM_RANKS * NUM_BANKS) {COUNT_RESET}};
     end else begin
       was_running   <= 1'b1;
       bank_set      <= bank_set_next;
@@ -199,35 +256,97 @@ module tq_formal_ref
       debt          <= debt_next;
       urgent_before <= ref_if.urgent;
       paid_before   <= paid;
+      raa           <= raa_next;
     end
-    postpone_before <= cfg_if.cfg.postpone_limit;
-    postpone_twice  <= postpone_before;
+    postpone_before  <= cfg_if.cfg.postpone_limit;
+    postpone_twice   <= postpone_before;
+    raa_before       <= raa;
+    activated_before <= activated;
+    block_before     <= ref_if.act_block;
+    raaimt_before    <= cfg_if.cfg.raaimt;
+    raammt_before    <= cfg_if.cfg.raammt;
+    hot_level_before <= hot_level;
   end
 
+  function automatic logic [NUM_BANKS-1:0] at_level(input logic [NUM_BANKS-1:0][RAA_W-1:0] counts,
+                                                    input logic [RAA_W-1:0] level);
+    for (int b = 0; b < NUM_BANKS; b++) at_level[b] = counts[b] >= level;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] lowest_bank(input logic [NUM_BANKS-1:0] banks);
+    lowest_bank = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (banks[b]) lowest_bank = BANK_W'(b);
+    end
+  endfunction
+
   // PROPERTIES
+  localparam int unsigned PROOF_DEBT = 0;
+  localparam int unsigned PROOF_RAA = 1;
+
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-      always_comb begin
-        if (rst_n) begin
-          // debt counted as the notes describe
-          assert (u_guard.debt[s][r] == debt[s][r]);
+      if (PROOF == PROOF_DEBT) begin : g_debt
+        always_comb begin
+          if (rst_n) begin
+            // debt counted as the notes describe
+            assert (u_guard.debt[s][r] == debt[s][r]);
 
-          // urgent at or above the POSTPONE in force when the debt was formed
-          if ($signed(SUM_W'($signed(debt[s][r]))) >= $signed(SUM_W'(postpone_before)))
-            assert (ref_if.urgent[s][r]);
+            // urgent at or above the POSTPONE in force when the debt was formed
+            if ($signed(SUM_W'($signed(debt[s][r]))) >= $signed(SUM_W'(postpone_before)))
+              assert (ref_if.urgent[s][r]);
 
-          // reads and writes exempt exactly while urgent
-          assert (ref_if.col_exempt[s][r] == ref_if.urgent[s][r]);
+            // reads and writes exempt exactly while urgent
+            assert (ref_if.col_exempt[s][r] == ref_if.urgent[s][r]);
 
-          // urgent ends only with a refresh payment or a raised POSTPONE
-          if (was_running && urgent_before[s][r] && !paid_before[s][r] &&
-              postpone_before <= postpone_twice)
-            assert (ref_if.urgent[s][r]);
+            // urgent ends only with a refresh payment or a raised POSTPONE
+            if (was_running && urgent_before[s][r] && !paid_before[s][r] &&
+                postpone_before <= postpone_twice)
+              assert (ref_if.urgent[s][r]);
 
-          // timer, self-refresh and same-bank set, lemmas for the induction
-          assert (u_guard.g_subch[s].g_rank[r].u_rank.timer == timer[s][r]);
-          assert (u_guard.g_subch[s].g_rank[r].u_rank.in_sr == in_sr[s][r]);
-          assert (u_guard.g_subch[s].g_rank[r].u_rank.set_seen == bank_set[s][r]);
+            // timer, self-refresh and same-bank set, lemmas for the induction
+            assert (u_guard.g_subch[s].g_rank[r].u_rank.timer == timer[s][r]);
+            assert (u_guard.g_subch[s].g_rank[r].u_rank.in_sr == in_sr[s][r]);
+            assert (u_guard.g_subch[s].g_rank[r].u_rank.set_seen == bank_set[s][r]);
+          end
+        end
+      end
+
+      if (PROOF == PROOF_RAA) begin : g_raa
+        always_comb begin
+          if (rst_n) begin
+            // counts as the notes describe, a lemma too
+            assert (u_guard.raa_count[s][r] == raa[s][r]);
+
+            // RAA flags one cycle late, and the reset flags in the first cycle
+            if (was_running) begin
+              logic [NUM_BANKS-1:0] rise;
+              rise = ref_if.act_block[s][r] & ~block_before[s][r];
+              assert (ref_if.act_block[s][r] == at_level(raa_before[s][r], raammt_before));
+              assert (ref_if.rfm_req[s][r] == |at_level(raa_before[s][r], raaimt_before));
+              assert (ref_if.hot[s][r] == at_level(raa_before[s][r], hot_level_before));
+              assert (ref_if.mmt_reach[s][r] == (rise != '0));
+              assert (ref_if.mmt_bank[s][r] == lowest_bank(rise));
+            end else begin
+              assert (ref_if.act_block[s][r] == {NUM_BANKS{COUNT_RESET >= CFG_RESET.raammt}});
+              assert (ref_if.rfm_req[s][r] == (COUNT_RESET >= CFG_RESET.raaimt));
+              assert (ref_if.hot[s][r] == {NUM_BANKS{COUNT_RESET >= CFG_RESET.rh_hot}});
+              assert (!ref_if.mmt_reach[s][r] && ref_if.mmt_bank[s][r] == '0);
+            end
+
+            // An activate that the block lets through finds its bank below the RAAMMT behind
+            // the block. Scheduler rule 6 is taken in the condition, not assumed, so the other
+            // properties still hold for any traffic. After an activate to the bank in the cycle
+            // before, the flag has not seen that activate yet.
+            for (int l = 0; l < NUM_PASS; l++) begin
+              logic [BANK_W-1:0] bank;
+              bank = {lane_bg[s][l], lane_ba[s][l]};
+              if (was_running && lane_valid[s][l] && lane_cls[s][l] == CLS_ACT &&
+                  lane_rank[s][l] == RANK_W'(r) && !ref_if.act_block[s][r][bank] &&
+                  !activated_before[s][r][bank])
+                assert (raa[s][r][bank] < raammt_before);
+            end
+          end
         end
       end
     end
