@@ -32,7 +32,10 @@ formal_pool_reach = { rm -rf $(FORMAL_BUILD)/pool_reach; \
 
 # Each run sets status on failure and the next one still runs
 formal_refresh_runs = $(call formal_run,refresh_guard,dv/formal/refresh.sby guard) || status=1; \
-	$(call formal_run,refresh_raa,dv/formal/refresh.sby raa) || status=1; \
+	$(call formal_run,refresh_raa_0_0,dv/formal/refresh.sby raa_0_0) || status=1; \
+	$(call formal_run,refresh_raa_0_1,dv/formal/refresh.sby raa_0_1) || status=1; \
+	$(call formal_run,refresh_raa_1_0,dv/formal/refresh.sby raa_1_0) || status=1; \
+	$(call formal_run,refresh_raa_1_1,dv/formal/refresh.sby raa_1_1) || status=1; \
 	$(call formal_run,refresh_gate,dv/formal/refresh.sby gate) || status=1
 formal_pool_runs = $(call formal_run,pool_unit,dv/formal/pool.sby unit) || status=1; \
 	$(call formal_run,pool_track,dv/formal/pool.sby track) || status=1; \

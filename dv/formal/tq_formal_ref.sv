@@ -3,7 +3,9 @@ module tq_formal_ref
   import tq_pkg::*;
   import tq_csr_pkg::CFG_RESET;
 #(
-    parameter int unsigned PROOF = 0  // 0 refresh debt and urgent, 1 RAA counts and flags
+    parameter int unsigned PROOF     = 0,  // 0 refresh debt and urgent, 1 RAA counts and flags
+    parameter int unsigned RAA_SUBCH = 0,  // rank whose RAA counts and flags are proved
+    parameter int unsigned RAA_RANK  = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -284,6 +286,10 @@ module tq_formal_ref
   localparam int unsigned PROOF_DEBT = 0;
   localparam int unsigned PROOF_RAA = 1;
 
+  if (RAA_SUBCH >= NUM_SUBCH || RAA_RANK >= NUM_RANKS) begin : g_no_rank
+    $error("RAA_SUBCH %0d RAA_RANK %0d names no rank of this build", RAA_SUBCH, RAA_RANK);
+  end
+
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
       if (PROOF == PROOF_DEBT) begin : g_debt
@@ -312,7 +318,9 @@ module tq_formal_ref
         end
       end
 
-      if (PROOF == PROOF_RAA) begin : g_raa
+      // One rank per task. The solver took about 28 CPU seconds on one rank and about 290 on
+      // all four at once.
+      if (PROOF == PROOF_RAA && s == RAA_SUBCH && r == RAA_RANK) begin : g_raa
         always_comb begin
           if (rst_n) begin
             // counts as the notes describe, a lemma too
