@@ -327,6 +327,12 @@ module tq_formal_gate
               assert (col_exempt[s][rank[s][c]] || issue_if.outcome[s][c] == OUT_PASS_FORCED);
           end
 
+          // an activate to a hot bank passes a closed steering permit only under the minimum
+          // share or forced
+          if (passed[s][c] && cls[s][c] == CLS_ACT && !rh_permit[s][rank[s][c]] &&
+              (hot[s][rank[s][c]] & scope[s][c]) != '0)
+            assert (min_share_ok[s][rank[s][c]] || issue_if.outcome[s][c] == OUT_PASS_FORCED);
+
           // no pass over an earlier leave-out of the same offer
           for (int e = 0; e < c; e++) begin
             if (passed[s][c] && valid[s][e] && rank[s][e] == rank[s][c] &&

@@ -1,4 +1,4 @@
-// Order, width, tenant permits and refresh passes of the gate, as in the formal proofs.
+// Order, width, tenant and steering permits and refresh passes of the gate, as in the proofs.
 module tq_formal_props_gate
   import tq_pkg::*;
 (
@@ -8,6 +8,8 @@ module tq_formal_props_gate
     input outcome_e [NUM_SUBCH-1:0][   NUM_CAND-1:0]              outcome,
     input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              min_share_ok,
     input logic     [NUM_SUBCH-1:0][NUM_TENANTS-1:0][ALLOW_W-1:0] tenant_allow,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0]              steer_permit,
+    input logic     [NUM_SUBCH-1:0][  NUM_RANKS-1:0][NUM_BANKS-1:0] hot,
     input logic     [NUM_SUBCH-1:0][   NUM_CAND-1:0]              sched_accept,
     input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0]              phy_valid,
     input logic     [NUM_SUBCH-1:0][   NUM_PASS-1:0][   CA_W-1:0] phy_ca0,
@@ -212,6 +214,16 @@ module tq_formal_props_gate
       else begin
         failures++;
         $error("subchannel %0d candidate %0d: activate past its tenant permit", s, c);
+      end
+
+      a_steer_permit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (passed[s][c] && cand[s][c].cls == CLS_ACT && !steer_permit[s][cand[s][c].rank] &&
+         |(hot[s][cand[s][c].rank] & cand[s][c].scope)) |->
+          (min_share_ok[s][cand[s][c].rank] || outcome[s][c] == OUT_PASS_FORCED))
+      else begin
+        failures++;
+        $error("subchannel %0d candidate %0d: hot activate past a closed steering permit", s, c);
       end
 
       // Refresh, refresh management and precharge are never throttled

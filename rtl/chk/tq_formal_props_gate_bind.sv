@@ -6,6 +6,8 @@ bind tq_gate tq_formal_props_gate u_formal_props (
     .outcome     (outcome),
     .min_share_ok(budget_if.min_share_ok),
     .tenant_allow(tenant_if.allow),
+    .steer_permit(rh_if.permit),
+    .hot         (ref_if.hot),
     .sched_accept(sched_accept),
     .phy_valid   (phy_valid),
     .phy_ca0     (phy_ca0),
