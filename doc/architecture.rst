@@ -120,10 +120,15 @@ Refresh guard
 ``tq_ref_guard`` holds one ``tq_ref_rank`` per rank (debt, tREFI timer, self-refresh flag, same-bank
 set and pull-in age) and one ``tq_ref_raa`` per rank with its 32 RAA counts. Each bank keeps a base
 count and two flags for an activate or a decrement in the last cycle, and one adder per bank applies
-that step in the next cycle from registers. The block and request flags are compared from the
-present count for the four outcomes (activate, refresh, refresh management, none) against thresholds
-that every bank shares, such as RAAMMT - 1 and RAAMMT + REF_DEC, so the issue bus only decodes the
-bank and selects. Debt is kept for 0, 1 and 2 payments the same way.
+that step in the next cycle from registers. The block, request and hot flags are compared once per
+bank on the count of the cycle, before the cycle's own passes, and registered, so they trail the
+passes by one cycle and the issue bus reaches only the step flags. Two activates to one bank are at
+least tRC apart, so the late block is exact for legal offers, and the gate's checker asserts the
+scheduler rule that keeps it so. This replaced the per-outcome compares against shared thresholds
+(RAAMMT - 1, RAAMMT + REF_DEC and the rest), and the eight ``tq_ref_raa`` went from 56,408 to
+36,128 cells in the hierarchical run of ``make synth``. The same stage gives each rank a pulse
+when a bank's block rises, with the lowest such bank, for the statistics. Debt is kept for 0, 1
+and 2 payments as before.
 
 Budgets and credits
 -------------------
@@ -216,6 +221,28 @@ the flops, so the shift-register form of ``tq_act_window`` noted under `Area`_ w
 unit as well. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
 because excusing minimum-share passes needs ``budget_if.min_share_ok``. The unit bench
 instantiates it directly.
+
+Row-hammer steering
+-------------------
+
+``tq_rh_steer`` sits in the decision partition beside the budgets. It holds the settings in force
+(mode, RH_HOT and the gap), one refill timer for all ranks and a signed bucket per rank. The ramp
+table is a priority mux on registered state and the active registers, and the halving is a shift.
+For every rank both outcomes of the cycle (a hot pass or none) are formed from registered state,
+clamped to RH_BURST and checked against the floor before the issue bus arrives, so the bus only
+selects the next bucket and the registered permit. The gate selects the hot bit of a candidate from
+the registered mask by rank and scope, as it does for the RAAMMT block, and ANDs it with the rank's
+permit inside the precomputed activate permits, so the priority chain is unchanged. The unit is
+1,926 cells in a flat synthesis of its own (138 flops).
+
+The split flag of ``tq_act_split`` remembers the rank and bank of the activate that set it. The
+gate gives a ``split_clear`` bit per candidate for an activate that no channel-wide headroom can
+free (TIMING, RAA, a rank or subchannel budget, steering, emergency), and ``tq_act_budget``
+compares the candidates' rank and bank against the remembered one from C1 state, so only one AND
+per candidate joins the flag update. ``split_out`` now also needs every other activate throttle
+to permit, through two more precomputed terms per candidate. ``tq_gate_starve`` keeps one
+``offered`` bit per bank (256 flops), set by any candidate whose scope covers the bank and cleared
+at every tick, and an age whose bank saw no offer since the last tick restarts there.
 
 Power loop and limit combiner
 -----------------------------
