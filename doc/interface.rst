@@ -996,17 +996,17 @@ formed from state before the issue bus settles, so the lanes only select among r
 
 - ``tq_ref_rank`` forms the debt and ``urgent`` for 0, 1 and 2 payments, and the pull-in state for
   a cycle with no payment. The lane decode picks one. ``col_exempt`` is the ``urgent`` flop itself.
-- ``tq_ref_raa`` forms, for each bank, the count after each of the four outcomes (none, activate,
-  RFM, refresh). ``act_block`` and ``rfm_req`` after each outcome are compared on the present count
-  against shifted thresholds, which are shared by all banks (``RAAMMT - 1`` after an activate, and
-  ``RAAMMT + RAAIMT`` or ``RAAMMT + REF_DEC`` after a decrement), so no adder follows the issue bus.
+- ``tq_ref_raa`` registers the step of each bank (an activate or a decrement) and applies it in
+  the next cycle from registers. ``act_block``, ``rfm_req`` and ``hot`` are compared on the count
+  of the cycle, before its own passes, so no compare follows the issue bus.
 
 Activate budget (tq_act_budget)
 -------------------------------
 
 tq_act_budget counts the activates that pass in a rolling window of 16 buckets and gives the gate
 the permits of the next cycle. It keeps one window per rank, per subchannel and for the channel.
-Each window holds 16 bucket counts and a running sum, so no cycle adds up more than one bucket.
+Each window holds the count of the current bucket, the 15 finished buckets and a running sum, so
+no cycle adds up more than one bucket.
 
 Inputs
 ~~~~~~
