@@ -568,3 +568,68 @@ How the tests fail on the plan as first written, from those second runs:
   the light subchannel by its flag, no forced activate), while the scoreboard counts 97 and 120
   mismatches from cycles 4523 and 2729. At the top level only the checkers and the reference model
   catch T5.
+
+Review of row-hammer steering
+-----------------------------
+
+One reviewer read the requirements and the plan with row-hammer steering added, looking for faults
+between steering and the rest of the block: the RAA block, refresh management, the replay rule, the
+splits, the starvation guard and the statistics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Static budget and steering, channel headroom 1. Subchannel 0's only activate goes to hot
+       bank 5 with an empty bucket, loses one split and sets its flag. Every replay then gets the
+       reserved unit and is refused by steering, so the flag never clears, and subchannel 1's cold
+       activates pass only by minimum share or forcing until a token arrives.
+     - high
+     - The flag remembers the rank and bank of its activate, and a leave-out of that activate by
+       steering, a rank or subchannel budget, emergency, ``TIMING`` or ``RAA`` (``split_clear``)
+       clears it. ``split_out`` is set only when a channel-wide headroom alone refuses.
+     - ``test_top_rh_h1_split``; ``test_budget`` (release and takeover cases); ``test_gate``; the
+       flag assertions of ``tq_act_budget_chk``
+   * - H2
+     - Rank 0 runs only a two-bank hammer, RH_GAP 512, RH_BURST 2, MIN_SHARE 8 in a 1,024-cycle
+       window. About 8 charged minimum-share passes meet 2 tokens per window, the debt falls by 6
+       a window without end, and long after the hammer every hot activate of the rank passes only
+       by minimum share.
+     - medium
+     - The bucket is floored at -RH_BURST while steering is in force (at 0 out of force). A charge
+       below the floor is dropped and counted in RH_DROPPED.
+     - ``test_top_rh_h2_floor``; ``test_rh``; the floor assertion of ``tq_rh_steer_chk``
+   * - H3
+     - RH_HOT raised from 32 to 96 under a hammer with many banks between 32 and 95 replaying. At
+       the next bucket end they are all cold and pass at issue width.
+     - medium
+     - A higher RH_HOT, like leaving the mode, first halves the gap in force per bucket down to one
+       cycle with the old threshold kept, and only then applies.
+     - ``test_top_rh_h3_release``; ``test_top_rh_settings``; ``test_rh``
+   * - H4
+     - STARVE_BOUND 1,024, RH_HOT 24. An activate to hot bank 5 is refused, the scheduler defers
+       bank 5 as the hint asks and offers it again 1,500 cycles later, when its age has run out,
+       so it passes forced past steering with a STARVE interrupt and a log record.
+     - medium
+     - A bank's age restarts at a tick when no candidate to the bank was offered since the
+       previous tick.
+     - ``test_top_rh_h4_defer``; ``test_gate`` (restart cases)
+   * - H5
+     - RH_BURST 1, RH_GAP 16, bucket full. A hot activate in cycle 15 takes the token, the refill
+       lands at the end of cycle 15 and another passes in cycle 16: two in an interval of 2 cycles
+       against the plan's bound of ``RH_BURST + floor(t / G) = 1``.
+     - low
+     - The bound is ``RH_BURST + ceil((t - 1) / G)``, with RH_BURST taken over the interval and the
+       cycle before it (a lower RH_BURST clamps the tokens one cycle late).
+     - ``test_top_rh_h5_bound``; ``test_rh``; ``make formal_rh``
+
+Found while building: the plan's bound took RH_BURST within the interval alone, and the unit
+bench of ``tq_rh_steer`` found intervals that start in the cycle of a lower RH_BURST with three
+passes in 20 cycles against a bound of 2. The specification now takes RH_BURST of the cycle
+before the interval as well.
