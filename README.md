@@ -108,12 +108,27 @@ subchannel, in order, three cycles later. The contract at the ports and register
   are charged. Registers: TENANT_MAP, TENANT_ACT_LIMIT with three sanitizer rules and clamp flags
   55 to 62, TENANT_INT_ENABLE, TENANT_WITHHELD counters, TENANT_SUM readouts, TENANT_AT_LIMIT
   flags, interrupt cause 12 and event-log code 9.
+- Row-hammer-aware per-bank activate steering (`tq_rh_steer`, in the decision partition). A bank
+  is hot while its RAA count is at or above RH_HOT in force, and the registered hot mask of every
+  rank is the hint port `hint_rh_hot_o` in every mode. With MODE bit 5 in force an activate to a
+  hot bank needs a token of its rank's bucket, which gains one every RH_GAP cycles up to RH_BURST,
+  is charged by every hot pass (minimum-share and forced ones included) and is floored at
+  -RH_BURST, with the charges below the floor dropped and counted. Tighter settings apply within
+  two cycles, and leaving the mode, a shorter gap or a higher RH_HOT first halve the gap in force
+  per bucket. The RAAMMT block, the refresh-management request and the hot flag are formed once per
+  bank from the count of the cycle, one cycle late. A subchannel keeps its split flag only while
+  its activate waits for a channel-wide headroom alone, and a starvation age restarts at a tick
+  without an offer to its bank. Registers: RH_HOT, RH_GAP and RH_BURST with four sanitizer rules
+  and clamp flags 63 to 66 (CLAMP_FLAGS2), RH_WITHHELD, RH_DROPPED and RAA_LEFT_OUT counters,
+  RH_HOT_BANKS, RH_STATUS and RH_FORCE, interrupt cause 13 and event-log code 10.
+- The event log on the platform's 64 x 64 register-file macro behind `tq_ram_2p`, with a
+  simulation model of the macro written from its liberty pins.
 - A C register header, `sw/tq_regs.h`, generated from the register table in the specification by
   `scripts/gen_regs_h.py` and checked against the RTL by `test_csr`.
 - Sizes for the layout: the defines `TQ_RANKS_PER_SUBCH`, `TQ_BANK_GROUPS` and `TQ_TENANTS` (default 4, 8 and 8)
   set a reduced build, which `syn/reduced.mk` names for `make synth` and `make pnr`. The layout
   runs in partitions: `tq_decide` (tap, gate, activate tracker, refresh guard, activate and tenant
-  budgets and column credits, so the decision-to-permit loop is laid out whole) and each of the other
+  budgets, steering and column credits, so the decision-to-permit loop is laid out whole) and each of the other
   units alone, `tq_pool` included. A partition port that joins two partitions splits the period between the sending
   and the receiving side, early for registered unit outputs and late for the issue bus
   (`syn/tq.sdc`).
@@ -295,10 +310,6 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
   the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
   M052), and M031 rebuilds the whole block.
-- `tq_act_split`, `tq_act_budget` and `tq_tenant` each hold a copy of the same clipped difference
-  of a limit and a window sum (`headroom`, `allow_of` and `near`, with different widths and
-  ceilings). One shared function in `tq_pkg` would serve all three. They were left as they are
-  while the decision partition was being laid out, so that the layout matches main's RTL.
 - The whole block is 238,159 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
   cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
   windows, about 6,000 cells to gain; the statistics counters).
