@@ -580,8 +580,8 @@ reached, the next tick falls at once.
   outcome ``PASS_FORCED``.
 - The age returns to 0 when an activate, read or write to the bank passes, forced or not.
 - At a tick in cycle ``j``, an age from 1 to 4 returns to 0 instead when no candidate whose scope
-  covers the bank was offered in cycles after the previous tick up to and including ``j`` (after
-  reset, from cycle 1). A candidate counts whatever its outcome.
+  covers the bank was decided by the gate (stage C2) in cycles after the previous tick up to and
+  including ``j`` (after reset, from cycle 1). A candidate counts whatever its outcome.
 
 The guard thus bounds the wait of a command that the scheduler keeps offering, at least once every
 E cycles. A scheduler that follows the hot mask and defers a hot bank's activate for longer finds
@@ -1131,7 +1131,8 @@ cycle go to the same subchannel:
 - It is cleared in cycle ``t`` when its activate is left out by a rule that no headroom frees, that
   is when ``issue_if.split_clear[s][c]`` is set for a candidate ``c`` to the remembered rank and
   bank, unless some candidate has ``split_out`` set in the same cycle. In that case the flag stays
-  set and remembers the rank, bank and tenant of the first candidate with ``split_out``. A unit is
+  set, keeps its age for the older-flag rule below, and remembers the rank, bank and tenant of the
+  first candidate with ``split_out``. A unit is
   thus never reserved for an activate that steering, a rank or subchannel budget, emergency,
   ``TIMING`` or ``RAA`` holds.
 - A flag is older when it was set in an earlier cycle than the other subchannel's flag and has been
@@ -3746,6 +3747,8 @@ Interrupts
      - POOL_REGEN: the pool issued a token as master
    * - 12
      - TENANT_LIMIT: a tenant enabled in TENANT_INT_ENABLE reached its limit
+   * - 13
+     - RH_MMT: a bank reached RAAMMT while steering was in force
 
 Timebase
 ~~~~~~~~
