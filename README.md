@@ -191,6 +191,9 @@ if it starts to pass.
 | Delay by a tenant budget of a tenant under its budget, and transparency with tenant mode on and limits above demand | 0 | 0 tenant withholds of a free tenant (`tenant_isolation`, 2 seeds), and 0 commands delayed over 6 seeds of `tenant_path_random`, compared cycle for cycle | `make test` (`test_top_tenant_isolation`, `test_top_tenant_path_random`, `test_top_delayed`) |
 | Review findings T1, T3 and T4 at the top | no unit wasted, no burst, both activates pass | the last unit of a tenant and of the channel, at the channel limit and in 48 rounds with the tenant limit one or two below it: no unit wasted (48 + 209 and 28 + 180 judged decisions on seeds 1 and 2), at least 41 and 34 passes per subchannel in any three windows; a remap onto an idle tenant stays on the ramp bound; headroom 2 with both activates on one subchannel: no miss in 14 such decisions. On scratch copies with the plan's earlier rules the T3 and T4 tests fail on both seeds through their own checks (5 and 10 activates of the remapped tenant in its first bucket against a bound of 0; 67 and 74 misses), and the T1 test fails on both seeds with the tenant split's alternation in phase with the channel split (4 and 8 wasted units) and in the opposite phase (214 + 474 and 90 + 456), `doc/design_review.rst` | `make test` (`test_top_tenant_last_unit`, `test_top_tenant_remap`, `test_top_tenant_split_demand`) |
 | Wait of the other subchannel while a flagged subchannel keeps a unit it cannot use | within STARVE_BOUND, one replay and tFAW (204 cycles at STARVE_BOUND 192) | unit kept up to 334 and 300 cycles under a rank limit and 804 and 858 with the owner's scheduler stopped; activates offered again within a replay passed within 148 and 146 cycles of their first throttle leave-out, those offered later within 200 and 182; none throttled past STARVE_BOUND (seeds 1 and 2) | `make test` (`test_top_tenant_reserve_wait`) |
+| Hot activates per rank over any interval with steering in force (review finding H5) | at most RH_BURST + ceil((t - 1) / G), minimum-share and forced passes apart | never above it: the checker of `tq_rh_steer` over every interval of up to 48 cycles and over every interval with constant settings in all top-level runs, the unit bench over 6.3 to 12.9 million intervals per seed (met exactly in intervals of up to 511 cycles), and `rh_h5_bound` with 24 pairs of hot passes in consecutive cycles in 40 rounds. Proved unbounded by k-induction at full ranges (10 s) and in the stated form with RH_GAP up to 15 and RH_BURST up to 7 (146 s) | `make test` (`test_rh`, `test_top_rh_bound`, `test_top_rh_h5_bound`), `make formal` (`formal_rh`) |
+| Largest RAA count of a hammered bank, RAAMMT 96, RAAIMT 32, REF_DEC 8, RH_HOT 40, RH_GAP 64, RH_BURST 2 | measured | 39 with steering off and 41 on at a refresh-management delay of 200 cycles (the peak barely passes RH_HOT), 53 off and 44 on at 800 cycles, as the DRAM model counts them | `make test` (`test_top_rh_figure`) |
+| Steering findings H1 to H4 at the top | as the review table states | H2: the debt never below -2 with 46 and 49 dropped charges, and every later sparse activate passed on a token; H3: a raised RH_HOT in force 377 cycles after its commit; H4: 7 deferred hot activates per seed offered again after 1,500 cycles, none forced; H1: `tenant_last_unit` wasted no unit on either seed, and under a rank limit the flag of `tenant_reserve_wait` now clears, with reservations of at most 119 and 80 cycles (334 and 300 before) | `make test` (`test_top_rh_h*`, `test_top_tenant_last_unit`, `test_top_tenant_reserve_wait`) |
 | Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +289.9 ps on main (commit de09335), +262.3 ps on the tenant RTL before the candidate modports and +300.0 ps before the tenant budgets | `make synth` |
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1210.4 ps into the permit flops and +1313.3 ps into the energy credit on main (commit de09335); +1112.2 and +1253.2 ps on the tenant RTL before the candidate modports, +1171.4 and +1292.7 ps before the tenant budgets | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
