@@ -313,9 +313,32 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
   the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
   M052), and M031 rebuilds the whole block.
-- The whole block is 238,159 cells, more than twice the guide, and `tq_tenant` adds about 18,000. `doc/architecture.rst` has the
-  cells per unit and the next candidates (the event-log RAM in flops, 21,009 cells; the activate
-  windows, about 6,000 cells to gain; the statistics counters).
+- With the age restart of review finding H4, the starvation bound holds for a command that the
+  scheduler offers again at least once every E cycles (STARVE_BOUND / 4). A scheduler that waits
+  longer before a replay finds the age started again, as the specification states. In the random
+  runs of the gate's unit bench forced passes fell from 55,667 to 2,668 on seed 1 for that reason.
+- `test_top_act_limits` seed 1 fails its check that every rank reaches its drawn limit: with the
+  late refresh-management hint its traffic peaks at 18 activates per window for a limit of 19. The
+  scoreboard matched every cycle, and it is in `dv/known_issues.txt`.
+- In the first cycle after reset the top-level hot mask reads 0 on `hint_rh_hot_o`, while the
+  specification has every bank hot from reset (every count is RAAMMT). The top-level reference
+  model counts the bits of that cycle and does not check them, as it already does for the other
+  hints. This was not traced to its cause.
+- Under a rank limit `test_top_tenant_reserve_wait` now finds the owner's flag cleared by
+  `split_clear` (finding H1), so that part of the test prints its figures and no longer requires
+  refusals on a kept unit. The part with the owner's scheduler stopped keeps its check.
+- The checker of `tq_rh_steer` counts every charge made with the rank's permit at 1, which is
+  stricter than the bound because it assumes the gate refuses every other hot activate that is
+  neither forced nor under the minimum share (the order proof checks that assumption on the gate).
+  Its interval history is 48 cycles, so longer intervals that cross a change of the settings are
+  covered only by the proof.
+- The register tests predict RH_HOT_BANKS from the design's own `hint_rh_hot_o`, so they check the
+  counting and packing only. The hot mask itself is checked by the top-level reference model and
+  the refresh guard's checker and unit bench.
+- `make test_top_reduced` was not run with the steering tests or after the steering RTL.
+- The whole block is more than twice the guide. `doc/architecture.rst` has the cells per unit.
+  The statistics counters were tried with an 8-bit low part and one shared upper incrementer on a
+  copy, which saved 151 cells and cost area, so they stay as they are.
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
   outrun a slow rate, because STARVE_BOUND is sanitized per rank while the ages are per bank.
   Only the bound checker flags a saturated credit, and no register shows it. The energy credit
