@@ -172,10 +172,12 @@ package ref_tb_pkg;
     // CYCLE
     // Outputs are checked just before the inputs of the next cycle are applied
     task cycle_end(bit reset_now = 1'b0, bit commit = 1'b0);
+      bit released;
       @(negedge tb_vif.clk);
       compare();
       cycle++;
 
+      released = !tb_vif.rst_n && !reset_now;
       tb_vif.rst_n = !reset_now;
       cfg_vif.cfg = cfg_next;
       cfg_vif.commit = commit;
@@ -186,6 +188,13 @@ package ref_tb_pkg;
       for (int s = 0; s < SUBCHANNELS; s++) begin
         for (int l = 0; l < LANES; l++) issue_vif.lane[s][l] = lanes[s][l];
         for (int r = 0; r < RANKS; r++) issue_vif.stalled[s][r] = stalls[s][r];
+      end
+
+      // The other units sample the reset values once rst_n rises, before the first edge that
+      // loads the flops, and the compare at the falling edge comes only after that edge.
+      if (released) begin
+        #1;
+        compare();
       end
 
       if (reset_now) begin
