@@ -624,20 +624,21 @@ package tq_rh_test_pkg;
       hammer(0, 0, '{5, 6}, 1);
       env.sched[0].hammer_on = 1'b0;
       for (int k = 0; k < 6; k++) begin
-        longint before_plain = tally.hot_plain, before_steered = tally.hot_steered;
+        int before_plain = env.model.rh.pass_cycle[0][0].size();
+        longint before_steered = tally.hot_steered;
         if (env.model.refg.hot_bank[0][0][5] == 0) note("bank 5 of rank 0 is no longer hot");
         env.sched[0].hammer_on = 1'b1;
         run_for(24);
         env.sched[0].hammer_on = 1'b0;
         run_for(rh_gap + 40);
-        sparse_plain += tally.hot_plain > before_plain;
+        sparse_plain += env.model.rh.pass_cycle[0][0].size() > before_plain;
         sparse_steered += tally.hot_steered > before_steered;
       end
       env.drain_traffic();
       tally_summary("h2");
-      $display("MEASURED %s seed=%0d after_hammer: sparse_rounds=6 with_a_token_pass=%0d with_a_steered_leave_out=%0d",
+      $display("MEASURED %s seed=%0d after_hammer: sparse_rounds=6 with_a_token_pass_of_rank_0=%0d with_a_steered_leave_out=%0d",
                name, seed, sparse_plain, sparse_steered);
-      if (sparse_plain < 3) fail($sformatf("only %0d of 6 sparse hot activates after the hammer passed on a token", sparse_plain));
+      if (sparse_plain < 3) fail($sformatf("only %0d of 6 sparse hot activates to rank 0 after the hammer passed on a token", sparse_plain));
       quiet();
       expect_reg(REG_RH_DROPPED, 32'(env.model.rh.n_dropped), "RH_DROPPED");
     endtask
