@@ -633,3 +633,56 @@ Found while building: the plan's bound took RH_BURST within the interval alone, 
 bench of ``tq_rh_steer`` found intervals that start in the cycle of a lower RH_BURST with three
 passes in 20 cycles against a bound of 2. The specification now takes RH_BURST of the cycle
 before the interval as well.
+
+For H1 to H4 we put the earlier rule back in a scratch copy of the RTL, one copy per finding and
+not kept as a switch. H1 had ``split_out`` set by any withhold on a channel-wide headroom and a flag
+cleared only by a pass of the subchannel, H2 a bucket with no floor, H3 a higher RH_HOT that
+applies at once, and H4 a starvation age with no restart. H5 has no rule in the RTL, so its copy
+checked the earlier bound ``RH_BURST + floor(t / G)`` in the reference model against the RTL of
+main. Each test ran on the seeds of its list in ``dv/tb/rh.mk``, and a seed that a checker stopped
+ran again with ``+verilator+error+limit+1000000``. Several of the tests' own checks read the
+reference model, which states the new rules, so on a scratch copy only what reaches the PHY or the
+registers can fail them.
+
+How the tests fail on the plan as first written, from those second runs:
+
+- ``test_top_rh_h1_split`` (H1): the gate checker (``a_split_out``) stops seeds 1 and 2 in cycles
+  2646 and 2050. Run on, the checkers fire 2,859 and 2,243 times (``a_split_out``, and
+  ``a_split_flags`` and ``a_remembered_activate`` of ``tq_act_budget_chk``), the scoreboard counts
+  202 and 112 mismatches, and the hint and hot mask checks count 117 and 87 and 1,865 and 2,300
+  errors. The test's own checks pass. They read the flag of the reference model, and the PHY shows
+  41 to 44 and 26 to 52 activates of subchannel 1 per window, against 41 to 45 and 30 to 53 on
+  main, because the channel limit still sets that count. In this test only the checkers and the
+  scoreboard catch H1. On main the flag was never kept on a steered activate, ``split_clear``
+  cleared it 6 times on each seed, and the scoreboard found no mismatch.
+- ``test_top_tenant_last_unit`` (H1): both seeds pass with no checker firing and no mismatch, with
+  the same figures as main (no wasted unit). No other throttle refuses an activate there, so this
+  test does not exercise H1.
+- ``test_top_tenant_reserve_wait`` (H1): ``a_split_out`` stops both seeds in cycle 604. Run on, the
+  scoreboard counts 22 and 42 mismatches, while the test's own checks pass with no wait beyond the
+  bound. With the scheduler stopped the kept unit was refused 1,067 and 1,903 times, against 1,326
+  and 1,371 on main.
+- ``test_top_rh_h2_floor`` (H2): the steering checker (``a_dropped``) stops seeds 1 and 2 in
+  cycles 2378 and 2502. Run on, the bucket of rank 0 of subchannel 0 falls to -57 and -59,
+  RH_DROPPED reads 0 against 82 and 68 in the model, and none of the 6 sparse hot activates to
+  rank 0 after the hammer passes on a token. On main the debt stops at -2, RH_DROPPED reads 75 and
+  73 as the model, and all 6 pass on a token. The first version of the test counted the sparse
+  token passes of every rank and found 6 of 6 on the earlier rule as well, from hot banks of other
+  ranks. It now counts the plain hot passes of rank 0 seen on the PHY.
+- ``test_top_rh_h3_release`` (H3): the steering checker (``a_ramp``) stops seeds 1 and 2 in cycles
+  5447 and 5637. Run on, the bound check fails on all five ranks with plain hot passes. The worst
+  intervals hold 70 passes in cycles 5445 to 5579 (59 over the bound) and 64 in cycles 5764 to 5890
+  (46 over), the scoreboard counts 226 and 180 mismatches, and the hot mask differs in 2,922 and
+  3,061 cycles. On main the bound held in all 3,772 and 5,545 intervals, and the new threshold
+  applied 377 cycles after the commit.
+- ``test_top_rh_h4_defer`` (H4): no checker fires. The test fails its read of FORCED_PASSES (246
+  and 206 against 68 and 69 in the model) and its bound check on the four ranks of subchannel 1,
+  where forced passes that the model does not expect count as plain (worst 248 passes in cycles
+  1285 to 13326, 58 over, and 117 in cycles 741 to 7432, 11 over). The scoreboard counts 266 and
+  210 mismatches. The check of the 7 returns of bank 5 still finds none forced, because it takes
+  the outcome from the model. On main FORCED_PASSES reads 66 and 75 as the model and the bound
+  holds.
+- ``test_top_rh_h5_bound`` (H5): no checker fires, and the bound check fails. Each of the 24 pairs
+  of plain hot passes in consecutive cycles over the 40 rounds holds 2 passes where the earlier
+  bound allows 1, the first in cycles 980 and 981. With the bound of the specification all 3,321
+  intervals are within it.
