@@ -145,14 +145,14 @@ Every check keeps its wall-clock and CPU seconds beside its log (`build/logs/<na
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the design, with and without the bound checkers | yes |
 | `make elab` | Yosys `read_slang`, fails on a latch, logic loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 28 random and directed runs and a replay of each of the 13 protocol-model cases), top-level tests (`test_top_*`, 163 runs of the command, refresh, throttle, cap-bound, power, thermal, statistics and tenant tests and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
-| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the pooling sum and the tenant budget's step rule, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
+| `make test` | unit testbenches (`test_tap`, `test_lib`, `test_faw`, `test_gate`, `test_csr`, `test_csr_reduced`, `test_ref`, `test_budget`, `test_tenant`, `test_rh`, `test_stats`, `test_credit`, `test_loop`, `test_loopchk`, `test_telem`, `test_fir`, `test_therm`, `test_pool`), the ring testbench of twelve `tq_pool` units (`ring_*`, 28 random and directed runs and a replay of each of the 13 protocol-model cases), top-level tests (`test_top_*`, the command, refresh, throttle, cap-bound, power, thermal, statistics, tenant and steering tests (24 runs of `test_top_rh_*`) and of the pooling tests against a model of the eleven other instances) and the register tests (`test_reg`) | yes |
+| `make formal` | SymbiYosys proofs of tFAW and tRRD, order within a bank, refresh never held, the RAA flags per rank, the pooling sum, the tenant budget's step rule and the hot-activate bound of steering, with the timing, refresh and RAA registers free in their sanitized ranges and commits at any bucket end | yes |
 | `make coverage` | merges the line and cover-point data of every top-level run of `make test` (the top-level simulation is built with line coverage) and checks 90 % of RTL lines and branches and every test-plan bin | yes |
 | `make mutants-ci` | every row of `dv/mutants/table.tsv` (deliberate test bugs, each applied to a copy of the tree) for the units in `dv/mutants/ci_units.txt`, which lists all of them. The target of every row first runs in the tree without the known-issue list and is the baseline of its mutants, so no unmodified copy is run (`make mutants` still runs one per target) | yes |
 | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there, the tenant tests included, and `tenant_absent`, which needs a build with fewer tenants (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
-| `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit | no |
+| `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit (`make synth_units` runs that part alone). The event log's register-file macro is a black box with its liberty timing | no |
 | `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
-| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion | no |
+| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion. `make pnr_<partition> PNR_STOP=<stage>` stops the flow after a stage and skips the corner timing | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
 | `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; four top-level tests on the netlist at the reduced sizes, seed 1 each: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding), `throttle_credit` (the energy credit binding on top) and `tenant_window` (one tenant far over its tenant budget, the others under theirs); `make gate_top_rtl` runs the same on the RTL | no |
 
@@ -194,16 +194,16 @@ if it starts to pass.
 | Hot activates per rank over any interval with steering in force (review finding H5) | at most RH_BURST + ceil((t - 1) / G), minimum-share and forced passes apart | never above it: the checker of `tq_rh_steer` over every interval of up to 48 cycles and over every interval with constant settings in all top-level runs, the unit bench over 6.3 to 12.9 million intervals per seed (met exactly in intervals of up to 511 cycles), and `rh_h5_bound` with 24 pairs of hot passes in consecutive cycles in 40 rounds. Proved unbounded by k-induction at full ranges (10 s) and in the stated form with RH_GAP up to 15 and RH_BURST up to 7 (146 s) | `make test` (`test_rh`, `test_top_rh_bound`, `test_top_rh_h5_bound`), `make formal` (`formal_rh`) |
 | Largest RAA count of a hammered bank, RAAMMT 96, RAAIMT 32, REF_DEC 8, RH_HOT 40, RH_GAP 64, RH_BURST 2 | measured | 39 with steering off and 41 on at a refresh-management delay of 200 cycles (the peak barely passes RH_HOT), 53 off and 44 on at 800 cycles, as the DRAM model counts them | `make test` (`test_top_rh_figure`) |
 | Steering findings H1 to H4 at the top | as the review table states | H2: the debt never below -2 with 46 and 49 dropped charges, and every later sparse activate passed on a token; H3: a raised RH_HOT in force 377 cycles after its commit; H4: 7 deferred hot activates per seed offered again after 1,500 cycles, none forced; H1: `tenant_last_unit` wasted no unit on either seed, and under a rank limit the flag of `tenant_reserve_wait` now clears, with reservations of at most 119 and 80 cycles (334 and 300 before) | `make test` (`test_top_rh_h*`, `test_top_tenant_last_unit`, `test_top_tenant_reserve_wait`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +289.9 ps on main (commit de09335), +262.3 ps on the tenant RTL before the candidate modports and +300.0 ps before the tenant budgets | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1210.4 ps into the permit flops and +1313.3 ps into the energy credit on main (commit de09335); +1112.2 and +1253.2 ps on the tenant RTL before the candidate modports, +1171.4 and +1292.7 ps before the tenant budgets | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +73.8 ps | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 238,159 on main (commit de09335, 238,458 before the candidate modports, 210,294 before the tenant budgets); `tq_tenant` 19,124 in the hierarchical run and 17,938 in a flat synthesis of the unit with eight tenants | `make synth` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | passed by all eight partitions on main's RTL (table below): 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC), one report of `scripts/pnr_report.py` over the eight build folders. The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +277.9 ps with the lean windows and +272.5 ps with the event-log macro (each alone, before steering), +289.9 ps on main before them (commit de09335), +262.3 ps on the tenant RTL before the candidate modports and +300.0 ps before the tenant budgets | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1279.7 ps with the lean windows and +1287.8 ps into the permit flops (+1367.0 ps into the energy credit) with the event-log macro, each alone and before steering; +1210.4 and +1313.3 ps on main before them (commit de09335); +1112.2 and +1253.2 ps on the tenant RTL before the candidate modports, +1171.4 and +1292.7 ps before the tenant budgets | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +48.3 ps with the event-log macro, into its write address against the macro's 50 ps hold time (+73.8 ps before) | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | not measured on the tree with all of the changes below. Flat runs: 229,613 with the lean activate windows and 218,889 with the event-log macro, each on main before the other and before steering (238,159 before both). Hierarchical runs: `tq_stats` 39,442 to 18,424 with the macro, `tq_act_budget` 14,701 to 8,707 and `tq_tenant` 19,124 to 14,281 with the lean windows, the RAA counters 56,408 to 36,128 with the late flags; `tq_gate` 24,105 to 29,955 with steering and the age restart, and `tq_rh_steer` 1,926, in flat runs of each unit alone | `make synth`, `make synth_units` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | `tq_stats` with the steering statistics and the event log on the register-file macro passed: 20,884 cells (34,914 before), +178.8 ps setup and +14.2 ps hold at WC, +674.9 ps and +5.6 ps at BC, 0 DRC violations, 1.68 h, 8.6 GB. `tq_decide` and `tq_csr` were not laid out again on the steering RTL (known issues). Before the steering RTL all eight partitions passed on main: 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC). The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build and of the default eight-tenant build, on `tq_decide` with its tFAW tracker, refresh guard, CAS limiter and energy credit cut to free permits, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (CPU seconds beside two layouts: four tenants step 11 s, window 15 s, reach 26 s; eight tenants step 11 s, window 31 s, reach 32 s) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 48 rows, all run by the last `.ci/run` on main: 45 killed, M019 proved equivalent by eqy, M030 and M036 waived with their reasons. M052 (a source-switch step that adds the integral term again) is killed by `test_loop`. The four rows drawn for the tenant feature (M048 to M050 on `tq_tenant`, M051 on `tq_act_split`) are killed by `test_tenant` and `test_budget`. M041 left the table with its line, the old anti-windup compare; M040 moved with the weight select into `tq_pkg` | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 60 rows. The 14 rows drawn for steering (M053 to M066 on `tq_rh_steer`, the late RAA flags, the split-flag release and the age restart) are all killed by `test_rh`, `test_ref`, `test_budget` and `test_gate`; M064 (the reset of the hot mask) survived until `test_ref` compared the outputs just after reset. Of the other rows, run one by one on the steering tree, 42 are killed, M019 is proved equivalent by eqy and M030 and M036 are waived with their reasons; M031 was not judged there because its target failed in that tree before the last model change. M032 and M033 left the table with their lines (the per-outcome RAA thresholds). The last whole `make mutants-ci` is that of `.ci/run` | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 48 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
 | `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | on main (commit 52d8930), each a clean clone with an empty HOME, beside layouts pinned to other cores: 18 minutes on eight cores and 53 minutes pinned to two cores (`taskset -c 0,1`, so `nproc` gave 2), 359 checks passed and 0 failed in each, 6,365 and 6,264 CPU seconds. In the two-core run the checks took 2,811 CPU seconds and the 48 mutant rows 2,214 with their builds | `.ci/run` |
@@ -302,10 +302,16 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
   tenants 4 to 7 under traffic. `tenant_rank_limits` and `tenant_credit` scale their tenant limits
   and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
-- The layouts on main ran as single-partition `make pnr_<partition>` runs in four clones, two at
-  a time, and `scripts/pnr_report.py` then read the eight build folders in one report. No single
-  `make pnr` invocation has run all eight. The worst hold slack is +0.9 ps (`tq_stats`, BC), with
-  no margin beyond the criterion.
+- `tq_decide` and `tq_csr` were not laid out again on the steering RTL. The `tq_csr` layout was
+  stopped by the machine's memory limit in detailed routing (60 % done, 12.5 GB) while two other
+  layouts ran beside it, and the `tq_decide` layout was stopped in detailed routing for time. Their
+  last passing layouts are those of main before steering. `make synth` has not run on the tree
+  with every change, so the whole-block cells and slacks in the table come from runs of the area
+  changes alone. `make gate_netlist`, `gate_x` and `gate_top` ran on main before steering
+  (`gate_x` again with the event-log macro), not with a steering run on the netlist.
+- The layouts ran as single-partition `make pnr_<partition>` runs in clones, and
+  `scripts/pnr_report.py` read their build folders. No single `make pnr` invocation has run all
+  eight partitions.
 - The `.ci/run` before this one took 12,575 CPU seconds, about twice the last two runs. Building
   the gate and budget benches without Verilator's DFG pass saves a few hundred seconds of mutant
   builds (rows M008, M009 and M017 took 28, 26 and 12 CPU seconds instead of 94, 97 and 62), and
