@@ -455,14 +455,23 @@ subtracts and the 9-bit outcome select of every bank. The eight ``tq_ref_raa`` w
 to 56,416 cells in the hierarchical run, and a flat synthesis of the refresh guard alone went from
 72,356 to 58,393 cells.
 
-The next candidates are not changed yet. The figures for a single module come from a flat
+The table is from the run before the event-log macro, the lean activate windows and steering.
+Since then the hierarchical runs gave ``tq_stats`` 18,424 cells with the macro (from 39,442),
+``tq_act_budget`` 8,707 and ``tq_tenant`` 14,281 with the windows of the current count and the 15
+finished buckets (from 14,701 and 19,124), and the RAA counters 36,128 with the late flags (from
+56,408). Flat runs of single units gave ``tq_gate`` 29,955 cells with steering and the age restart
+(from 24,105) and ``tq_rh_steer`` 1,926. The whole tree with every change has not been synthesized
+yet.
+
+The candidates below were measured as noted. The figures for a single module come from a flat
 synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no make target.
 
-- ``tq_act_window`` reads its 16 bucket counts at ``bucket`` and ``bucket + 1`` through two 16:1
-  multiplexers. Kept as a count of the current bucket and a shift register of 15 finished buckets,
-  which is the same window because ``bucket`` only advances at a bucket end, a rank window went
-  from 1,002 to 475 cells, a subchannel window from 1,189 to 607 and the channel window from
-  1,385 to 790. That is about 6,000 cells over the 11 windows.
+- ``tq_act_window`` read its 16 bucket counts at ``bucket`` and ``bucket + 1`` through two 16:1
+  multiplexers. It now keeps a count of the current bucket and a shift register of 15 finished
+  buckets, which is the same window because ``bucket`` only advances at a bucket end (proved
+  cycle-equivalent on a scratch build, not in ``make formal``). In single-window runs a rank
+  window went from 1,002 to 475 cells, a subchannel window from 1,189 to 607 and the channel
+  window from 1,385 to 790.
 - The 55 statistics counters of ``tq_stats`` each carry a 32-bit incrementer. On a copy of the
   unit, an 8-bit low part per counter with a pending carry and one 24-bit incrementer that serves
   the pending carries in round-robin order (a read or a load adds the carry on the way out) took
