@@ -217,8 +217,8 @@ sum flop.
 
 A flat synthesis of ``tq_tenant`` alone with the steps of ``syn/synth.tcl`` (eight tenants, ports
 made flat by a wrapper) gives 17,938 cells, 1,881 of them flops. The eight windows hold 1,528 of
-the flops, so the shift-register form of ``tq_act_window`` noted under `Area`_ would cut this
-unit as well. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
+the flops. With the shift-register windows noted under `Area`_ the unit came to 14,281 cells in
+the hierarchical run. The checker ``tq_tenant_chk`` is bound at ``tq_decide`` rather than at the unit,
 because excusing minimum-share passes needs ``budget_if.min_share_ok``. The unit bench
 instantiates it directly.
 
