@@ -1,5 +1,6 @@
 STATS_BUILD := $(BUILD)/unit_stats
-STATS_RTL   := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv rtl/lib/tq_ram_2p.sv \
+STATS_RTL   := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv rtl/lib/tq_regfile_64x64_model.sv \
+               rtl/lib/tq_ram_2p.sv \
                $(shell cat rtl/stats/stats.f)
 STATS_CHK   := rtl/chk/tq_stats_chk.sv rtl/chk/tq_stats_bind.sv
 STATS_TB    := dv/unit/stats/tb_stats.sv
