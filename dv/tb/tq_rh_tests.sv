@@ -30,6 +30,10 @@ package tq_rh_test_pkg;
     int max_report = 10;
     int reports;
 
+    // hint_rh_hot_o around each reset after start_rh, from the samples with the cycle's rst_n
+    longint mask_reset_cycles, mask_first_cycles, mask_wrong;
+    int cold_before_reset = -1;  // cold banks in the last cycle before the latest reset
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
       bucket_len = 64;
@@ -57,8 +61,59 @@ package tq_rh_test_pkg;
           @(env.tick);
           tally_decision(env.last_pred, env.last_offer, env.last_out);
         end
+        watch_reset_mask();
       join_none
     endtask
+
+    // HOT MASK AROUND A RESET
+    // Read from the port alone: 0 in every reset cycle, and every bank hot in the first three
+    // cycles after it. Nothing passes before offer 4, so no refresh can lower a count of RAAMMT
+    // that early. The sample of cycle c is taken after the tick of c, so it is read two ticks on.
+    task watch_reset_mask();
+      int since = 4;
+      forever begin
+        longint c;
+        logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] seen;
+        @(env.tick);
+        c = env.cycle - 2;
+        if (!env.model.seen_hot.exists(c)) continue;
+        seen = env.model.seen_hot[c];
+
+        // reset cycles
+        if (env.low.exists(c)) begin
+          if (since > 0 && env.model.seen_hot.exists(c - 1)) begin
+            cold_before_reset = 0;
+            for (int s = 0; s < NUM_SUBCH; s++)
+              for (int r = 0; r < NUM_RANKS; r++)
+                for (int b = 0; b < NUM_BANKS; b++) cold_before_reset += env.model.seen_hot[c - 1][s][r][b] === 1'b0;
+          end
+          since = 0;
+          mask_reset_cycles++;
+          mask_compare(c, "in reset", seen, 1'b0);
+          continue;
+        end
+
+        // first cycles after reset
+        if (since < 4) since++;
+        if (since > 3) continue;
+        mask_first_cycles++;
+        mask_compare(c, $sformatf("cycle %0d after reset", since), seen, 1'b1);
+      end
+    endtask
+
+    function void mask_compare(longint c, string when, logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] seen,
+                               bit hot);
+      logic [NUM_BANKS-1:0] want = {NUM_BANKS{hot}};
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (seen[s][r] === want) continue;
+          mask_wrong++;
+          if (mask_wrong <= max_report)
+            fail($sformatf("cycle %0d, %s: hint_rh_hot_o of rank %0d.%0d reads %h, expected %h", c, when, s, r,
+                           seen[s][r], want));
+        end
+      end
+    endfunction
 
     function void tally_decision(tq_pred p, tq_offer o, tq_outputs out);
       if (p == null || o == null || !p.seen() || o.cycle < watch_from) return;
@@ -185,7 +240,13 @@ package tq_rh_test_pkg;
                name, seed, label, tally.hot_pass, tally.hot_plain, tally.hot_share, tally.hot_forced, tally.hot_steered,
                tally.steer_alone, tally.steer_with_others, tally.cold_pass, tally.cold_left, tally.delayed_other,
                env.model.rh.n_dropped);
+      $display("MEASURED %s seed=%0d %s hot_mask_cycles=%0d hot_mask_errors=%0d checks_in_cycles_1_2_3_after_reset=%0d/%0d/%0d resets=%0d",
+               name, seed, label, env.model.hot_cycles, env.model.hot_errors, env.model.hot_first_checked[0],
+               env.model.hot_first_checked[1], env.model.hot_first_checked[2], env.resets);
       if (tally.cold_left != 0) fail($sformatf("%0d activates to cold banks were refused by steering", tally.cold_left));
+      if (env.model.hot_errors != 0) fail($sformatf("the hot mask differs from the model in %0d checks", env.model.hot_errors));
+      if (env.model.hot_first_checked[0] < env.resets)
+        fail($sformatf("the hot mask was checked in the first cycle after %0d of %0d resets", env.model.hot_first_checked[0], env.resets));
     endfunction
 
     // Schedulers stopped and the path empty, so counters and readouts hold still for reads
@@ -268,6 +329,7 @@ package tq_rh_test_pkg;
 
     virtual task body();
       int passes;
+      longint intervals;
       int gaps[3] = '{48, 32, 96};
       int bursts[3] = '{2, 4, 6};
       base_setup(1024);
@@ -284,13 +346,16 @@ package tq_rh_test_pkg;
       run_for(1000);
       watch_from = env.cycle;
       run_for(11000);
-      set_bound("hammer", watch_from, passes);
+      check_bound("hammer", watch_from, env.cycle - 1, intervals, passes);
       env.drain_traffic();
       tally_summary("hammer");
+      $display("MEASURED %s seed=%0d hot_passes=%0d plain=%0d steered=%0d bound_intervals=%0d hot_mask_cycles=%0d hot_mask_errors=%0d",
+               name, seed, tally.hot_pass, tally.hot_plain, tally.hot_steered, intervals, env.model.hot_cycles,
+               env.model.hot_errors);
+      if (intervals == 0) fail("no interval with a plain hot pass while steering was in force");
       if (tally.hot_steered == 0) fail("no hot activate was refused by steering");
       if (tally.hot_plain == 0) fail("no hot activate passed on a token");
       if (tally.delayed_other != 0) fail($sformatf("%0d commands delayed that steering may not delay", tally.delayed_other));
-      if (env.model.hot_errors != 0) fail("the hot mask differs from the model");
     endtask
   endclass
 
@@ -417,15 +482,25 @@ package tq_rh_test_pkg;
 
   // RESET IN MID-HAMMER: the block is reset while steering holds a hammered bank. After reset
   // the mode is out of force, every bank is hot (its count is RAAMMT), the hot mask follows the
-  // counts down as refresh lowers them, and steering works again once the mode is committed.
+  // counts down as refresh lowers them, and steering works again once the mode is committed. A
+  // reset of one cycle then comes while most banks are cold, and every bank reads hot after it.
+  // The mask at the port is 0 in every reset cycle and all ones in the first three after each.
   class test_rh_reset extends tq_rh_test;
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
 
+    task reset_block(int len);
+      env.reset_at(env.cycle + 1, len);
+      run_for(len + 2);
+      regs = new();
+      rh_reset();
+      env.dram.set_raa(32, 96, 32);
+      if (env.model.rh.in_force) fail("steering still in force after the reset");
+    endtask
+
     virtual task body();
-      int passes;
-      longint at;
+      int passes, long_len = 2 + 5 * seed, cold_long;
       base_setup(1024);
       write_raa(48, 96, 8);
       write_rh(24, 48, 2);
@@ -438,13 +513,8 @@ package tq_rh_test_pkg;
       if (!env.model.rh.in_force) fail("steering not in force before the reset");
 
       // reset with the hammer running; registers and the DRAM thresholds return to reset values
-      at = env.cycle + 1;
-      env.reset_at(at, 2 + 5 * seed);
-      run_for(2 + 5 * seed + 2);
-      regs = new();
-      rh_reset();
-      env.dram.set_raa(32, 96, 32);
-      if (env.model.rh.in_force) fail("steering still in force after the reset");
+      reset_block(long_len);
+      cold_long = cold_before_reset;
       run_for(2000);
       base_setup(1024);
       write_raa(48, 96, 8);
@@ -453,10 +523,19 @@ package tq_rh_test_pkg;
       watch_from = env.cycle;
       run_for(4000);
       set_bound("after_reset", watch_from, passes);
+
+      // a reset of one cycle, the counts as the hammer and refresh left them
+      reset_block(1);
+      run_for(300);
       env.drain_traffic();
       tally_summary("after_reset");
+      $display("MEASURED %s seed=%0d reset_lengths=%0d,1 mask_reset_cycles=%0d mask_first_cycles=%0d mask_errors=%0d cold_banks_before_reset=%0d,%0d",
+               name, seed, long_len, mask_reset_cycles, mask_first_cycles, mask_wrong, cold_long, cold_before_reset);
       if (tally.hot_steered == 0) fail("no hot activate was refused by steering after the reset");
-      if (env.resets < 2) fail("the block was not reset in the hammer");
+      if (env.resets < 3) fail("the block was not reset twice in the hammer");
+      if (mask_reset_cycles != long_len + 1) fail($sformatf("the mask was read in %0d reset cycles of %0d", mask_reset_cycles, long_len + 1));
+      if (mask_first_cycles != 6) fail($sformatf("the mask was read in %0d of the six first cycles after reset", mask_first_cycles));
+      if (cold_before_reset <= 0) fail("no bank was cold before the reset of one cycle");
     endtask
   endclass
 

@@ -104,7 +104,16 @@ class tq_cmd_env;
       @(negedge vif.clk);
       step();
       ->tick;
+      sample_hot();
     end
+  endtask
+
+  // The outputs are gated with rst_n without a flop, and step() samples them before it drives rst_n
+  // for the cycle. The hot mask is sampled a little later, with the cycle's own rst_n in force, so
+  // that the first cycle of a reset and the first cycle after it show what the block drives there.
+  task sample_hot();
+    #1;
+    model.hot_hint(cycle - 1, vif.hint_rh_hot);
   endtask
 
   // The emergency pin as the block samples it, at the edge that ends each cycle
@@ -179,7 +188,6 @@ class tq_cmd_env;
     irq_prev = vif.irq === 1'b1;
     model.exact = cfg.exact;
     model.hints(cycle, vif.hint_urgent, vif.hint_pullin, vif.hint_rfm);
-    model.hot_hint(cycle, vif.hint_rh_hot);
     p = model.get(cycle, out);
     if (p != null && cfg.exact) sb.compare(cycle, p, out, first_low);
     else if (p != null) inexact_cycles++;
@@ -445,8 +453,9 @@ class tq_cmd_env;
     $display("SUMMARY %s hints_checked=%0d hint_errors=%0d commit_errors=%0d forced_spacings_checked=%0d forced_spacing_errors=%0d credit_saturated_cycles=%0d",
              name, model.hint_checked, model.hint_errors, model.commit_errors, model.spacing_checked,
              model.spacing_errors, model.cas.saturated);
-    $display("SUMMARY %s hot_mask_cycles=%0d hot_mask_errors=%0d first_cycle_hot_bits_differing=%0d steered_cycles=%0d dropped=%0d raa_left_out=%0d age_restarts=%0d",
-             name, model.hot_cycles, model.hot_errors, model.hot_first_differs, model.rh.n_steered[0].sum() + model.rh.n_steered[1].sum(),
+    $display("SUMMARY %s hot_mask_cycles=%0d hot_mask_errors=%0d hot_mask_checks_after_reset=%0d/%0d/%0d steered_cycles=%0d dropped=%0d raa_left_out=%0d age_restarts=%0d",
+             name, model.hot_cycles, model.hot_errors, model.hot_first_checked[0], model.hot_first_checked[1],
+             model.hot_first_checked[2], model.rh.n_steered[0].sum() + model.rh.n_steered[1].sum(),
              model.rh.n_dropped, model.rh.n_raa_left[0] + model.rh.n_raa_left[1], model.restarts);
     $display("SUMMARY %s offers_checked_for_obligations=%0d one_cycle_ca1_not_carried=%0d", name, obl.checked,
              sb.ca1_changed);

@@ -161,7 +161,7 @@ class tq_cmd_ref_model;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] seen_hot[longint];
   longint hint_checked, hint_errors, commit_errors;
   longint hot_checked, hot_errors, hot_cycles;  // hot mask against hint_rh_hot_o
-  longint hot_first_differs;  // banks whose hot bit differs in the first cycle after reset
+  longint hot_first_checked[3];  // checks in cycles 1 to 3 after reset
   longint n_throttle[NUM_SUBCH][3], n_forced[NUM_SUBCH][3];
 
   // throttled activates judged against the minimum share with the window counted on the PHY
@@ -423,31 +423,21 @@ class tq_cmd_ref_model;
     if (hot_errors <= max_report) $display("HOT MASK MISMATCH cycle=%0d: %s", d, what);
   endfunction
 
-  // hint_rh_hot_o against the model in every cycle, 0 in every cycle with rst_n low. The first
-  // cycle after reset is left out like the other hints, since the specification gives the hot
-  // mask there only as "every bank is hot until its first refresh"; a difference is counted.
+  // hint_rh_hot_o against the model in every cycle: 0 while rst_n is low, and from the first
+  // cycle after reset the mask of the counts, every one at RAAMMT until refresh lowers it
   function void check_hot(longint d, bit in_reset);
     if (!seen_hot.exists(d)) return;
-    if (!in_reset && n_cycle == 1) begin
-      for (int s = 0; s < NUM_SUBCH; s++)
-        for (int r = 0; r < NUM_RANKS; r++)
-          for (int b = 0; b < NUM_BANKS; b++)
-            if (seen_hot[d][s][r][b] !== refg.hot_bank[s][r][b]) hot_first_differs++;
-      return;
-    end
     hot_cycles++;
+    if (!in_reset && n_cycle <= 3) hot_first_checked[n_cycle - 1]++;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        logic [NUM_BANKS-1:0] want = '0, kept = '0;
+        logic [NUM_BANKS-1:0] want = '0;
         hot_checked++;
-        for (int b = 0; b < NUM_BANKS; b++) kept[b] = refg.hot_bank[s][r][b];
-        if (!in_reset) want = kept;
-        // the first cycle of a reset may still show the mask, as the scoreboard allows for the
-        // responses
-        if (in_reset && high(d - 1) && seen_hot[d][s][r] === kept) continue;
+        if (!in_reset) for (int b = 0; b < NUM_BANKS; b++) want[b] = refg.hot_bank[s][r][b];
         if (seen_hot[d][s][r] !== want)
-          hot_error(d, $sformatf("sub=%0d rank=%0d expected %h seen %h (H=%0d, M=%0d)", s, r, want,
-                                 seen_hot[d][s][r], rh.hot_level, rh.in_force));
+          hot_error(d, $sformatf("sub=%0d rank=%0d %s expected %h seen %h (H=%0d, M=%0d)", s, r,
+                                 in_reset ? "in reset" : $sformatf("cycle %0d after reset", n_cycle),
+                                 want, seen_hot[d][s][r], rh.hot_level, rh.in_force));
       end
     end
   endfunction
