@@ -11,9 +11,11 @@ NETLIST_CELLS    = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty
 # Top-level runs on the netlist, as test:seed. path_random throttles nothing, throttle_caps keeps
 # the static budget and the bandwidth cap binding, cycle exact, throttle_credit adds the energy
 # credit of the power cap, and tenant_window holds one tenant far over its tenant budget while the
-# others stay under theirs. NETLIST_THROTTLE_ARGS goes to the throttle_credit run only, for
-# example +power_cap=<budget in mW>.
-NETLIST_RUNS          := path_random:1 throttle_caps:1 throttle_credit:1 tenant_window:1
+# others stay under theirs. rh_bound hammers a bank in each subchannel with steering in force, so
+# steering refuses hot activates, and checks the bound on hot passes and the hot mask in every
+# cycle. NETLIST_THROTTLE_ARGS goes to the throttle_credit run only, for example
+# +power_cap=<budget in mW>.
+NETLIST_RUNS          := path_random:1 throttle_caps:1 throttle_credit:1 tenant_window:1 rh_bound:3
 NETLIST_THROTTLE_ARGS ?=
 
 .PHONY: gate_netlist gate_x gate_top gate_top_rtl netlist_present
@@ -65,7 +67,7 @@ gate_runs = fail=0; for run in $(NETLIST_RUNS); do \
 	  if [ $$test = throttle_credit ]; then extra="$(NETLIST_THROTTLE_ARGS)"; fi; \
 	  scripts/run_test.sh $(TEST_LOGS) $(1)_$${test}_$$seed $(2) +test=$$test +seed=$$seed \
 	    +verilator+seed+$$seed $(TOP_RUN_ARGS) $$extra || fail=1; \
-	  grep -h -E "^SUMMARY $$test seed=|^MEASURED $$test seed=$$seed (throttle_leave_outs|candidates_judged|credit_leave_outs)" \
+	  grep -h -E "^SUMMARY $$test seed=|^MEASURED $$test seed=$$seed (throttle_leave_outs|candidates_judged|credit_leave_outs|hot_passes)" \
 	    $(TEST_LOGS)/$(1)_$${test}_$$seed.log | sed 's/^/  /'; \
 	done; exit $$fail
 

@@ -322,6 +322,7 @@ package tq_rh_test_pkg;
   // on seeds 2 and 3) beside ordinary traffic. The plain hot passes of every rank stay within
   // RH_BURST + ceil((t - 1) / G) over every interval, no cold activate is refused, and no command
   // other than a hot activate refused by steering is delayed, since steering is the only throttle.
+  // gate_top runs it on the netlist at the reduced sizes.
   class test_rh_bound extends tq_rh_test;
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
@@ -338,8 +339,9 @@ package tq_rh_test_pkg;
       start_rh();
       commit_mode(1 << MODE_RH_STEER);
       rfm_delay(300 + 100 * (seed % 3));
-      hammer(0, 0, '{5, 22});
-      if (seed % 3 != 1) hammer(1, 2, '{9});
+      // a reduced build has two ranks of eight banks, so the hammered banks fold into them
+      hammer(0, 0, '{5, 22 % NUM_BANKS});
+      if (seed % 3 != 1) hammer(1, 2 % NUM_RANKS, '{9 % NUM_BANKS});
       // the scheduler's own activate timing looser than the block's, so TIMING leave-outs occur
       if (seed % 3 == 2) cfg.set_loose(32, 8, 13);
       env.start_traffic();
