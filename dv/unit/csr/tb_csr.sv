@@ -1040,15 +1040,52 @@ module tb_csr;
     longint unsigned value;
   } field_value_t;
 
-  field_value_t d_sets  [$];
-  field_value_t d_expect[$];
+  typedef field_value_t field_list_t[$];
 
-  function automatic void dset(string r, string f, longint unsigned v);
-    d_sets.push_back('{r, f, v});
-  endfunction
-
-  function automatic void dexp(string r, string f, longint unsigned v);
-    d_expect.push_back('{r, f, v});
+  // A case lists its fields as REG.FIELD=value items separated by spaces, with a decimal value or
+  // one in 'h hex
+  function automatic field_list_t parse_fields(string list);
+    field_list_t fields;
+    int first = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      string item;
+      string digits;
+      int dot = -1;
+      int equals = -1;
+      int found;
+      field_value_t field;
+      if (i < list.len() && list[i] != " ") continue;
+      if (i == first) begin
+        first = i + 1;
+        continue;
+      end
+      item  = list.substr(first, i - 1);
+      first = i + 1;
+      for (int j = 0; j < item.len(); j++) begin
+        if (item[j] == "." && dot < 0) dot = j;
+        if (item[j] == "=" && equals < 0) equals = j;
+      end
+      if (dot < 1 || equals < dot + 2 || equals == item.len() - 1) begin
+        fail($sformatf("directed case item '%s' is not REG.FIELD=value", item));
+        continue;
+      end
+      field.reg_name   = item.substr(0, dot - 1);
+      field.field_name = item.substr(dot + 1, equals - 1);
+      digits           = item.substr(equals + 1, item.len() - 1);
+      if (digits.len() > 2 && digits.substr(0, 1) == "'h") begin
+        found = $sscanf(digits.substr(2, digits.len() - 1), "%h", field.value);
+      end else begin
+        found = $sscanf(digits, "%d", field.value);
+      end
+      if (found != 1) begin
+        fail($sformatf("directed case item '%s' has no value", item));
+      end else if (!ref_model.by_name.exists(field.reg_name)) begin
+        fail($sformatf("directed case names register %s, which the map lacks", field.reg_name));
+      end else begin
+        fields.push_back(field);
+      end
+    end
+    return fields;
   endfunction
 
   // A case that writes or expects the register or flag of a rank slot without a rank, or of a
@@ -1066,46 +1103,50 @@ module tb_csr;
     return 0;
   endfunction
 
-  function automatic bit case_fits_build(int flag);
+  function automatic bit case_fits_build(int flag, field_list_t sets, field_list_t wants);
     int slot = flag - CLF_RANK_LIMIT0;
     int tenant = flag - CLF_TENANT_LIMIT0;
     if (slot >= 0 && slot < 2 * RANK_SLOTS && !slot_present(slot)) return 0;
     if (tenant >= 0 && tenant < MAX_TENANTS && tenant >= TENANTS) return 0;
-    foreach (d_sets[i]) if (names_absent(d_sets[i].reg_name)) return 0;
-    foreach (d_expect[i]) if (names_absent(d_expect[i].reg_name)) return 0;
+    foreach (sets[i]) if (names_absent(sets[i].reg_name)) return 0;
+    foreach (wants[i]) if (names_absent(wants[i].reg_name)) return 0;
     return 1;
   endfunction
 
-  // Starts from the reset values, writes the listed fields, commits and checks the listed results,
-  // which are worked out by hand from the rules, and that flag bit flag was set. A count of 0 or
-  // more is the worked CLAMP_COUNT of the commit, and a clear flag of 0 or more must stay clear.
-  task automatic directed(string label, int flag, int count = -1, int clear_flag = -1);
+  // Starts from the reset values, writes the fields listed in writes, commits, and checks the
+  // fields listed in expects, which are worked out by hand from the rules, and that flag bit flag
+  // was set (-1 for a commit that clamps nothing). A count of 0 or more is the worked CLAMP_COUNT
+  // of the commit, and a clear flag of 0 or more must stay clear.
+  task automatic directed(string label, int flag, string writes, string expects, int count = -1,
+                          int clear_flag = -1);
+    field_list_t sets;
+    field_list_t wants;
     logic [31:0] data0, data1, data2;
     logic [NUM_FLAGS-1:0] flags_read;
     bit err;
     test_name = {"rule: ", label};
-    if (!case_fits_build(flag)) begin
+    sets = parse_fields(writes);
+    wants = parse_fields(expects);
+    if (!case_fits_build(flag, sets, wants)) begin
       $display("tb_csr: directed case '%s' left out, it needs the full build", label);
       directed_left_out++;
-      d_sets.delete();
-      d_expect.delete();
       return;
     end
     write_shadow_resets();
-    foreach (d_sets[i]) write_field(d_sets[i].reg_name, d_sets[i].field_name, d_sets[i].value);
+    foreach (sets[i]) write_field(sets[i].reg_name, sets[i].field_name, sets[i].value);
     apb_write(REG_CLAMP_FLAGS0, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_FLAGS1, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_FLAGS2, 32'hFFFF_FFFF);
     apb_write(REG_CLAMP_COUNT, 32'h0);
     commit_now();
-    foreach (d_expect[i]) begin
-      longint unsigned seen = ref_model.active_field(d_expect[i].reg_name, d_expect[i].field_name);
-      check(seen == d_expect[i].value, $sformatf(
+    foreach (wants[i]) begin
+      longint unsigned seen = ref_model.active_field(wants[i].reg_name, wants[i].field_name);
+      check(seen == wants[i].value, $sformatf(
             "reference gives %s.%s = %0d, worked value %0d",
-            d_expect[i].reg_name,
-            d_expect[i].field_name,
+            wants[i].reg_name,
+            wants[i].field_name,
             seen,
-            d_expect[i].value
+            wants[i].value
             ));
     end
     apb_read(REG_CLAMP_FLAGS0, data0, err);
@@ -1126,555 +1167,270 @@ module tb_csr;
       check(data0 == 32'(count), $sformatf("CLAMP_COUNT %0d, worked count %0d", data0, count));
     end
     read_back_all();
-    d_sets.delete();
-    d_expect.delete();
   endtask
 
   task automatic test_directed_rules();
-    directed("reset values are clean", -1);
+    directed("reset values are clean", -1, "", "");
 
-    dset("WINDOW", "BUCKET_LEN", 0);
-    dexp("WINDOW", "BUCKET_LEN", 4);
-    dexp("EST_PERIOD", "PERIOD", 16384);
-    dexp("RANK_ACT_LIMIT0", "LIMIT", 64);
-    directed("BUCKET_LEN zero", 0);
-    dset("WINDOW", "BUCKET_LEN", 3);
-    dexp("WINDOW", "BUCKET_LEN", 4);
-    directed("BUCKET_LEN below 4", 0);
-    dset("WINDOW", "BUCKET_LEN", 300);
-    dexp("WINDOW", "BUCKET_LEN", 256);
-    directed("BUCKET_LEN above 256", 0);
+    directed("BUCKET_LEN zero", 0, "WINDOW.BUCKET_LEN=0",
+             "WINDOW.BUCKET_LEN=4 EST_PERIOD.PERIOD=16384 RANK_ACT_LIMIT0.LIMIT=64");
+    directed("BUCKET_LEN below 4", 0, "WINDOW.BUCKET_LEN=3", "WINDOW.BUCKET_LEN=4");
+    directed("BUCKET_LEN above 256", 0, "WINDOW.BUCKET_LEN=300", "WINDOW.BUCKET_LEN=256");
 
-    dset("TIMING", "TRRD_S", 0);
-    dexp("TIMING", "TRRD_S", 8);
-    directed("TRRD_S below 8", 2);
-    dset("TIMING", "TRRD_S", 20);
-    dexp("TIMING", "TRRD_L", 20);
-    dexp("TIMING", "TFAW", 32);
-    directed("TRRD_L below TRRD_S", 3);
-    dset("TIMING", "TFAW", 5);
-    dexp("TIMING", "TFAW", 13);
-    directed("TFAW below TRRD_L", 4);
-    dset("TIMING", "TRRD_S", 30);
-    dset("TIMING", "TRRD_L", 0);
-    dset("TIMING", "TFAW", 0);
-    dexp("TIMING", "TRRD_L", 30);
-    dexp("TIMING", "TFAW", 30);
-    directed("TIMING chain", 4);
+    directed("TRRD_S below 8", 2, "TIMING.TRRD_S=0", "TIMING.TRRD_S=8");
+    directed("TRRD_L below TRRD_S", 3, "TIMING.TRRD_S=20", "TIMING.TRRD_L=20 TIMING.TFAW=32");
+    directed("TFAW below TRRD_L", 4, "TIMING.TFAW=5", "TIMING.TFAW=13");
+    directed("TIMING chain", 4, "TIMING.TRRD_S=30 TIMING.TRRD_L=0 TIMING.TFAW=0",
+             "TIMING.TRRD_L=30 TIMING.TFAW=30");
 
-    dset("EST_PERIOD", "PERIOD", 0);
-    dexp("EST_PERIOD", "PERIOD", 1024);
-    directed("EST_PERIOD zero", 1);
-    dset("EST_PERIOD", "PERIOD", 1000);
-    dexp("EST_PERIOD", "PERIOD", 1024);
-    directed("EST_PERIOD rounds up", 1);
-    dset("EST_PERIOD", "PERIOD", 16385);
-    dexp("EST_PERIOD", "PERIOD", 17408);
-    directed("EST_PERIOD rounds up past a multiple", 1);
-    dset("EST_PERIOD", "PERIOD", 'hFFFFF);
-    dexp("EST_PERIOD", "PERIOD", 'hFFC00);
-    directed("EST_PERIOD past the field", 1);
-    dset("WINDOW", "BUCKET_LEN", 100);
-    dset("EST_PERIOD", "PERIOD", 'hFFFFF);
-    dexp("EST_PERIOD", "PERIOD", 1048000);
-    directed("EST_PERIOD past the field, W not a power of 2", 1);
-    dset("WINDOW", "BUCKET_LEN", 100);
-    dset("EST_PERIOD", "PERIOD", 3200);
-    dset("RANK_ACT_LIMIT2", "LIMIT", 0);
-    dexp("EST_PERIOD", "PERIOD", 3200);
-    directed("EST_PERIOD already a multiple", 7);
+    directed("EST_PERIOD zero", 1, "EST_PERIOD.PERIOD=0", "EST_PERIOD.PERIOD=1024");
+    directed("EST_PERIOD rounds up", 1, "EST_PERIOD.PERIOD=1000", "EST_PERIOD.PERIOD=1024");
+    directed("EST_PERIOD rounds up past a multiple", 1, "EST_PERIOD.PERIOD=16385",
+             "EST_PERIOD.PERIOD=17408");
+    directed("EST_PERIOD past the field", 1, "EST_PERIOD.PERIOD='hFFFFF",
+             "EST_PERIOD.PERIOD='hFFC00");
+    directed("EST_PERIOD past the field, W not a power of 2", 1,
+             "WINDOW.BUCKET_LEN=100 EST_PERIOD.PERIOD='hFFFFF", "EST_PERIOD.PERIOD=1048000");
+    directed("EST_PERIOD already a multiple", 7,
+             "WINDOW.BUCKET_LEN=100 EST_PERIOD.PERIOD=3200 RANK_ACT_LIMIT2.LIMIT=0",
+             "EST_PERIOD.PERIOD=3200");
 
     // Four activates per tFAW: C = min(1024, 4 * ceil(8192 / 255)) = 132
-    dset("TIMING", "TFAW", 255);
-    dexp("RANK_ACT_LIMIT0", "LIMIT", 132);
-    dexp("SUBCH_ACT_LIMIT1", "LIMIT", 264);
-    dexp("CHAN_ACT_LIMIT", "LIMIT", 528);
-    dexp("THERM_ACT_LIMIT0", "LIMIT", 132);
-    dexp("THERM_ACT_LIMIT3", "LIMIT", 64);
-    directed("ceiling from tFAW", 5);
-    dset("WINDOW", "BUCKET_LEN", 37);
-    dset("TIMING", "TFAW", 200);
-    dexp("RANK_ACT_LIMIT7", "LIMIT", 4 * 24);
-    dexp("EMER_ACT_LIMIT", "LIMIT", 16);
-    directed("ceiling from tFAW, odd window", 12);
-    dset("TIMING", "TFAW", 8);
-    dset("TIMING", "TRRD_L", 8);
-    dset("RANK_ACT_LIMIT4", "LIMIT", 2000);
-    dexp("RANK_ACT_LIMIT4", "LIMIT", 1024);
-    directed("ceiling from the window", 9);
+    directed("ceiling from tFAW", 5, "TIMING.TFAW=255", {
+             "RANK_ACT_LIMIT0.LIMIT=132 SUBCH_ACT_LIMIT1.LIMIT=264 CHAN_ACT_LIMIT.LIMIT=528 ",
+             "THERM_ACT_LIMIT0.LIMIT=132 THERM_ACT_LIMIT3.LIMIT=64"
+             });
+    directed("ceiling from tFAW, odd window", 12, "WINDOW.BUCKET_LEN=37 TIMING.TFAW=200", $sformatf(
+             "RANK_ACT_LIMIT7.LIMIT=%0d EMER_ACT_LIMIT.LIMIT=16", 4 * 24));
+    directed("ceiling from the window", 9,
+             "TIMING.TFAW=8 TIMING.TRRD_L=8 RANK_ACT_LIMIT4.LIMIT=2000",
+             "RANK_ACT_LIMIT4.LIMIT=1024");
 
-    dset("CHAN_ACT_LIMIT", "LIMIT", 0);
-    dexp("CHAN_ACT_LIMIT", "LIMIT", 1);
-    dexp("SUBCH_ACT_LIMIT0", "LIMIT", 1);
-    dexp("RANK_ACT_LIMIT1", "LIMIT", 1);
-    dexp("MIN_SHARE", "SHARE", 1);
-    directed("CHAN_ACT_LIMIT zero", 15);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 5000);
-    dexp("CHAN_ACT_LIMIT", "LIMIT", 4096);
-    directed("CHAN_ACT_LIMIT above 4C", 15);
-    dset("SUBCH_ACT_LIMIT0", "LIMIT", 0);
-    dexp("SUBCH_ACT_LIMIT0", "LIMIT", 1);
-    dexp("RANK_ACT_LIMIT1", "LIMIT", 1);
-    dexp("RANK_ACT_LIMIT5", "LIMIT", 1024);
-    directed("SUBCH_ACT_LIMIT zero", 13);
-    dset("SUBCH_ACT_LIMIT1", "LIMIT", 3000);
-    dexp("SUBCH_ACT_LIMIT1", "LIMIT", 2048);
-    directed("SUBCH_ACT_LIMIT above 2C", 14);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 1500);
-    dexp("SUBCH_ACT_LIMIT1", "LIMIT", 1500);
-    directed("SUBCH_ACT_LIMIT above the channel", 14);
-    dset("RANK_ACT_LIMIT6", "LIMIT", 0);
-    dexp("RANK_ACT_LIMIT6", "LIMIT", 1);
-    dexp("MIN_SHARE", "SHARE", 1);
-    directed("RANK_ACT_LIMIT zero", 11);
-    dset("RANK_ACT_LIMIT1", "LIMIT", 2000);
-    dexp("RANK_ACT_LIMIT1", "LIMIT", 1024);
-    directed("RANK_ACT_LIMIT above C", 6);
-    dset("SUBCH_ACT_LIMIT0", "LIMIT", 500);
-    dexp("RANK_ACT_LIMIT3", "LIMIT", 500);
-    dexp("RANK_ACT_LIMIT4", "LIMIT", 1024);
-    directed("RANK_ACT_LIMIT above its subchannel", 8);
-    dset("MIN_SHARE", "SHARE", 0);
-    dexp("MIN_SHARE", "SHARE", 1);
-    directed("MIN_SHARE zero", 16);
-    dset("MIN_SHARE", "SHARE", 2000);
-    dset("RANK_ACT_LIMIT5", "LIMIT", 300);
-    dexp("MIN_SHARE", "SHARE", 300);
-    directed("MIN_SHARE above the smallest rank", 16);
+    directed("CHAN_ACT_LIMIT zero", 15, "CHAN_ACT_LIMIT.LIMIT=0", {
+             "CHAN_ACT_LIMIT.LIMIT=1 SUBCH_ACT_LIMIT0.LIMIT=1 RANK_ACT_LIMIT1.LIMIT=1 ",
+             "MIN_SHARE.SHARE=1"
+             });
+    directed("CHAN_ACT_LIMIT above 4C", 15, "CHAN_ACT_LIMIT.LIMIT=5000",
+             "CHAN_ACT_LIMIT.LIMIT=4096");
+    directed("SUBCH_ACT_LIMIT zero", 13, "SUBCH_ACT_LIMIT0.LIMIT=0",
+             "SUBCH_ACT_LIMIT0.LIMIT=1 RANK_ACT_LIMIT1.LIMIT=1 RANK_ACT_LIMIT5.LIMIT=1024");
+    directed("SUBCH_ACT_LIMIT above 2C", 14, "SUBCH_ACT_LIMIT1.LIMIT=3000",
+             "SUBCH_ACT_LIMIT1.LIMIT=2048");
+    directed("SUBCH_ACT_LIMIT above the channel", 14, "CHAN_ACT_LIMIT.LIMIT=1500",
+             "SUBCH_ACT_LIMIT1.LIMIT=1500");
+    directed("RANK_ACT_LIMIT zero", 11, "RANK_ACT_LIMIT6.LIMIT=0",
+             "RANK_ACT_LIMIT6.LIMIT=1 MIN_SHARE.SHARE=1");
+    directed("RANK_ACT_LIMIT above C", 6, "RANK_ACT_LIMIT1.LIMIT=2000",
+             "RANK_ACT_LIMIT1.LIMIT=1024");
+    directed("RANK_ACT_LIMIT above its subchannel", 8, "SUBCH_ACT_LIMIT0.LIMIT=500",
+             "RANK_ACT_LIMIT3.LIMIT=500 RANK_ACT_LIMIT4.LIMIT=1024");
+    directed("MIN_SHARE zero", 16, "MIN_SHARE.SHARE=0", "MIN_SHARE.SHARE=1");
+    directed("MIN_SHARE above the smallest rank", 16,
+             "MIN_SHARE.SHARE=2000 RANK_ACT_LIMIT5.LIMIT=300", "MIN_SHARE.SHARE=300");
 
-    dset("RD_CAP0", "RATE", 0);
-    dexp("RD_CAP0", "RATE", 1);
-    directed("RD_CAP0 rate zero", 17);
-    dset("RD_CAP1", "RATE", 600);
-    dexp("RD_CAP1", "RATE", 512);
-    directed("RD_CAP1 rate above 512", 18);
-    dset("WR_CAP0", "RATE", 0);
-    dexp("WR_CAP0", "RATE", 1);
-    directed("WR_CAP0 rate zero", 19);
-    dset("WR_CAP1", "RATE", 1023);
-    dexp("WR_CAP1", "RATE", 512);
-    directed("WR_CAP1 rate above 512", 20);
-    dset("RD_CAP1", "DEPTH", 1);
-    dexp("RD_CAP1", "DEPTH", 2);
-    directed("RD_CAP depth", 21);
-    dset("WR_CAP0", "DEPTH", 0);
-    dexp("WR_CAP0", "DEPTH", 2);
-    directed("WR_CAP depth", 21);
-    dset("RAMP", "ACT_STEP", 0);
-    dexp("RAMP", "ACT_STEP", 1);
-    directed("RAMP act step", 22);
-    dset("RAMP", "RATE_STEP", 0);
-    dexp("RAMP", "RATE_STEP", 1);
-    directed("RAMP rate step", 22);
-    dset("EMER_ACT_LIMIT", "LIMIT", 0);
-    dexp("EMER_ACT_LIMIT", "LIMIT", 1);
-    directed("EMER_ACT_LIMIT zero", 23);
-    dset("EMER_ACT_LIMIT", "LIMIT", 5000);
-    dexp("EMER_ACT_LIMIT", "LIMIT", 1024);
-    directed("EMER_ACT_LIMIT above C", 23);
-    dset("EMER_COL_RATE", "RD_RATE", 0);
-    dexp("EMER_COL_RATE", "RD_RATE", 1);
-    directed("EMER_COL_RATE read", 24);
-    dset("EMER_COL_RATE", "WR_RATE", 700);
-    dexp("EMER_COL_RATE", "WR_RATE", 512);
-    directed("EMER_COL_RATE write", 24);
-    dset("STARVE_BOUND", "BOUND", 15);
-    dexp("STARVE_BOUND", "BOUND", 16);
-    directed("STARVE_BOUND", 25);
+    directed("RD_CAP0 rate zero", 17, "RD_CAP0.RATE=0", "RD_CAP0.RATE=1");
+    directed("RD_CAP1 rate above 512", 18, "RD_CAP1.RATE=600", "RD_CAP1.RATE=512");
+    directed("WR_CAP0 rate zero", 19, "WR_CAP0.RATE=0", "WR_CAP0.RATE=1");
+    directed("WR_CAP1 rate above 512", 20, "WR_CAP1.RATE=1023", "WR_CAP1.RATE=512");
+    directed("RD_CAP depth", 21, "RD_CAP1.DEPTH=1", "RD_CAP1.DEPTH=2");
+    directed("WR_CAP depth", 21, "WR_CAP0.DEPTH=0", "WR_CAP0.DEPTH=2");
+    directed("RAMP act step", 22, "RAMP.ACT_STEP=0", "RAMP.ACT_STEP=1");
+    directed("RAMP rate step", 22, "RAMP.RATE_STEP=0", "RAMP.RATE_STEP=1");
+    directed("EMER_ACT_LIMIT zero", 23, "EMER_ACT_LIMIT.LIMIT=0", "EMER_ACT_LIMIT.LIMIT=1");
+    directed("EMER_ACT_LIMIT above C", 23, "EMER_ACT_LIMIT.LIMIT=5000",
+             "EMER_ACT_LIMIT.LIMIT=1024");
+    directed("EMER_COL_RATE read", 24, "EMER_COL_RATE.RD_RATE=0", "EMER_COL_RATE.RD_RATE=1");
+    directed("EMER_COL_RATE write", 24, "EMER_COL_RATE.WR_RATE=700", "EMER_COL_RATE.WR_RATE=512");
+    directed("STARVE_BOUND", 25, "STARVE_BOUND.BOUND=15", "STARVE_BOUND.BOUND=16");
 
     // Consistency rules, worked from the reset values (channel 4096, subchannels 2048, rates 512)
     if (RANKS == 4) begin
-      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 50);
-      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
-      dexp("MIN_SHARE", "SHARE", 25);
-      directed("MIN_SHARE above a quarter of a subchannel", 45);
-      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 20);
-      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
-      dexp("MIN_SHARE", "SHARE", 12);
-      directed("MIN_SHARE above an eighth of the channel", 46);
-      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 12);
-      dexp("MIN_SHARE", "SHARE", 12);
-      directed("MIN_SHARE at an eighth of the channel", 13);
-      dset("RD_CAP1", "RATE", 3);
-      dset("STARVE_BOUND", "BOUND", 100);
-      dexp("STARVE_BOUND", "BOUND", 342);
-      directed("STARVE_BOUND below the read cap", 47);
-      dset("WR_CAP0", "RATE", 50);
-      dset("STARVE_BOUND", "BOUND", 5);
-      dexp("STARVE_BOUND", "BOUND", 21);
-      directed("STARVE_BOUND below 16 and the write cap", 47);
-      dset("RD_CAP0", "RATE", 0);
-      dset("STARVE_BOUND", "BOUND", 1000);
-      dexp("STARVE_BOUND", "BOUND", 1024);
-      directed("STARVE_BOUND with a read rate of zero", 47);
+      directed("MIN_SHARE above a quarter of a subchannel", 45,
+               "SUBCH_ACT_LIMIT1.LIMIT=100 MIN_SHARE.SHARE=50",
+               "RANK_ACT_LIMIT5.LIMIT=100 MIN_SHARE.SHARE=25");
+      directed("MIN_SHARE above an eighth of the channel", 46,
+               "CHAN_ACT_LIMIT.LIMIT=100 MIN_SHARE.SHARE=20",
+               "SUBCH_ACT_LIMIT0.LIMIT=100 MIN_SHARE.SHARE=12");
+      directed("MIN_SHARE at an eighth of the channel", 13,
+               "CHAN_ACT_LIMIT.LIMIT=100 MIN_SHARE.SHARE=12", "MIN_SHARE.SHARE=12");
+      directed("STARVE_BOUND below the read cap", 47, "RD_CAP1.RATE=3 STARVE_BOUND.BOUND=100",
+               "STARVE_BOUND.BOUND=342");
+      directed("STARVE_BOUND below 16 and the write cap", 47,
+               "WR_CAP0.RATE=50 STARVE_BOUND.BOUND=5", "STARVE_BOUND.BOUND=21");
+      directed("STARVE_BOUND with a read rate of zero", 47,
+               "RD_CAP0.RATE=0 STARVE_BOUND.BOUND=1000", "STARVE_BOUND.BOUND=1024");
     end else if (RANKS == 2) begin
       // Two ranks per subchannel: halves of a subchannel, quarters of the channel, 512 tokens
-      dset("SUBCH_ACT_LIMIT1", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 80);
-      dexp("RANK_ACT_LIMIT5", "LIMIT", 100);
-      dexp("MIN_SHARE", "SHARE", 50);
-      directed("MIN_SHARE above half of a subchannel", 45);
-      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 40);
-      dexp("SUBCH_ACT_LIMIT0", "LIMIT", 100);
-      dexp("MIN_SHARE", "SHARE", 25);
-      directed("MIN_SHARE above a quarter of the channel", 46);
-      dset("CHAN_ACT_LIMIT", "LIMIT", 100);
-      dset("MIN_SHARE", "SHARE", 25);
-      dexp("MIN_SHARE", "SHARE", 25);
-      directed("MIN_SHARE at a quarter of the channel", 13);
-      dset("RD_CAP1", "RATE", 3);
-      dset("STARVE_BOUND", "BOUND", 100);
-      dexp("STARVE_BOUND", "BOUND", 171);
-      directed("STARVE_BOUND below the read cap", 47);
-      dset("WR_CAP0", "RATE", 30);
-      dset("STARVE_BOUND", "BOUND", 5);
-      dexp("STARVE_BOUND", "BOUND", 18);
-      directed("STARVE_BOUND below 16 and the write cap", 47);
-      dset("RD_CAP0", "RATE", 0);
-      dset("STARVE_BOUND", "BOUND", 1000);
-      dexp("STARVE_BOUND", "BOUND", 1000);
-      directed("STARVE_BOUND with a read rate of zero", 17);
+      directed("MIN_SHARE above half of a subchannel", 45,
+               "SUBCH_ACT_LIMIT1.LIMIT=100 MIN_SHARE.SHARE=80",
+               "RANK_ACT_LIMIT5.LIMIT=100 MIN_SHARE.SHARE=50");
+      directed("MIN_SHARE above a quarter of the channel", 46,
+               "CHAN_ACT_LIMIT.LIMIT=100 MIN_SHARE.SHARE=40",
+               "SUBCH_ACT_LIMIT0.LIMIT=100 MIN_SHARE.SHARE=25");
+      directed("MIN_SHARE at a quarter of the channel", 13,
+               "CHAN_ACT_LIMIT.LIMIT=100 MIN_SHARE.SHARE=25", "MIN_SHARE.SHARE=25");
+      directed("STARVE_BOUND below the read cap", 47, "RD_CAP1.RATE=3 STARVE_BOUND.BOUND=100",
+               "STARVE_BOUND.BOUND=171");
+      directed("STARVE_BOUND below 16 and the write cap", 47,
+               "WR_CAP0.RATE=30 STARVE_BOUND.BOUND=5", "STARVE_BOUND.BOUND=18");
+      directed("STARVE_BOUND with a read rate of zero", 17,
+               "RD_CAP0.RATE=0 STARVE_BOUND.BOUND=1000", "STARVE_BOUND.BOUND=1000");
     end else begin
       fail($sformatf("no consistency cases written for %0d ranks per subchannel", RANKS));
     end
-    dset("SUBCH_ACT_LIMIT0", "LIMIT", 3);
-    dexp("RANK_ACT_LIMIT0", "LIMIT", 3);
-    dexp("MIN_SHARE", "SHARE", 1);
-    directed("MIN_SHARE with a subchannel limit below 4", 45);
-    dset("WR_CAP0", "RATE", 64);
-    dset("STARVE_BOUND", "BOUND", 5);
-    dexp("STARVE_BOUND", "BOUND", 16);
-    directed("STARVE_BOUND at the write cap", 25);
-    dset("REF_CFG0", "TREFI", 10);
-    dexp("REF_CFG0", "TREFI", 64);
-    directed("TREFI", 26);
-    dset("REF_CFG0", "POSTPONE", 0);
-    dexp("REF_CFG0", "POSTPONE", 1);
-    directed("POSTPONE zero", 27);
-    dset("REF_CFG0", "POSTPONE", 9);
-    dexp("REF_CFG0", "POSTPONE", 8);
-    directed("POSTPONE above 8", 27);
-    dset("REF_CFG0", "PULLIN", 15);
-    dexp("REF_CFG0", "PULLIN", 8);
-    directed("PULLIN", 28);
-    dset("REF_CFG1", "PULLIN_TIMEOUT", 0);
-    dexp("REF_CFG1", "PULLIN_TIMEOUT", 1);
-    directed("PULLIN_TIMEOUT", 29);
-    dset("RAA_CFG0", "RAAIMT", 0);
-    dexp("RAA_CFG0", "RAAIMT", 1);
-    directed("RAAIMT", 30);
-    dset("RAA_CFG0", "RAAMMT", 10);
-    dexp("RAA_CFG0", "RAAMMT", 32);
-    dexp("RAA_CFG1", "REF_DEC", 32);
-    directed("RAAMMT below RAAIMT", 31);
-    dset("RAA_CFG1", "REF_DEC", 100);
-    dexp("RAA_CFG1", "REF_DEC", 96);
-    directed("REF_DEC above RAAMMT", 32);
-    dset("RAA_CFG0", "RAAIMT", 200);
-    dset("RAA_CFG0", "RAAMMT", 0);
-    dset("RAA_CFG1", "REF_DEC", 511);
-    dexp("RAA_CFG0", "RAAMMT", 200);
-    dexp("RAA_CFG1", "REF_DEC", 200);
-    directed("RAA chain", 32);
-    dset("THERM_UP2", "TEMP", 'h0500);
-    dexp("THERM_UP2", "TEMP", 'h0551);
-    dexp("THERM_UP3", "TEMP", 'h05F0);
-    directed("THERM_UP not above the previous", 33);
-    dset("THERM_UP1", "TEMP", 'hFF00);
-    dexp("THERM_UP1", "TEMP", 'h0501);
-    directed("THERM_UP negative", 33);
-    dset("THERM_UP0", "TEMP", 'hFF00);
-    dset("THERM_UP1", "TEMP", 'hFFF0);
-    dexp("THERM_UP1", "TEMP", 'hFFF0);
-    dexp("THERM_UP2", "TEMP", 'h05A0);
-    directed("THERM_UP signed order kept", -1);
-    dset("THERM_UP1", "TEMP", 'h0400);
-    dset("THERM_UP2", "TEMP", 'h0400);
-    dset("THERM_UP3", "TEMP", 0);
-    dexp("THERM_UP1", "TEMP", 'h0501);
-    dexp("THERM_UP2", "TEMP", 'h0502);
-    dexp("THERM_UP3", "TEMP", 'h0503);
-    directed("THERM_UP chain", 33);
-    dset("THERM_ACT_LIMIT2", "LIMIT", 0);
-    dexp("THERM_ACT_LIMIT2", "LIMIT", 1);
-    directed("THERM_ACT_LIMIT", 34);
-    dset("THERM_COL_RATE1", "WR_RATE", 0);
-    dexp("THERM_COL_RATE1", "WR_RATE", 1);
-    directed("THERM_COL_RATE", 35);
-    dset("THERM_COL_RATE3", "RD_RATE", 1000);
-    dexp("THERM_COL_RATE3", "RD_RATE", 512);
-    directed("THERM_COL_RATE above 512", 35);
-    dset("THERM_CFG", "SAFE_STEP", 7);
-    dexp("THERM_CFG", "SAFE_STEP", 4);
-    directed("SAFE_STEP", 36);
-    dset("PWR_LIMIT", "LIMIT", 0);
-    dexp("PWR_LIMIT", "LIMIT", 1);
-    directed("PWR_LIMIT", 37);
-    dset("PI_CFG", "SETPOINT_STEP", 0);
-    dexp("PI_CFG", "SETPOINT_STEP", 1);
-    directed("SETPOINT_STEP", 38);
-    dset("PI_LIMITS", "BUDGET_MAX", 0);
-    dexp("PI_LIMITS", "BUDGET_MAX", 1);
-    dexp("PI_LIMITS", "BUDGET_MIN", 1);
-    dexp("PI_CFG", "SAFE_BUDGET", 1);
-    directed("BUDGET_MAX zero", 39);
-    dset("PI_LIMITS", "BUDGET_MAX", 3000);
-    dexp("PI_CFG", "SAFE_BUDGET", 3000);
-    directed("SAFE_BUDGET above BUDGET_MAX", 39);
-    dset("PI_CFG", "SAFE_BUDGET", 100);
-    dexp("PI_CFG", "SAFE_BUDGET", 256);
-    directed("SAFE_BUDGET below BUDGET_MIN", 39);
-    dset("PI_LIMITS", "BUDGET_MIN", 'hF000);
-    dset("PI_LIMITS", "BUDGET_MAX", 'h2000);
-    dexp("PI_LIMITS", "BUDGET_MIN", 'h2000);
-    dexp("PI_CFG", "SAFE_BUDGET", 'h2000);
-    directed("BUDGET_MIN above BUDGET_MAX", 39);
-    dset("PI_LIMITS", "BUDGET_MIN", 5000);
-    dset("PI_LIMITS", "BUDGET_MAX", 5000);
-    dset("PI_CFG", "SAFE_BUDGET", 5000);
-    dexp("PI_CFG", "SAFE_BUDGET", 5000);
-    directed("budget limits equal", -1);
+    directed("MIN_SHARE with a subchannel limit below 4", 45, "SUBCH_ACT_LIMIT0.LIMIT=3",
+             "RANK_ACT_LIMIT0.LIMIT=3 MIN_SHARE.SHARE=1");
+    directed("STARVE_BOUND at the write cap", 25, "WR_CAP0.RATE=64 STARVE_BOUND.BOUND=5",
+             "STARVE_BOUND.BOUND=16");
+    directed("TREFI", 26, "REF_CFG0.TREFI=10", "REF_CFG0.TREFI=64");
+    directed("POSTPONE zero", 27, "REF_CFG0.POSTPONE=0", "REF_CFG0.POSTPONE=1");
+    directed("POSTPONE above 8", 27, "REF_CFG0.POSTPONE=9", "REF_CFG0.POSTPONE=8");
+    directed("PULLIN", 28, "REF_CFG0.PULLIN=15", "REF_CFG0.PULLIN=8");
+    directed("PULLIN_TIMEOUT", 29, "REF_CFG1.PULLIN_TIMEOUT=0", "REF_CFG1.PULLIN_TIMEOUT=1");
+    directed("RAAIMT", 30, "RAA_CFG0.RAAIMT=0", "RAA_CFG0.RAAIMT=1");
+    directed("RAAMMT below RAAIMT", 31, "RAA_CFG0.RAAMMT=10",
+             "RAA_CFG0.RAAMMT=32 RAA_CFG1.REF_DEC=32");
+    directed("REF_DEC above RAAMMT", 32, "RAA_CFG1.REF_DEC=100", "RAA_CFG1.REF_DEC=96");
+    directed("RAA chain", 32, "RAA_CFG0.RAAIMT=200 RAA_CFG0.RAAMMT=0 RAA_CFG1.REF_DEC=511",
+             "RAA_CFG0.RAAMMT=200 RAA_CFG1.REF_DEC=200");
+    directed("THERM_UP not above the previous", 33, "THERM_UP2.TEMP='h0500",
+             "THERM_UP2.TEMP='h0551 THERM_UP3.TEMP='h05F0");
+    directed("THERM_UP negative", 33, "THERM_UP1.TEMP='hFF00", "THERM_UP1.TEMP='h0501");
+    directed("THERM_UP signed order kept", -1, "THERM_UP0.TEMP='hFF00 THERM_UP1.TEMP='hFFF0",
+             "THERM_UP1.TEMP='hFFF0 THERM_UP2.TEMP='h05A0");
+    directed("THERM_UP chain", 33, "THERM_UP1.TEMP='h0400 THERM_UP2.TEMP='h0400 THERM_UP3.TEMP=0",
+             "THERM_UP1.TEMP='h0501 THERM_UP2.TEMP='h0502 THERM_UP3.TEMP='h0503");
+    directed("THERM_ACT_LIMIT", 34, "THERM_ACT_LIMIT2.LIMIT=0", "THERM_ACT_LIMIT2.LIMIT=1");
+    directed("THERM_COL_RATE", 35, "THERM_COL_RATE1.WR_RATE=0", "THERM_COL_RATE1.WR_RATE=1");
+    directed("THERM_COL_RATE above 512", 35, "THERM_COL_RATE3.RD_RATE=1000",
+             "THERM_COL_RATE3.RD_RATE=512");
+    directed("SAFE_STEP", 36, "THERM_CFG.SAFE_STEP=7", "THERM_CFG.SAFE_STEP=4");
+    directed("PWR_LIMIT", 37, "PWR_LIMIT.LIMIT=0", "PWR_LIMIT.LIMIT=1");
+    directed("SETPOINT_STEP", 38, "PI_CFG.SETPOINT_STEP=0", "PI_CFG.SETPOINT_STEP=1");
+    directed("BUDGET_MAX zero", 39, "PI_LIMITS.BUDGET_MAX=0",
+             "PI_LIMITS.BUDGET_MAX=1 PI_LIMITS.BUDGET_MIN=1 PI_CFG.SAFE_BUDGET=1");
+    directed("SAFE_BUDGET above BUDGET_MAX", 39, "PI_LIMITS.BUDGET_MAX=3000",
+             "PI_CFG.SAFE_BUDGET=3000");
+    directed("SAFE_BUDGET below BUDGET_MIN", 39, "PI_CFG.SAFE_BUDGET=100",
+             "PI_CFG.SAFE_BUDGET=256");
+    directed("BUDGET_MIN above BUDGET_MAX", 39,
+             "PI_LIMITS.BUDGET_MIN='hF000 PI_LIMITS.BUDGET_MAX='h2000",
+             "PI_LIMITS.BUDGET_MIN='h2000 PI_CFG.SAFE_BUDGET='h2000");
+    directed("budget limits equal", -1,
+             "PI_LIMITS.BUDGET_MIN=5000 PI_LIMITS.BUDGET_MAX=5000 PI_CFG.SAFE_BUDGET=5000",
+             "PI_CFG.SAFE_BUDGET=5000");
 
     // Credit depth against one cycle of the heaviest passes: 4 x 2000 pJ with the reset weights
-    dset("CREDIT_CFG", "DEPTH", 100);
-    dexp("CREDIT_CFG", "DEPTH", 8000);
-    directed("DEPTH below four activates", 48);
-    dset("CREDIT_CFG", "DEPTH", 7999);
-    dexp("CREDIT_CFG", "DEPTH", 8000);
-    directed("DEPTH one below four activates", 48);
-    dset("CREDIT_CFG", "DEPTH", 8000);
-    dexp("CREDIT_CFG", "DEPTH", 8000);
-    directed("DEPTH at four activates", -1);
-    dset("EW_CMD1", "WR", 30000);
-    dexp("CREDIT_CFG", "DEPTH", 120000);
-    directed("DEPTH below four writes", 48);
-    dset("EW_CMD0", "RD", 5000);
-    dset("CREDIT_CFG", "DEPTH", 0);
-    dexp("CREDIT_CFG", "DEPTH", 20000);
-    directed("DEPTH zero below four reads", 48);
-    dset("EW_CMD0", "ACT", 'hFFFF);
-    dset("CREDIT_CFG", "DEPTH", 'hFFFFF);
-    dexp("CREDIT_CFG", "DEPTH", 'hFFFFF);
-    directed("DEPTH at its largest", -1);
-    dset("EW_CMD0", "ACT", 'hFFFF);
-    dexp("CREDIT_CFG", "DEPTH", 262140);
-    directed("DEPTH below four of the largest weight", 48);
-    dset("EW_CMD0", "ACT", 0);
-    dset("EW_CMD0", "RD", 0);
-    dset("EW_CMD1", "WR", 0);
-    dset("CREDIT_CFG", "DEPTH", 0);
-    dexp("CREDIT_CFG", "DEPTH", 0);
-    directed("DEPTH zero with weights of zero", -1);
-    dset("CREDIT_CFG", "BUDGET_STEP", 0);
-    dexp("CREDIT_CFG", "BUDGET_STEP", 1);
-    directed("BUDGET_STEP zero", 49);
+    directed("DEPTH below four activates", 48, "CREDIT_CFG.DEPTH=100", "CREDIT_CFG.DEPTH=8000");
+    directed("DEPTH one below four activates", 48, "CREDIT_CFG.DEPTH=7999",
+             "CREDIT_CFG.DEPTH=8000");
+    directed("DEPTH at four activates", -1, "CREDIT_CFG.DEPTH=8000", "CREDIT_CFG.DEPTH=8000");
+    directed("DEPTH below four writes", 48, "EW_CMD1.WR=30000", "CREDIT_CFG.DEPTH=120000");
+    directed("DEPTH zero below four reads", 48, "EW_CMD0.RD=5000 CREDIT_CFG.DEPTH=0",
+             "CREDIT_CFG.DEPTH=20000");
+    directed("DEPTH at its largest", -1, "EW_CMD0.ACT='hFFFF CREDIT_CFG.DEPTH='hFFFFF",
+             "CREDIT_CFG.DEPTH='hFFFFF");
+    directed("DEPTH below four of the largest weight", 48, "EW_CMD0.ACT='hFFFF",
+             "CREDIT_CFG.DEPTH=262140");
+    directed("DEPTH zero with weights of zero", -1,
+             "EW_CMD0.ACT=0 EW_CMD0.RD=0 EW_CMD1.WR=0 CREDIT_CFG.DEPTH=0", "CREDIT_CFG.DEPTH=0");
+    directed("BUDGET_STEP zero", 49, "CREDIT_CFG.BUDGET_STEP=0", "CREDIT_CFG.BUDGET_STEP=1");
 
     // Budget pooling
-    dset("POOL_STEP", "STEP", 0);
-    dexp("POOL_STEP", "STEP", 1);
-    directed("POOL_STEP zero", 50);
-    dset("POOL_BOUNDS", "FLOOR", 20001);
-    dexp("POOL_BOUNDS", "FLOOR", 20000);
-    directed("POOL_FLOOR above PWR_LIMIT", 51);
-    dset("POOL_BOUNDS", "FLOOR", 20000);
-    dexp("POOL_BOUNDS", "FLOOR", 20000);
-    directed("POOL_FLOOR at PWR_LIMIT", -1);
-    dset("PWR_LIMIT", "LIMIT", 0);
-    dset("POOL_BOUNDS", "FLOOR", 1);
-    dexp("PWR_LIMIT", "LIMIT", 1);
-    dexp("POOL_BOUNDS", "FLOOR", 1);
-    directed("POOL_FLOOR at a PWR_LIMIT raised from zero", 37);
-    dset("POOL_BOUNDS", "MAX_BORROW", 0);
-    dexp("POOL_BOUNDS", "MAX_BORROW", 1);
-    directed("POOL_MAX_BORROW zero", 52);
-    dset("POOL_ROUND", "ROUND", 7);
-    dexp("POOL_ROUND", "ROUND", 8);
-    directed("POOL_ROUND below 8", 53);
-    dset("POOL_LEASE", "LEASE", 127);
-    dexp("POOL_LEASE", "LEASE", 128);
-    directed("POOL_LEASE below POOL_ROUND", 54);
-    dset("POOL_ROUND", "ROUND", 0);
-    dset("POOL_LEASE", "LEASE", 5);
-    dexp("POOL_ROUND", "ROUND", 8);
-    dexp("POOL_LEASE", "LEASE", 8);
-    directed("POOL_LEASE below a POOL_ROUND raised to 8", 54);
-    dset("POOL_ROUND", "ROUND", 'hFFFF);
-    dset("POOL_LEASE", "LEASE", 'hFFFFF);
-    dexp("POOL_LEASE", "LEASE", 'hFFFFF);
-    directed("POOL_LEASE and POOL_ROUND at their largest", -1);
-    dset("PT_RANGE", "MIN", 60001);
-    dexp("PT_RANGE", "MIN", 60000);
-    directed("PT_RANGE", 40);
-    dset("PT_SLEW", "SLEW", 0);
-    dexp("PT_SLEW", "SLEW", 1);
-    directed("PT_SLEW", 40);
-    dset("PT_TIMING", "STALE", 0);
-    dexp("PT_TIMING", "STALE", 1);
-    directed("PT_TIMING stale", 41);
-    dset("PT_TIMING", "STUCK", 0);
-    dexp("PT_TIMING", "STUCK", 1);
-    directed("PT_TIMING stuck", 41);
-    dset("PT_RUNS", "BAD_RUN", 0);
-    dset("PT_RUNS", "GOOD_RUN", 0);
-    dexp("PT_RUNS", "BAD_RUN", 1);
-    dexp("PT_RUNS", "GOOD_RUN", 1);
-    directed("PT_RUNS", 41);
-    dset("TT_RANGE", "MIN", 'h0800);
-    dexp("TT_RANGE", "MIN", 'h07D0);
-    directed("TT_RANGE", 42);
-    dset("TT_RANGE", "MIN", 'hFFFF);
-    dexp("TT_RANGE", "MIN", 'hFFFF);
-    directed("TT_RANGE negative minimum kept", -1);
-    dset("TT_SLEW", "SLEW", 0);
-    dexp("TT_SLEW", "SLEW", 1);
-    directed("TT_SLEW", 42);
-    dset("TT_TIMING", "STALE", 0);
-    dset("TT_TIMING", "STUCK", 0);
-    dexp("TT_TIMING", "STALE", 1);
-    dexp("TT_TIMING", "STUCK", 1);
-    directed("TT_TIMING", 43);
-    dset("TT_RUNS", "BAD_RUN", 0);
-    dexp("TT_RUNS", "BAD_RUN", 1);
-    directed("TT_RUNS bad", 43);
-    dset("TT_RUNS", "GOOD_RUN", 0);
-    dexp("TT_RUNS", "GOOD_RUN", 1);
-    directed("TT_RUNS good", 43);
-    dset("PD_IDLE", "CYCLES", 0);
-    dexp("PD_IDLE", "CYCLES", 1);
-    directed("PD_IDLE", 44);
+    directed("POOL_STEP zero", 50, "POOL_STEP.STEP=0", "POOL_STEP.STEP=1");
+    directed("POOL_FLOOR above PWR_LIMIT", 51, "POOL_BOUNDS.FLOOR=20001",
+             "POOL_BOUNDS.FLOOR=20000");
+    directed("POOL_FLOOR at PWR_LIMIT", -1, "POOL_BOUNDS.FLOOR=20000", "POOL_BOUNDS.FLOOR=20000");
+    directed("POOL_FLOOR at a PWR_LIMIT raised from zero", 37,
+             "PWR_LIMIT.LIMIT=0 POOL_BOUNDS.FLOOR=1", "PWR_LIMIT.LIMIT=1 POOL_BOUNDS.FLOOR=1");
+    directed("POOL_MAX_BORROW zero", 52, "POOL_BOUNDS.MAX_BORROW=0", "POOL_BOUNDS.MAX_BORROW=1");
+    directed("POOL_ROUND below 8", 53, "POOL_ROUND.ROUND=7", "POOL_ROUND.ROUND=8");
+    directed("POOL_LEASE below POOL_ROUND", 54, "POOL_LEASE.LEASE=127", "POOL_LEASE.LEASE=128");
+    directed("POOL_LEASE below a POOL_ROUND raised to 8", 54,
+             "POOL_ROUND.ROUND=0 POOL_LEASE.LEASE=5", "POOL_ROUND.ROUND=8 POOL_LEASE.LEASE=8");
+    directed("POOL_LEASE and POOL_ROUND at their largest", -1,
+             "POOL_ROUND.ROUND='hFFFF POOL_LEASE.LEASE='hFFFFF", "POOL_LEASE.LEASE='hFFFFF");
+    directed("PT_RANGE", 40, "PT_RANGE.MIN=60001", "PT_RANGE.MIN=60000");
+    directed("PT_SLEW", 40, "PT_SLEW.SLEW=0", "PT_SLEW.SLEW=1");
+    directed("PT_TIMING stale", 41, "PT_TIMING.STALE=0", "PT_TIMING.STALE=1");
+    directed("PT_TIMING stuck", 41, "PT_TIMING.STUCK=0", "PT_TIMING.STUCK=1");
+    directed("PT_RUNS", 41, "PT_RUNS.BAD_RUN=0 PT_RUNS.GOOD_RUN=0",
+             "PT_RUNS.BAD_RUN=1 PT_RUNS.GOOD_RUN=1");
+    directed("TT_RANGE", 42, "TT_RANGE.MIN='h0800", "TT_RANGE.MIN='h07D0");
+    directed("TT_RANGE negative minimum kept", -1, "TT_RANGE.MIN='hFFFF", "TT_RANGE.MIN='hFFFF");
+    directed("TT_SLEW", 42, "TT_SLEW.SLEW=0", "TT_SLEW.SLEW=1");
+    directed("TT_TIMING", 43, "TT_TIMING.STALE=0 TT_TIMING.STUCK=0",
+             "TT_TIMING.STALE=1 TT_TIMING.STUCK=1");
+    directed("TT_RUNS bad", 43, "TT_RUNS.BAD_RUN=0", "TT_RUNS.BAD_RUN=1");
+    directed("TT_RUNS good", 43, "TT_RUNS.GOOD_RUN=0", "TT_RUNS.GOOD_RUN=1");
+    directed("PD_IDLE", 44, "PD_IDLE.CYCLES=0", "PD_IDLE.CYCLES=1");
 
     // Tenant limits, worked from the reset values (C = 1024, CHAN_ACT_LIMIT 4096)
-    dset("TENANT_ACT_LIMIT3", "LIMIT", 0);
-    dexp("TENANT_ACT_LIMIT3", "LIMIT", 1);
-    directed("TENANT_ACT_LIMIT zero", 58, 1);
-    dset("TENANT_ACT_LIMIT0", "LIMIT", 5000);
-    dexp("TENANT_ACT_LIMIT0", "LIMIT", 4096);
-    directed("TENANT_ACT_LIMIT above 4C", 55, 1);
-    dset("TENANT_ACT_LIMIT6", "LIMIT", 4096);
-    dset("TENANT_ACT_LIMIT7", "LIMIT", 1);
-    dexp("TENANT_ACT_LIMIT6", "LIMIT", 4096);
-    dexp("TENANT_ACT_LIMIT7", "LIMIT", 1);
-    directed("TENANT_ACT_LIMIT at 4C and at 1", -1);
-    dset("TIMING", "TFAW", 255);
-    dset("TENANT_ACT_LIMIT1", "LIMIT", 600);
-    dset("TENANT_ACT_LIMIT2", "LIMIT", 528);
-    dexp("TENANT_ACT_LIMIT1", "LIMIT", 528);
-    dexp("TENANT_ACT_LIMIT2", "LIMIT", 528);
-    directed("TENANT_ACT_LIMIT above 4C from tFAW", 56, -1, 57);
-    dset("MODE", "MODE", 1);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 2000);
-    dset("SUBCH_ACT_LIMIT0", "LIMIT", 2000);
-    dset("SUBCH_ACT_LIMIT1", "LIMIT", 2000);
-    dset("TENANT_ACT_LIMIT0", "LIMIT", 'hFFFF);
-    dset("TENANT_ACT_LIMIT1", "LIMIT", 0);
-    dset("TENANT_ACT_LIMIT2", "LIMIT", 3000);
-    dset("TENANT_ACT_LIMIT3", "LIMIT", 2000);
-    dexp("TENANT_ACT_LIMIT0", "LIMIT", 2000);
-    dexp("TENANT_ACT_LIMIT1", "LIMIT", 1);
-    dexp("TENANT_ACT_LIMIT2", "LIMIT", 2000);
-    dexp("TENANT_ACT_LIMIT3", "LIMIT", 2000);
+    directed("TENANT_ACT_LIMIT zero", 58, "TENANT_ACT_LIMIT3.LIMIT=0", "TENANT_ACT_LIMIT3.LIMIT=1",
+             1);
+    directed("TENANT_ACT_LIMIT above 4C", 55, "TENANT_ACT_LIMIT0.LIMIT=5000",
+             "TENANT_ACT_LIMIT0.LIMIT=4096", 1);
+    directed("TENANT_ACT_LIMIT at 4C and at 1", -1,
+             "TENANT_ACT_LIMIT6.LIMIT=4096 TENANT_ACT_LIMIT7.LIMIT=1",
+             "TENANT_ACT_LIMIT6.LIMIT=4096 TENANT_ACT_LIMIT7.LIMIT=1");
+    directed("TENANT_ACT_LIMIT above 4C from tFAW", 56,
+             "TIMING.TFAW=255 TENANT_ACT_LIMIT1.LIMIT=600 TENANT_ACT_LIMIT2.LIMIT=528",
+             "TENANT_ACT_LIMIT1.LIMIT=528 TENANT_ACT_LIMIT2.LIMIT=528", -1, 57);
     // Tenants 4 and up keep their reset limit of 4096, which is above the channel limit too
-    directed("TENANT_ACT_LIMIT above the channel under the static budget", 57, 3 + TENANTS - 4, 58);
-    dset("MODE", "MODE", 'h1E);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 2000);
-    dset("SUBCH_ACT_LIMIT0", "LIMIT", 2000);
-    dset("SUBCH_ACT_LIMIT1", "LIMIT", 2000);
-    dset("TENANT_ACT_LIMIT0", "LIMIT", 'hFFFF);
-    dset("TENANT_ACT_LIMIT1", "LIMIT", 0);
-    dset("TENANT_ACT_LIMIT2", "LIMIT", 3000);
-    dexp("TENANT_ACT_LIMIT0", "LIMIT", 4096);
-    dexp("TENANT_ACT_LIMIT1", "LIMIT", 1);
-    dexp("TENANT_ACT_LIMIT2", "LIMIT", 3000);
-    directed("TENANT_ACT_LIMIT above the channel without the static budget", 55, 2, 57);
-    dset("MODE", "MODE", 'h11);
-    dset("CHAN_ACT_LIMIT", "LIMIT", 0);
-    dset("TENANT_ACT_LIMIT3", "LIMIT", 2);
-    dexp("CHAN_ACT_LIMIT", "LIMIT", 1);
-    dexp("TENANT_ACT_LIMIT3", "LIMIT", 1);
-    dexp("TENANT_ACT_LIMIT0", "LIMIT", 1);
-    directed("TENANT_ACT_LIMIT against a channel limit raised from zero", 58);
-    dset("MODE", "MODE", 1);
-    dset("TENANT_ACT_LIMIT5", "LIMIT", 4097);
-    dexp("TENANT_ACT_LIMIT5", "LIMIT", 4096);
-    directed("TENANT_ACT_LIMIT above 4C and the channel under the static budget", 60, 1);
-    dset("TENANT_MAP0", "CLASS", 'h7654_3210);
-    dset("TENANT_MAP1", "CLASS", 'hFFFF_FFFF);
-    dexp("TENANT_MAP0", "CLASS", 'h7654_3210 & map_mask());
-    dexp("TENANT_MAP1", "CLASS", map_mask());
-    directed("TENANT_MAP has no rule", -1);
+    directed("TENANT_ACT_LIMIT above the channel under the static budget", 57, {
+             "MODE.MODE=1 CHAN_ACT_LIMIT.LIMIT=2000 SUBCH_ACT_LIMIT0.LIMIT=2000 ",
+             "SUBCH_ACT_LIMIT1.LIMIT=2000 TENANT_ACT_LIMIT0.LIMIT='hFFFF ",
+             "TENANT_ACT_LIMIT1.LIMIT=0 TENANT_ACT_LIMIT2.LIMIT=3000 TENANT_ACT_LIMIT3.LIMIT=2000"
+             }, {
+             "TENANT_ACT_LIMIT0.LIMIT=2000 TENANT_ACT_LIMIT1.LIMIT=1 TENANT_ACT_LIMIT2.LIMIT=2000 ",
+             "TENANT_ACT_LIMIT3.LIMIT=2000"
+             }, 3 + TENANTS - 4, 58);
+    directed("TENANT_ACT_LIMIT above the channel without the static budget", 55, {
+             "MODE.MODE='h1E CHAN_ACT_LIMIT.LIMIT=2000 SUBCH_ACT_LIMIT0.LIMIT=2000 ",
+             "SUBCH_ACT_LIMIT1.LIMIT=2000 TENANT_ACT_LIMIT0.LIMIT='hFFFF ",
+             "TENANT_ACT_LIMIT1.LIMIT=0 TENANT_ACT_LIMIT2.LIMIT=3000"
+             },
+             "TENANT_ACT_LIMIT0.LIMIT=4096 TENANT_ACT_LIMIT1.LIMIT=1 TENANT_ACT_LIMIT2.LIMIT=3000",
+             2, 57);
+    directed("TENANT_ACT_LIMIT against a channel limit raised from zero", 58,
+             "MODE.MODE='h11 CHAN_ACT_LIMIT.LIMIT=0 TENANT_ACT_LIMIT3.LIMIT=2",
+             "CHAN_ACT_LIMIT.LIMIT=1 TENANT_ACT_LIMIT3.LIMIT=1 TENANT_ACT_LIMIT0.LIMIT=1");
+    directed("TENANT_ACT_LIMIT above 4C and the channel under the static budget", 60,
+             "MODE.MODE=1 TENANT_ACT_LIMIT5.LIMIT=4097", "TENANT_ACT_LIMIT5.LIMIT=4096", 1);
+    directed("TENANT_MAP has no rule", -1,
+             "TENANT_MAP0.CLASS='h7654_3210 TENANT_MAP1.CLASS='hFFFF_FFFF", $sformatf(
+             "TENANT_MAP0.CLASS=%0d TENANT_MAP1.CLASS=%0d", 'h7654_3210 & map_mask(), map_mask()));
 
     // Steering fields, worked from the reset values (RAAIMT 32, RAAMMT 96, REF_DEC 32)
-    dset("RH_HOT", "HOT", 0);
-    dexp("RH_HOT", "HOT", 1);
-    directed("RH_HOT zero", CLF_RH_HOT, 1, CLF_RH_HOT_MMT);
-    dset("RH_GAP", "GAP", 0);
-    dexp("RH_GAP", "GAP", 1);
-    directed("RH_GAP zero", CLF_RH_GAP, 1);
-    dset("RH_BURST", "BURST", 0);
-    dexp("RH_BURST", "BURST", 1);
-    directed("RH_BURST zero", CLF_RH_BURST, 1);
-    dset("RH_HOT", "HOT", 0);
-    dset("RH_GAP", "GAP", 0);
-    dset("RH_BURST", "BURST", 0);
-    dexp("RH_HOT", "HOT", 1);
-    dexp("RH_GAP", "GAP", 1);
-    dexp("RH_BURST", "BURST", 1);
-    directed("RH_HOT, RH_GAP and RH_BURST zero", CLF_RH_GAP, 3, CLF_RH_HOT_MMT);
-    dset("RH_HOT", "HOT", 96);
-    dexp("RH_HOT", "HOT", 95);
-    directed("RH_HOT at RAAMMT", CLF_RH_HOT_MMT, 1, CLF_RH_HOT);
-    dset("RH_HOT", "HOT", 511);
-    dexp("RH_HOT", "HOT", 95);
-    directed("RH_HOT above RAAMMT", CLF_RH_HOT_MMT, 1, CLF_RH_HOT);
-    dset("RH_HOT", "HOT", 95);
-    dexp("RH_HOT", "HOT", 95);
-    directed("RH_HOT just below RAAMMT", -1);
-    dset("RAA_CFG0", "RAAMMT", 40);
-    dset("RH_HOT", "HOT", 64);
-    dexp("RAA_CFG0", "RAAMMT", 40);
-    dexp("RH_HOT", "HOT", 39);
-    directed("RH_HOT against a lowered RAAMMT", CLF_RH_HOT_MMT, 1);
-    dset("RAA_CFG0", "RAAIMT", 50);
-    dset("RAA_CFG0", "RAAMMT", 20);
-    dset("RH_HOT", "HOT", 50);
-    dexp("RAA_CFG0", "RAAMMT", 50);
-    dexp("RH_HOT", "HOT", 49);
-    directed("RH_HOT against RAAMMT raised to RAAIMT", CLF_RH_HOT_MMT, 2);
-    dset("RAA_CFG0", "RAAMMT", 300);
-    dset("RH_HOT", "HOT", 299);
-    dexp("RH_HOT", "HOT", 299);
-    directed("RH_HOT below a raised RAAMMT", -1);
+    directed("RH_HOT zero", CLF_RH_HOT, "RH_HOT.HOT=0", "RH_HOT.HOT=1", 1, CLF_RH_HOT_MMT);
+    directed("RH_GAP zero", CLF_RH_GAP, "RH_GAP.GAP=0", "RH_GAP.GAP=1", 1);
+    directed("RH_BURST zero", CLF_RH_BURST, "RH_BURST.BURST=0", "RH_BURST.BURST=1", 1);
+    directed("RH_HOT, RH_GAP and RH_BURST zero", CLF_RH_GAP,
+             "RH_HOT.HOT=0 RH_GAP.GAP=0 RH_BURST.BURST=0",
+             "RH_HOT.HOT=1 RH_GAP.GAP=1 RH_BURST.BURST=1", 3, CLF_RH_HOT_MMT);
+    directed("RH_HOT at RAAMMT", CLF_RH_HOT_MMT, "RH_HOT.HOT=96", "RH_HOT.HOT=95", 1, CLF_RH_HOT);
+    directed("RH_HOT above RAAMMT", CLF_RH_HOT_MMT, "RH_HOT.HOT=511", "RH_HOT.HOT=95", 1,
+             CLF_RH_HOT);
+    directed("RH_HOT just below RAAMMT", -1, "RH_HOT.HOT=95", "RH_HOT.HOT=95");
+    directed("RH_HOT against a lowered RAAMMT", CLF_RH_HOT_MMT, "RAA_CFG0.RAAMMT=40 RH_HOT.HOT=64",
+             "RAA_CFG0.RAAMMT=40 RH_HOT.HOT=39", 1);
+    directed("RH_HOT against RAAMMT raised to RAAIMT", CLF_RH_HOT_MMT,
+             "RAA_CFG0.RAAIMT=50 RAA_CFG0.RAAMMT=20 RH_HOT.HOT=50",
+             "RAA_CFG0.RAAMMT=50 RH_HOT.HOT=49", 2);
+    directed("RH_HOT below a raised RAAMMT", -1, "RAA_CFG0.RAAMMT=300 RH_HOT.HOT=299",
+             "RH_HOT.HOT=299");
     // RAAIMT, RAAMMT and REF_DEC become 1, and RH_HOT at RAAMMT stays at 1
-    dset("RAA_CFG0", "RAAIMT", 0);
-    dset("RAA_CFG0", "RAAMMT", 0);
-    dset("RH_HOT", "HOT", 64);
-    dexp("RAA_CFG0", "RAAMMT", 1);
-    dexp("RAA_CFG1", "REF_DEC", 1);
-    dexp("RH_HOT", "HOT", 1);
-    directed("RH_HOT against a RAAMMT of 1", CLF_RH_HOT_MMT, 4, CLF_RH_HOT);
+    directed("RH_HOT against a RAAMMT of 1", CLF_RH_HOT_MMT,
+             "RAA_CFG0.RAAIMT=0 RAA_CFG0.RAAMMT=0 RH_HOT.HOT=64",
+             "RAA_CFG0.RAAMMT=1 RAA_CFG1.REF_DEC=1 RH_HOT.HOT=1", 4, CLF_RH_HOT);
     // A zero RH_HOT becomes 1, which the RAAMMT rule leaves alone, so it counts once
-    dset("RAA_CFG0", "RAAIMT", 0);
-    dset("RAA_CFG0", "RAAMMT", 0);
-    dset("RH_HOT", "HOT", 0);
-    dexp("RH_HOT", "HOT", 1);
-    directed("RH_HOT zero against a RAAMMT of 1", CLF_RH_HOT, 4, CLF_RH_HOT_MMT);
-    dset("RAA_CFG0", "RAAIMT", 1);
-    dset("RAA_CFG0", "RAAMMT", 1);
-    dset("RAA_CFG1", "REF_DEC", 1);
-    dset("RH_HOT", "HOT", 1);
-    dexp("RH_HOT", "HOT", 1);
-    directed("RH_HOT of 1 at a RAAMMT of 1", -1);
-    dset("RH_GAP", "GAP", 'hFFFF);
-    dset("RH_BURST", "BURST", 'hFF);
-    dset("MODE", "MODE", 'h3F);
-    dexp("RH_GAP", "GAP", 'hFFFF);
-    dexp("RH_BURST", "BURST", 'hFF);
-    dexp("MODE", "MODE", 'h3F);
-    directed("RH_GAP, RH_BURST and MODE at their largest", -1);
+    directed("RH_HOT zero against a RAAMMT of 1", CLF_RH_HOT,
+             "RAA_CFG0.RAAIMT=0 RAA_CFG0.RAAMMT=0 RH_HOT.HOT=0", "RH_HOT.HOT=1", 4, CLF_RH_HOT_MMT);
+    directed("RH_HOT of 1 at a RAAMMT of 1", -1,
+             "RAA_CFG0.RAAIMT=1 RAA_CFG0.RAAMMT=1 RAA_CFG1.REF_DEC=1 RH_HOT.HOT=1", "RH_HOT.HOT=1");
+    directed("RH_GAP, RH_BURST and MODE at their largest", -1,
+             "RH_GAP.GAP='hFFFF RH_BURST.BURST='hFF MODE.MODE='h3F",
+             "RH_GAP.GAP='hFFFF RH_BURST.BURST='hFF MODE.MODE='h3F");
   endtask
 
   // Rank slots without a rank: writes are taken without PSLVERR and change nothing, and a commit
