@@ -509,6 +509,13 @@ package tb_csr_ref_pkg;
       put(reg_name, field_name, lmin(lmax(get(reg_name, field_name), 1), 512));
     endfunction
 
+    // A rule that changed its field sets its own flag and adds one to the count
+    function void count_rule(bit changed, int flag);
+      if (!changed) return;
+      new_flags[flag] = 1'b1;
+      new_count++;
+    endfunction
+
     // Bit of the clamp flag registers for a field, -1 for a field without a rule
     function int flag_of(string reg_name, string field_name);
       for (int i = 0; i < 8; i++) if (reg_name == $sformatf("RANK_ACT_LIMIT%0d", i)) return 5 + i;
@@ -706,34 +713,13 @@ package tb_csr_ref_pkg;
       // STARVE_BOUND and RH_HOT count each rule that changed them, with its own flag.
       new_flags = '0;
       new_count = 0;
-      if (share_own != get_snapshot("MIN_SHARE", "SHARE")) begin
-        new_flags[16] = 1'b1;
-        new_count++;
-      end
-      if (share_subch != share_own) begin
-        new_flags[45] = 1'b1;
-        new_count++;
-      end
-      if (share_chan != share_subch) begin
-        new_flags[46] = 1'b1;
-        new_count++;
-      end
-      if (bound_own != get_snapshot("STARVE_BOUND", "BOUND")) begin
-        new_flags[25] = 1'b1;
-        new_count++;
-      end
-      if (bound_caps != bound_own) begin
-        new_flags[47] = 1'b1;
-        new_count++;
-      end
-      if (hot_own != get_snapshot("RH_HOT", "HOT")) begin
-        new_flags[63] = 1'b1;
-        new_count++;
-      end
-      if (hot_mmt != hot_own) begin
-        new_flags[66] = 1'b1;
-        new_count++;
-      end
+      count_rule(share_own != get_snapshot("MIN_SHARE", "SHARE"), 16);
+      count_rule(share_subch != share_own, 45);
+      count_rule(share_chan != share_subch, 46);
+      count_rule(bound_own != get_snapshot("STARVE_BOUND", "BOUND"), 25);
+      count_rule(bound_caps != bound_own, 47);
+      count_rule(hot_own != get_snapshot("RH_HOT", "HOT"), 63);
+      count_rule(hot_mmt != hot_own, 66);
       foreach (regs[i]) begin
         if (!is_shadow(regs[i].offset)) continue;
         if (regs[i].name inside {"MIN_SHARE", "STARVE_BOUND", "RH_HOT"}) continue;
