@@ -108,7 +108,8 @@ module tb_pool;
     EV_BORROW,
     EV_RECALL,
     EV_EXPIRY,
-    EV_ISSUE
+    EV_ISSUE,
+    EV_NONE
   } event_e;
 
   task automatic expect_event(int at, event_e kind, int value = 0);
@@ -373,14 +374,34 @@ module tb_pool;
     tick(4);
   endtask
 
+  // A directed visit: the measurement it sees, the token sent and the token it must leave, the
+  // event it counts (EV_NONE for none) and the loan after it
+  typedef struct {
+    int mw;
+    bit valid;
+    bit bound;
+  } measurement_t;
+
+  typedef struct {
+    int free;
+    int recall;
+  } amounts_t;
+
+  typedef struct {
+    int borrowed;
+    int lent;
+    int claim;
+  } loan_t;
+
   // Sends a token in t that the instance takes in t+1, checks the event of the visit in t+3, and
   // returns in t+4 with the new loan state checked.
-  task automatic visit(int epoch, int free, int recall, int free_out, int recall_out, event_e kind,
-                       bit counted, int borrowed, int lent, int claim);
-    send_visit(token(epoch, free, recall), token(epoch, free_out, recall_out));
-    if (counted) expect_event(cyc + 3, kind);
+  task automatic visit(int epoch, measurement_t seen, amounts_t sent, amounts_t left,
+                       event_e counted, loan_t loan);
+    measure(seen.mw, seen.valid, seen.bound);
+    send_visit(token(epoch, sent.free, sent.recall), token(epoch, left.free, left.recall));
+    if (counted != EV_NONE) expect_event(cyc + 3, counted);
     tick(4);
-    check_loan(borrowed, lent, claim);
+    check_loan(loan.borrowed, loan.lent, loan.claim);
   endtask
 
   // TESTS
@@ -468,48 +489,41 @@ module tb_pool;
   task automatic test_lender_visits();
     begin_test("lender visits");
     join_ring(7);
-    measure(1000, 1, 0);
 
     // Return and lend: x = min(250, 8000, 8000, 7941 - 100)
-    visit(7, 100, 0, 350, 0, EV_LEND, 1, 0, 250, 0);
+    visit(7, '{1000, 1, 0}, '{100, 0}, '{350, 0}, EV_LEND, '{0, 250, 0});
     check_limit(9750, 10000);
     tick();
     check_limit(9750, 9750);
 
     // Keep with a surplus: x = min(250, 7750, 7750, 7941)
-    visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 500, 0);
+    visit(7, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 500, 0});
 
     // Recall while bound: T = Lt = 500, y = min(250, 500, 100), z = min(400, 8191)
-    measure(10000, 1, 1);
-    visit(7, 100, 0, 0, 400, EV_RECALL, 1, 0, 400, 400);
+    visit(7, '{10000, 1, 1}, '{100, 0}, '{0, 400}, EV_RECALL, '{0, 400, 400});
     check_limit(9600, 9500);
 
     // Take back 250 of a paid recall: the claim shrinks by 250 and nothing more is missing.
-    visit(7, 400, 400, 150, 150, EV_RECALL, 0, 0, 150, 150);
+    visit(7, '{10000, 1, 1}, '{400, 400}, '{150, 150}, EV_NONE, '{0, 150, 150});
 
     // Take back the rest: Lt and C both reach 0.
-    visit(7, 150, 150, 0, 0, EV_RECALL, 0, 0, 0, 0);
+    visit(7, '{10000, 1, 1}, '{150, 150}, '{0, 0}, EV_NONE, '{0, 0, 0});
     check_limit(10000, 9850);
 
     // Lend, then recall, then keep, which drops the claim: R = 230 - min(200, 230).
-    measure(1000, 1, 0);
-    visit(7, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
-    measure(10000, 1, 1);
-    visit(7, 50, 0, 0, 200, EV_RECALL, 1, 0, 200, 200);
-    measure(1000, 1, 0);
-    visit(7, 0, 230, 250, 30, EV_LEND, 1, 0, 450, 0);
+    visit(7, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
+    visit(7, '{10000, 1, 1}, '{50, 0}, '{0, 200}, EV_RECALL, '{0, 200, 200});
+    visit(7, '{1000, 1, 0}, '{0, 230}, '{250, 30}, EV_LEND, '{0, 450, 0});
 
     // Short with a surplus: E = 2400 - 450 = 1950, T = min(450, 50), y = 30, z = 20.
     cfg.pwr_limit = 16'd2400;
-    measure(0, 1, 0);
-    visit(7, 30, 0, 0, 20, EV_RECALL, 1, 0, 420, 20);
+    visit(7, '{0, 1, 0}, '{30, 0}, '{0, 20}, EV_RECALL, '{0, 420, 20});
     check_limit(1980, 1950);
     tick();
 
     // Neither short, wanting nor with a surplus: Keep drops the claim and moves nothing.
     cfg.pwr_limit = 16'd10000;
-    measure(0, 0, 0);
-    visit(7, 60, 20, 60, 0, EV_RECALL, 0, 0, 420, 0);
+    visit(7, '{0, 0, 0}, '{60, 20}, '{60, 0}, EV_NONE, '{0, 420, 0});
     end_test();
   endtask
 
@@ -517,42 +531,39 @@ module tb_pool;
   task automatic test_borrower_visits();
     begin_test("borrower visits");
     join_ring(1);
-    measure(10000, 1, 1);
 
     // Borrow: y = min(250, 1000 - 200, 4000)
-    visit(1, 1000, 200, 750, 200, EV_BORROW, 1, 250, 0, 0);
+    visit(1, '{10000, 1, 1}, '{1000, 200}, '{750, 200}, EV_BORROW, '{250, 0, 0});
     check_limit(10250, 10000);
     tick();
     check_limit(10250, 10250);
 
     // Pay a recall while bound: p = min(250, 250, 300 - 100)
-    visit(1, 100, 300, 300, 300, EV_LEND, 0, 50, 0, 0);
-    visit(1, 100, 300, 150, 300, EV_LEND, 0, 0, 0, 0);
+    visit(1, '{10000, 1, 1}, '{100, 300}, '{300, 300}, EV_NONE, '{50, 0, 0});
+    visit(1, '{10000, 1, 1}, '{100, 300}, '{150, 300}, EV_NONE, '{0, 0, 0});
 
     // No borrow while R > F
-    visit(1, 100, 300, 100, 300, EV_BORROW, 0, 0, 0, 0);
+    visit(1, '{10000, 1, 1}, '{100, 300}, '{100, 300}, EV_NONE, '{0, 0, 0});
 
     // Borrow up to POOL_MAX_BORROW 300: 250, then 50, then nothing.
     cfg.pool_max_borrow = 13'd300;
-    visit(1, 5000, 0, 4750, 0, EV_BORROW, 1, 250, 0, 0);
-    visit(1, 5000, 0, 4950, 0, EV_BORROW, 1, 300, 0, 0);
-    visit(1, 5000, 0, 5000, 0, EV_BORROW, 0, 300, 0, 0);
+    visit(1, '{10000, 1, 1}, '{5000, 0}, '{4750, 0}, EV_BORROW, '{250, 0, 0});
+    visit(1, '{10000, 1, 1}, '{5000, 0}, '{4950, 0}, EV_BORROW, '{300, 0, 0});
+    visit(1, '{10000, 1, 1}, '{5000, 0}, '{5000, 0}, EV_NONE, '{300, 0, 0});
 
     // Not bound: no borrow even when over the limit.
-    measure(12000, 1, 0);
-    visit(1, 5000, 0, 5000, 0, EV_BORROW, 0, 300, 0, 0);
+    visit(1, '{12000, 1, 0}, '{5000, 0}, '{5000, 0}, EV_NONE, '{300, 0, 0});
 
     // Return and lend: E = 10300, x = 250 returns 250 of B; then E = 10050, x = 250 returns
     // the last 50 and lends 200.
-    measure(1000, 1, 0);
-    visit(1, 0, 0, 250, 0, EV_LEND, 1, 50, 0, 0);
-    visit(1, 0, 0, 250, 0, EV_LEND, 1, 0, 200, 0);
+    visit(1, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{50, 0, 0});
+    visit(1, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 200, 0});
     check_limit(9800, 10050);
 
     // The lend stops at the floor: E - G = 9800 - 9700 = 100.
     cfg.pool_floor = 16'd9700;
-    visit(1, 0, 0, 100, 0, EV_LEND, 1, 0, 300, 0);
-    visit(1, 0, 0, 0, 0, EV_LEND, 0, 0, 300, 0);
+    visit(1, '{1000, 1, 0}, '{0, 0}, '{100, 0}, EV_LEND, '{0, 300, 0});
+    visit(1, '{1000, 1, 0}, '{0, 0}, '{0, 0}, EV_NONE, '{0, 300, 0});
     end_test();
   endtask
 
@@ -562,26 +573,24 @@ module tb_pool;
     begin_test("take back and recall");
     join_ring(2);
     cfg.pool_step = 13'd600;
-    measure(1000, 1, 0);
-    visit(2, 0, 0, 600, 0, EV_LEND, 1, 0, 600, 0);
+    visit(2, '{1000, 1, 0}, '{0, 0}, '{600, 0}, EV_LEND, '{0, 600, 0});
     cfg.pool_step = 13'd250;
 
     // Bound: T = 600, y = 0, z = min(600, 8191 - 8100) = 91
-    measure(10000, 1, 1);
-    visit(2, 0, 8100, 0, 8191, EV_RECALL, 1, 0, 600, 91);
+    visit(2, '{10000, 1, 1}, '{0, 8100}, '{0, 8191}, EV_RECALL, '{0, 600, 91});
 
     // R full: z = 0, nothing counted
-    visit(2, 0, 8191, 0, 8191, EV_RECALL, 0, 0, 600, 91);
+    visit(2, '{10000, 1, 1}, '{0, 8191}, '{0, 8191}, EV_NONE, '{0, 600, 91});
 
     // y = min(250, 600, 300) = 250, c = min(91, 250) = 91, R = 400 - 91 = 309,
     // z = min(600 - 250 - 0, 8191 - 309) = 350: Lt = 350, C = 350, R = 659
-    visit(2, 300, 400, 50, 659, EV_RECALL, 1, 0, 350, 350);
+    visit(2, '{10000, 1, 1}, '{300, 400}, '{50, 659}, EV_RECALL, '{0, 350, 350});
 
     // y = min(250, 350, 700) = 250, c = 250, C = 100, R = 400, z = min(0, ...): Lt = 100
-    visit(2, 700, 650, 450, 400, EV_RECALL, 0, 0, 100, 100);
+    visit(2, '{10000, 1, 1}, '{700, 650}, '{450, 400}, EV_NONE, '{0, 100, 100});
 
     // A claim above R: y = 40, c = 40, C = 60, R = max(10 - 40, 0) = 0, z = 0
-    visit(2, 40, 10, 0, 0, EV_RECALL, 0, 0, 60, 60);
+    visit(2, '{10000, 1, 1}, '{40, 10}, '{0, 0}, EV_NONE, '{0, 60, 60});
     end_test();
   endtask
 
@@ -589,29 +598,26 @@ module tb_pool;
   task automatic test_recall_paid();
     begin_test("recall paid and taken");
     join_ring(5);
-    measure(1000, 1, 0);
-    visit(5, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+    visit(5, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
 
     // The lender is bound and asks for its 250 back: F = 0, so y = 0 and z = 250.
-    measure(10000, 1, 1);
-    visit(5, 0, 0, 0, 250, EV_RECALL, 1, 0, 250, 250);
+    visit(5, '{10000, 1, 1}, '{0, 0}, '{0, 250}, EV_RECALL, '{0, 250, 250});
 
     // A borrower downstream paid 200 of it (F = 200, R = 250). The lender takes the 200.
-    visit(5, 200, 250, 0, 50, EV_RECALL, 0, 0, 50, 50);
+    visit(5, '{10000, 1, 1}, '{200, 250}, '{0, 50}, EV_NONE, '{0, 50, 50});
 
     // The rest is paid and taken.
-    visit(5, 50, 50, 0, 0, EV_RECALL, 0, 0, 0, 0);
+    visit(5, '{10000, 1, 1}, '{50, 50}, '{0, 0}, EV_NONE, '{0, 0, 0});
     check_limit(10000, 9950);
     end_test();
 
     // The borrower's side: it pays even while bound, and borrows again once R <= F.
     begin_test("recall paid by a borrower");
     join_ring(5);
-    measure(10000, 1, 1);
-    visit(5, 600, 0, 350, 0, EV_BORROW, 1, 250, 0, 0);
-    visit(5, 0, 250, 250, 250, EV_BORROW, 0, 0, 0, 0);
-    visit(5, 0, 250, 0, 250, EV_BORROW, 0, 0, 0, 0);
-    visit(5, 400, 250, 250, 250, EV_BORROW, 1, 150, 0, 0);
+    visit(5, '{10000, 1, 1}, '{600, 0}, '{350, 0}, EV_BORROW, '{250, 0, 0});
+    visit(5, '{10000, 1, 1}, '{0, 250}, '{250, 250}, EV_NONE, '{0, 0, 0});
+    visit(5, '{10000, 1, 1}, '{0, 250}, '{0, 250}, EV_NONE, '{0, 0, 0});
+    visit(5, '{10000, 1, 1}, '{400, 250}, '{250, 250}, EV_BORROW, '{150, 0, 0});
     end_test();
   endtask
 
@@ -620,17 +626,16 @@ module tb_pool;
     int d;
     begin_test("drain of a borrower");
     join_ring(6);
-    measure(10000, 1, 1);
-    visit(6, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    visit(6, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
     cfg.pool_enable = 1'b0;
     d = cyc;
     check_flags(0, 1, 1, 0);
     check_limit(10250, 10000);
 
     // Hand back p = min(250, 250, 8191 - 8100), then the rest.
-    visit(6, 8100, 0, 8191, 0, EV_LEND, 0, 159, 0, 0);
+    visit(6, '{10000, 1, 1}, '{8100, 0}, '{8191, 0}, EV_NONE, '{159, 0, 0});
     check_flags(0, 1, 1, 0);
-    visit(6, 0, 0, 159, 0, EV_LEND, 0, 0, 0, 0);
+    visit(6, '{10000, 1, 1}, '{0, 0}, '{159, 0}, EV_NONE, '{0, 0, 0});
     check_flags(0, 0, 1, 0);
     check_limit(10000, 10159);
     send_through(token(9, 11, 12));
@@ -641,15 +646,13 @@ module tb_pool;
 
     begin_test("drain of a lender");
     join_ring(6);
-    measure(1000, 1, 0);
-    visit(6, 100, 0, 350, 0, EV_LEND, 1, 0, 250, 0);
+    visit(6, '{1000, 1, 0}, '{100, 0}, '{350, 0}, EV_LEND, '{0, 250, 0});
     cfg.pool_enable = 1'b0;
-    measure(0, 0, 0);
 
     // Take back with T = Lt = 250: y = 100, z = 150.
-    visit(6, 100, 0, 0, 150, EV_RECALL, 1, 0, 150, 150);
+    visit(6, '{0, 0, 0}, '{100, 0}, '{0, 150}, EV_RECALL, '{0, 150, 150});
     check_flags(0, 1, 1, 0);
-    visit(6, 150, 150, 0, 0, EV_RECALL, 0, 0, 0, 0);
+    visit(6, '{0, 0, 0}, '{150, 150}, '{0, 0}, EV_NONE, '{0, 0, 0});
     check_flags(0, 0, 1, 0);
     send_through(token(6, 3, 3));
     tick();
@@ -749,9 +752,9 @@ module tb_pool;
     int t;
     begin_test("lease expiry of a borrower");
     join_ring(8);
-    measure(10000, 1, 1);
     t = cyc + 1;
-    visit(8, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);  // taken in t, Q = 0 in t + 1
+    // Taken in t, Q = 0 in t + 1
+    visit(8, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
     tick(61);
     check_loan(250, 0, 0);  // t + 64
     expect_event(cyc + 1, EV_EXPIRY, 250);
@@ -767,11 +770,9 @@ module tb_pool;
 
     begin_test("restore of a lender");
     join_ring(8);
-    measure(1000, 1, 0);
-    visit(8, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
-    measure(10000, 1, 1);
+    visit(8, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
     t = cyc + 1;
-    visit(8, 0, 0, 0, 250, EV_RECALL, 1, 0, 250, 250);  // taken in t
+    visit(8, '{10000, 1, 1}, '{0, 0}, '{0, 250}, EV_RECALL, '{0, 250, 250});  // taken in t
     tick(78);
     check_loan(0, 250, 250);  // t + 81: Q = 80
     check_limit(9750, 9750);
@@ -803,8 +804,7 @@ module tb_pool;
   task automatic test_limit();
     begin_test("limit clip above");
     join_ring(0);
-    measure(10000, 1, 1);
-    visit(0, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    visit(0, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
     cfg.pwr_limit = 16'd65535;
     check_limit(65785, 10000);
     tick();
@@ -820,8 +820,7 @@ module tb_pool;
 
     begin_test("limit clip below and a negative recall");
     join_ring(0);
-    measure(1000, 1, 0);
-    visit(0, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+    visit(0, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
     cfg.pwr_limit  = 16'd100;
     cfg.pool_floor = 16'd50;
     measure(0, 0, 0);
@@ -830,12 +829,12 @@ module tb_pool;
     check_limit(-150, 0);
 
     // Short: T = min(250, 50 + 150) = 200, y = min(250, 200, 100) = 100, z = 100.
-    visit(0, 100, 0, 0, 100, EV_RECALL, 1, 0, 150, 100);
+    visit(0, '{0, 0, 0}, '{100, 0}, '{0, 100}, EV_RECALL, '{0, 150, 100});
     check_limit(-50, 0);
     tick();
     check_limit(-50, 0);
     // T = min(150, 50 + 50) = 100, y = 100, c = 100, z = 0
-    visit(0, 120, 100, 20, 0, EV_RECALL, 0, 0, 50, 0);
+    visit(0, '{0, 0, 0}, '{120, 100}, '{20, 0}, EV_NONE, '{0, 50, 0});
     check_limit(50, 0);
     tick();
     check_limit(50, 50);
@@ -896,35 +895,27 @@ module tb_pool;
     join_ring(3);
 
     // Borrow: M + MARGIN = 10500 >= E = 10000
-    measure(10000, 1, 1);
-    visit(3, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    visit(3, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
 
     // E = 10250, S = 10250 - 1000 - 9100 = 150 is returned.
-    measure(9100, 1, 1);
-    visit(3, 750, 0, 900, 0, EV_LEND, 1, 100, 0, 0);
+    visit(3, '{9100, 1, 1}, '{750, 0}, '{900, 0}, EV_LEND, '{100, 0, 0});
 
     // E = 10100 = M + 2 x MARGIN: no move at consecutive visits, bound or not.
-    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
-    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
-    measure(9100, 1, 0);
-    visit(3, 900, 0, 900, 0, EV_LEND, 0, 100, 0, 0);
+    visit(3, '{9100, 1, 1}, '{900, 0}, '{900, 0}, EV_NONE, '{100, 0, 0});
+    visit(3, '{9100, 1, 1}, '{900, 0}, '{900, 0}, EV_NONE, '{100, 0, 0});
+    visit(3, '{9100, 1, 0}, '{900, 0}, '{900, 0}, EV_NONE, '{100, 0, 0});
 
     // Lower edge: M + MARGIN = 10099 is just short of a want, 10100 wants.
-    measure(9599, 1, 1);
-    visit(3, 900, 0, 900, 0, EV_BORROW, 0, 100, 0, 0);
-    measure(9600, 1, 1);
-    visit(3, 900, 0, 650, 0, EV_BORROW, 1, 350, 0, 0);
+    visit(3, '{9599, 1, 1}, '{900, 0}, '{900, 0}, EV_NONE, '{100, 0, 0});
+    visit(3, '{9600, 1, 1}, '{900, 0}, '{650, 0}, EV_BORROW, '{350, 0, 0});
 
     // Upper edge at E = 10350: M = 9350 is in the band, M = 9349 has a surplus of 1.
-    measure(9350, 1, 0);
-    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
-    visit(3, 650, 0, 650, 0, EV_LEND, 0, 350, 0, 0);
-    measure(9349, 1, 0);
-    visit(3, 650, 0, 651, 0, EV_LEND, 1, 349, 0, 0);
+    visit(3, '{9350, 1, 0}, '{650, 0}, '{650, 0}, EV_NONE, '{350, 0, 0});
+    visit(3, '{9350, 1, 0}, '{650, 0}, '{650, 0}, EV_NONE, '{350, 0, 0});
+    visit(3, '{9349, 1, 0}, '{650, 0}, '{651, 0}, EV_LEND, '{349, 0, 0});
 
     // A recall is still paid from inside the band: p = min(250, 349, 400 - 100).
-    measure(9350, 1, 0);
-    visit(3, 100, 400, 350, 400, EV_LEND, 0, 99, 0, 0);
+    visit(3, '{9350, 1, 0}, '{100, 400}, '{350, 400}, EV_NONE, '{99, 0, 0});
     end_test();
   endtask
 
@@ -932,29 +923,24 @@ module tb_pool;
   task automatic test_keep_take();
     begin_test("take-back of a full token");
     join_ring(4);
-    measure(1000, 1, 0);
-    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
+    visit(4, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
 
     // H = 7941 < F = 8000 < R = 8100: nothing lies above both, and there is no room to lend.
-    visit(4, 8000, 8100, 8000, 8100, EV_LEND, 0, 0, 250, 0);
+    visit(4, '{1000, 1, 0}, '{8000, 8100}, '{8000, 8100}, EV_NONE, '{0, 250, 0});
 
     // With a surplus a full token is still emptied first: w = min(250, 250, 8100 - 7941).
-    visit(4, 8100, 0, 7941, 0, EV_LEND, 0, 0, 91, 0);
+    visit(4, '{1000, 1, 0}, '{8100, 0}, '{7941, 0}, EV_NONE, '{0, 91, 0});
 
     // Above R when R > H: w = min(250, 91, 8191 - 8000)
-    measure(0, 0, 0);
-    visit(4, 8191, 8000, 8100, 8000, EV_LEND, 0, 0, 0, 0);
+    visit(4, '{0, 0, 0}, '{8191, 8000}, '{8100, 8000}, EV_NONE, '{0, 0, 0});
 
     // Lend, then recall with T = Lt = 250: y = 50, z = 200.
-    measure(1000, 1, 0);
-    visit(4, 0, 0, 250, 0, EV_LEND, 1, 0, 250, 0);
-    measure(10000, 1, 1);
-    visit(4, 50, 0, 0, 200, EV_RECALL, 1, 0, 200, 200);
+    visit(4, '{1000, 1, 0}, '{0, 0}, '{250, 0}, EV_LEND, '{0, 250, 0});
+    visit(4, '{10000, 1, 1}, '{50, 0}, '{0, 200}, EV_RECALL, '{0, 200, 200});
 
     // In the band at E = 9800: the claim is dropped first, R = 8100 - 200 = 7900 < H, so
     // w = min(250, 200, 8191 - 7941) = 200.
-    measure(8800, 1, 1);
-    visit(4, 8191, 8100, 7991, 7900, EV_LEND, 0, 0, 0, 0);
+    visit(4, '{8800, 1, 1}, '{8191, 8100}, '{7991, 7900}, EV_NONE, '{0, 0, 0});
     end_test();
   endtask
 
@@ -963,50 +949,43 @@ module tb_pool;
   task automatic test_lend_room();
     begin_test("lend up to H");
     join_ring(5);
-    measure(1000, 1, 0);
 
     // Return and lend with B = 0: x = min(250, 8000, 8000, 7941 - 7800)
-    visit(5, 7800, 0, 7941, 0, EV_LEND, 1, 0, 141, 0);
+    visit(5, '{1000, 1, 0}, '{7800, 0}, '{7941, 0}, EV_LEND, '{0, 141, 0});
 
     // Keep at H has neither room nor anything above H.
-    visit(5, 7941, 0, 7941, 0, EV_LEND, 0, 0, 141, 0);
+    visit(5, '{1000, 1, 0}, '{7941, 0}, '{7941, 0}, EV_NONE, '{0, 141, 0});
 
     // Keep below H: x = min(250, 7859, 7859, 7941 - 7850)
-    visit(5, 7850, 0, 7941, 0, EV_LEND, 1, 0, 232, 0);
+    visit(5, '{1000, 1, 0}, '{7850, 0}, '{7941, 0}, EV_LEND, '{0, 232, 0});
 
     // A larger step lowers H: D = 1000, H = 7191, x = min(1000, 7768, 7768, 7191 - 7000)
     cfg.pool_step = 13'd1000;
-    visit(5, 7000, 0, 7191, 0, EV_LEND, 1, 0, 423, 0);
+    visit(5, '{1000, 1, 0}, '{7000, 0}, '{7191, 0}, EV_LEND, '{0, 423, 0});
     end_test();
 
     begin_test("return up to 8191");
     join_ring(5);
-    measure(10000, 1, 1);
-    visit(5, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
-    measure(1000, 1, 0);
+    visit(5, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
 
     // U = min(8191, max(7941, 8250)): x = min(250, 8250, 8250, 8191 - 8000)
-    visit(5, 8000, 0, 8191, 0, EV_LEND, 1, 59, 0, 0);
+    visit(5, '{1000, 1, 0}, '{8000, 0}, '{8191, 0}, EV_LEND, '{59, 0, 0});
 
     // B = 59 > H - F = 41: U = 7959, x = min(250, 8059, 8059, 59) returns exactly B and lends
     // nothing.
-    visit(5, 7900, 0, 7959, 0, EV_LEND, 1, 0, 0, 0);
+    visit(5, '{1000, 1, 0}, '{7900, 0}, '{7959, 0}, EV_LEND, '{0, 0, 0});
 
     // With Lt = 0 and B = 0, Return and lend has no room above H: x = 7941 - 7959 < 0.
-    visit(5, 7959, 0, 7959, 0, EV_LEND, 0, 0, 0, 0);
+    visit(5, '{1000, 1, 0}, '{7959, 0}, '{7959, 0}, EV_NONE, '{0, 0, 0});
 
     // A loan of 100 at F = H: U = 8041, x = min(250, 8100, 8100, 100).
     cfg.pool_max_borrow = 13'd100;
-    measure(10000, 1, 1);
-    visit(5, 1000, 0, 900, 0, EV_BORROW, 1, 100, 0, 0);
-    measure(1000, 1, 0);
-    visit(5, 7941, 0, 8041, 0, EV_LEND, 1, 0, 0, 0);
+    visit(5, '{10000, 1, 1}, '{1000, 0}, '{900, 0}, EV_BORROW, '{100, 0, 0});
+    visit(5, '{1000, 1, 0}, '{7941, 0}, '{8041, 0}, EV_LEND, '{0, 0, 0});
 
     // B = 100 < H - F = 141: U = H, x = min(250, 8100, 8100, 141) returns B and lends 41 up to H.
-    measure(10000, 1, 1);
-    visit(5, 1000, 0, 900, 0, EV_BORROW, 1, 100, 0, 0);
-    measure(1000, 1, 0);
-    visit(5, 7800, 0, 7941, 0, EV_LEND, 1, 0, 41, 0);
+    visit(5, '{10000, 1, 1}, '{1000, 0}, '{900, 0}, EV_BORROW, '{100, 0, 0});
+    visit(5, '{1000, 1, 0}, '{7800, 0}, '{7941, 0}, EV_LEND, '{0, 41, 0});
     end_test();
   endtask
 
@@ -1024,9 +1003,8 @@ module tb_pool;
     end
     check_loan(0, 0, 0);
 
-    measure(10000, 1, 1);
     t = cyc + 1;
-    visit(9, 1000, 0, 750, 0, EV_BORROW, 1, 250, 0, 0);
+    visit(9, '{10000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
     tick(61);
     expect_event(cyc + 1, EV_EXPIRY, 250);  // t + 65
     tick();
@@ -1093,12 +1071,6 @@ module tb_pool;
   // SWEEP
   // Random tokens, measurements and registers against a model written from the visit table.
   // The lease is long and tokens come often, so no lease runs out.
-  typedef struct {
-    int borrowed;
-    int lent;
-    int claim;
-  } loan_t;
-
   // Branches of take back and recall that the sweep must reach
   int capped_claims;  // z limited by 8191 - R
   int claims_over_take;  // C >= y with R < y
