@@ -6,6 +6,53 @@ package tq_top_test_pkg;
   // Telemetry and emergency drivers, set by the testbench top before any test is built
   virtual tq_pwr_if pwr_vif;
 
+  // One entry of the event log, LOG_DATA_LO and LOG_DATA_HI
+  typedef struct {
+    bit [31:0] time_value;
+    int code;
+    int arg;
+    int value;
+  } tq_log_entry_t;
+
+  function automatic tq_log_entry_t log_entry(bit [31:0] lo, bit [31:0] hi);
+    tq_log_entry_t e;
+    e.time_value = lo;
+    e.code = hi[7:0];
+    e.arg = hi[15:8];
+    e.value = hi[31:16];
+    return e;
+  endfunction
+
+  // PORT MONITOR
+  // Steps once a cycle, after the environment's step of that cycle, and prints its first errors
+  virtual class tq_port_monitor;
+    tq_cmd_env env;
+    virtual tq_cmd_if vif;
+    string label;
+    int errors;
+    int max_report = 20;
+
+    function new(tq_cmd_env env, virtual tq_cmd_if vif, string label);
+      this.env = env;
+      this.vif = vif;
+      this.label = label;
+    endfunction
+
+    pure virtual function void step(longint c);
+
+    function void err(longint c, string msg);
+      errors++;
+      if (errors <= max_report) $display("%s MONITOR ERROR cycle=%0d: %s", label, c, msg);
+    endfunction
+
+    task run();
+      forever begin
+        @(env.tick);
+        step(env.cycle - 1);
+      end
+    endtask
+  endclass
+
   // BASE TEST
   class tq_top_test;
     string name;
@@ -205,8 +252,7 @@ package tq_top_test_pkg;
     task program_timing(int faw, int rrd_s, int rrd_l, int exp_faw, int exp_rrd_s, int exp_rrd_l);
       bit [31:0] data;
       bit [31:0] wanted = {8'h0, 8'(exp_rrd_l), 8'(exp_rrd_s), 8'(exp_faw)};
-      foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
-      env.wait_cycles(LATENCY + 1);
+      stop_traffic();
       reg_write(REG_TIMING, {8'h0, 8'(rrd_l), 8'(rrd_s), 8'(faw)});
       reg_commit();
       reg_read(REG_TIMING + ACTIVE_OFFSET, data);
@@ -217,8 +263,7 @@ package tq_top_test_pkg;
 
     task program_mode(bit [NUM_MODES-1:0] mode);
       bit [31:0] data;
-      foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
-      env.wait_cycles(LATENCY + 1);
+      stop_traffic();
       reg_write(REG_MODE, 32'(mode));
       reg_commit();
       reg_read(REG_MODE + ACTIVE_OFFSET, data);
@@ -251,6 +296,52 @@ package tq_top_test_pkg;
 
     task play(string file);
       env.play({cases, "/", file});
+    endtask
+
+    // TRAFFIC AND RESET
+    // Saturating demand on both subchannels: every slot offered in bursts of three, with no idle
+    // runs, power-down or self-refresh
+    function void saturating_traffic(int row_hit, int ap, int write);
+      cfg.density = 4;
+      cfg.p_full = 90;
+      cfg.p_idle = 0;
+      cfg.req_rate = 100;
+      cfg.req_burst = 3;
+      cfg.p_row_hit = row_hit;
+      cfg.p_ap = ap;
+      cfg.p_write = write;
+      cfg.p_pd = 0;
+      cfg.p_sr = 0;
+      cfg.watchdog = 4000;
+    endfunction
+
+    task stop_traffic();
+      foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
+      env.wait_cycles(LATENCY + 1);
+    endtask
+
+    // rst_n low for len cycles from the next one. The task returns at the falling edge of the last
+    // reset cycle, so an APB access started then begins in the first cycle after reset.
+    task reset_for(int len);
+      longint at = env.cycle + 1;
+      env.reset_at(at, len);
+      while (env.cycle < at + len) env.wait_cycles(1);
+    endtask
+
+    // The same, returning in the first cycle after reset
+    task reset_block(int len);
+      reset_for(len);
+      env.wait_cycles(1);
+    endtask
+
+    // One temperature sample of DIMM d, strobed for a cycle
+    task strobe_temp(int d, int value, int status);
+      pwr_vif.temp_valid = 1'b1;
+      pwr_vif.temp_dimm = 1'(d);
+      pwr_vif.temp_sample = 16'(value);
+      pwr_vif.temp_status = 16'(status);
+      env.wait_cycles(1);
+      pwr_vif.temp_valid = 1'b0;
     endtask
 
     // PASSES BEYOND THE CAPS
