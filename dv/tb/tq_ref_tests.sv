@@ -8,12 +8,8 @@ package tq_ref_test_pkg;
   // Runs its own guard model from the PHY lanes and the responses, and compares the three hint
   // ports with it in every cycle. Throttle leave-outs are told apart from the other outcomes with
   // the hold, order and width rules, the reset window of activate timing and the model's RAA block.
-  class tq_ref_monitor;
-    tq_cmd_env env;
-    virtual tq_cmd_if vif;
+  class tq_ref_monitor extends tq_port_monitor;
     tq_ref_guard_model m = new();
-    int errors;
-    int max_report = 20;
 
     longint released = -1;
     bit synced;
@@ -41,14 +37,8 @@ package tq_ref_test_pkg;
     int spacing[NUM_DIMMS][$];
 
     function new(tq_cmd_env env, virtual tq_cmd_if vif);
-      this.env = env;
-      this.vif = vif;
+      super.new(env, vif, "REF");
       clear_history();
-    endfunction
-
-    function void err(longint c, string msg);
-      errors++;
-      if (errors <= max_report) $display("REF MONITOR ERROR cycle=%0d: %s", c, msg);
     endfunction
 
     function void clear_history();
@@ -79,16 +69,9 @@ package tq_ref_test_pkg;
       hot_value.push_back(value);
     endfunction
 
-    task run();
-      forever begin
-        @(env.tick);
-        step(env.cycle - 1);
-      end
-    endtask
-
     // Outputs are sampled before rst_n is driven in the same step, so the gating of a reset cycle
     // shows one step later: hints read 0 in every step that follows a cycle with rst_n low.
-    function void step(longint c);
+    virtual function void step(longint c);
       if (env.low.exists(c - 1)) begin
         if (vif.hint_urgent !== '0 || vif.hint_pullin !== '0 || vif.hint_rfm !== '0)
           err(c, "hint raised with rst_n low");
@@ -269,17 +252,6 @@ package tq_ref_test_pkg;
       reset_block(4);
     endtask
 
-    task reset_block(int len);
-      longint at = env.cycle + 1;
-      env.reset_at(at, len);
-      while (env.cycle <= at + len) env.wait_cycles(1);
-    endtask
-
-    task stop_traffic();
-      foreach (env.sched[s]) env.sched[s].enabled = 1'b0;
-      env.wait_cycles(LATENCY + 1);
-    endtask
-
     // Read and write caps alike on both subchannels
     static function void col_caps(tq_active_cfg c, int rate, int depth);
       foreach (c.rd_rate[s]) begin
@@ -311,6 +283,22 @@ package tq_ref_test_pkg;
       return c;
     endfunction
 
+    // The bandwidth cap alone, every read and write cap at rate with a depth of 2
+    function tq_active_cfg bw_cap_cfg(int rate, int pullin_timeout);
+      tq_active_cfg c = reset_cfg();
+      c.mode = 1 << MODE_BWCAP;
+      c.pullin_timeout = pullin_timeout;
+      col_caps(c, rate, 2);
+      return c;
+    endfunction
+
+    // Limits made active with no traffic
+    task apply_limits(tq_active_cfg c);
+      stop_traffic();
+      write_limits(c);
+      commit_cfg(c);
+    endtask
+
     task write_limits(tq_active_cfg c);
       reg_write(REG_MODE, 32'(c.mode));
       for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -329,9 +317,13 @@ package tq_ref_test_pkg;
       reg_write(REG_RAA_CFG1, 32'(c.ref_dec));
     endtask
 
-    function void close(string what);
+    function void report_monitor();
       mon.report(name);
       if (mon.errors > 0) fail($sformatf("%0d refresh monitor errors", mon.errors));
+    endfunction
+
+    function void close(string what);
+      report_monitor();
       if (mon.hint_checked == 0) fail("no hint was checked");
       if (env.stop) fail($sformatf("%s: the run stopped early", what));
     endfunction
@@ -366,7 +358,6 @@ package tq_ref_test_pkg;
       longint stalls = mon.n_stall;
       longint exempt = env.dram.exempt_offered;
       string label;
-      stop_traffic();
       case (kind)
         0: begin
           label = "static_budget";
@@ -386,8 +377,7 @@ package tq_ref_test_pkg;
           c.emer_wr_rate = 4;
         end
       endcase
-      write_limits(c);
-      commit_cfg(c);
+      apply_limits(c);
       if (kind == 2) pwr_vif.emergency = 1'b1;
       env.run_traffic(cfg.traffic_cycles);
       if (kind == 2) pwr_vif.emergency = 1'b0;
@@ -418,16 +408,9 @@ package tq_ref_test_pkg;
     endfunction
 
     virtual task body();
-      tq_active_cfg c;
       longint moved, rises, timeouts;
       start();
-      c = reset_cfg();
-      c.mode = 1 << MODE_BWCAP;
-      c.pullin_timeout = seed % 2 ? 64 : 256;
-      col_caps(c, 16, 2);
-      stop_traffic();
-      write_limits(c);
-      commit_cfg(c);
+      apply_limits(bw_cap_cfg(16, seed % 2 ? 64 : 256));
 
       env.run_traffic(cfg.traffic_cycles);
       moved = mon.n_ref_in_pullin;
@@ -470,15 +453,8 @@ package tq_ref_test_pkg;
     endfunction
 
     virtual task body();
-      tq_active_cfg c;
       start();
-      c = reset_cfg();
-      c.mode = 1 << MODE_BWCAP;
-      c.pullin_timeout = 1;
-      col_caps(c, 4, 2);
-      stop_traffic();
-      write_limits(c);
-      commit_cfg(c);
+      apply_limits(bw_cap_cfg(4, 1));
       env.run_traffic(cfg.traffic_cycles);
       $display("MEASURED %s column_stalls=%0d column_passes_while_urgent=%0d precharges_while_urgent=%0d behind_a_throttled_column=%0d max_offers_while_urgent=%0d",
                name, mon.n_stall_col, mon.n_col_exempt_pass, mon.n_pre_urgent, mon.n_pre_behind_col,
@@ -544,9 +520,7 @@ package tq_ref_test_pkg;
       c.ref_dec = 1;
       cfg.rank_mask = (1 << RANKS_PER_DIMM) - 1;
       foreach (env.sched[s]) env.sched[s].guard_rfmsb = 70;
-      stop_traffic();
-      write_limits(c);
-      commit_cfg(c);
+      apply_limits(c);
       env.dram.raaimt = c.raaimt;
       env.dram.raammt = c.raammt;
       env.dram.ref_dec = c.ref_dec;
@@ -602,8 +576,7 @@ package tq_ref_test_pkg;
       if (mon.n_raa_left == left) fail("the broken scheduler was never blocked at RAAMMT");
       foreach (env.sched[s]) env.sched[s].traffic_on = 1'b0;
       env.wait_cycles(LATENCY + 2);
-      mon.report(name);
-      if (mon.errors > 0) fail($sformatf("%0d refresh monitor errors", mon.errors));
+      report_monitor();
     endtask
   endclass
 
@@ -630,12 +603,7 @@ package tq_ref_test_pkg;
     // One sample, strobed in the cycle of the step just taken; the guard sees it two cycles later
     task sample(int d, int value, bit ok);
       longint c = env.cycle;
-      pwr_vif.temp_valid = 1'b1;
-      pwr_vif.temp_dimm = 1'(d);
-      pwr_vif.temp_sample = 16'(value);
-      pwr_vif.temp_status = ok ? 16'h0 : 16'h1;
-      env.wait_cycles(1);
-      pwr_vif.temp_valid = 1'b0;
+      strobe_temp(d, value, ok ? 0 : 1);
       if (ok) begin
         bad[d] = 0;
         good[d]++;
@@ -783,11 +751,9 @@ package tq_ref_test_pkg;
       env.wait_cycles(400);
       for (int i = 0; i < resets && !env.stop; i++) begin
         int len = i == 0 ? 1 : $urandom_range(40, 1);
-        longint start = env.cycle + 1;
         for (int s = 0; s < NUM_SUBCH; s++)
           for (int r = 0; r < NUM_RANKS; r++) if (mon.m.debt[s][r] >= 1) owed_at_reset++;
-        env.reset_at(start, len);
-        while (env.cycle < start + len) env.wait_cycles(1);
+        reset_for(len);
         read_at_release(REG_REF_CFG0 + ACTIVE_OFFSET, 32'h0044_04E0, "active REF_CFG0");
         env.wait_cycles($urandom_range(1100, 700));
       end
@@ -818,20 +784,10 @@ package tq_ref_test_pkg;
     endfunction
 
     virtual function void configure();
+      saturating_traffic(budget ? 5 : 90, budget ? 80 : 5, 40);
       cfg.traffic_cycles = measure_cycles;
       cfg.budget_cycles = 200000;
-      cfg.watchdog = 4000;
-      cfg.density = 4;
-      cfg.p_full = 90;
-      cfg.p_idle = 0;
-      cfg.req_rate = 100;
-      cfg.req_burst = 3;
-      cfg.p_row_hit = budget ? 5 : 90;
-      cfg.p_ap = budget ? 80 : 5;
-      cfg.p_write = 40;
       cfg.ref_lazy = 1;
-      cfg.p_pd = 0;
-      cfg.p_sr = 0;
     endfunction
 
     // Samples of both DIMMs every 8 cycles, 88 C and a little above. No two in a row are equal, so
@@ -839,12 +795,7 @@ package tq_ref_test_pkg;
     task drive_hot();
       forever begin
         for (int d = 0; d < NUM_DIMMS; d++) begin
-          pwr_vif.temp_valid = 1'b1;
-          pwr_vif.temp_dimm = 1'(d);
-          pwr_vif.temp_sample = 16'h0580 + 16'(samples % 8);
-          pwr_vif.temp_status = 16'h0;
-          env.wait_cycles(1);
-          pwr_vif.temp_valid = 1'b0;
+          strobe_temp(d, 'h580 + int'(samples % 8), 0);
           env.wait_cycles(3);
         end
         samples++;
