@@ -12,10 +12,6 @@ package tq_pool_test_pkg;
 
   typedef enum int {READ_LIMIT, READ_LOAN, READ_STATUS} tq_pool_read_e;
 
-  typedef struct {
-    int code, arg, value;
-  } tq_pool_log_t;
-
   localparam logic [APB_ADDR_W-1:0] REG_POOL_UNKNOWN = REG_POOL_TOKENS + 12'h1C;
 
   // Demand of an idle instance in percent of its base. A surplus begins two POOL_MARGINs (1 W at
@@ -175,13 +171,17 @@ package tq_pool_test_pkg;
     endfunction
 
     // SET-UP
-    // Loop and weights of the power-cap tests, the uncapped power of the traffic and its limits
-    task prepare();
+    task start_pool();
       start_pwr();
       fork
         run_ring();
         poll();
       join_none
+    endtask
+
+    // Loop and weights of the power-cap tests, the uncapped power of the traffic and its limits
+    task prepare();
+      start_pool();
       program_weights();
       program_loop(20000);
       write_pool();
@@ -233,6 +233,25 @@ package tq_pool_test_pkg;
       shadow.enable = 1'b1;
       commit_pool();
       $display("INFO %s pooling enabled in cycle %0d", name, env.commit_cycle + 1);
+    endtask
+
+    // The capped block at the limits of the traffic, among eleven idle instances, for six periods.
+    // A borrower sits at the lower limit and may borrow up to the upper one. A lender sits at the
+    // upper limit with a floor that binds and may borrow two steps.
+    task place_block(bit lender);
+      if (lender) begin
+        base = l_up;
+        borrow_max = 2 * shadow.step;
+        shadow.floor_mw = lend_floor(base);
+      end else begin
+        base = l_lo;
+        borrow_max = l_up - l_lo;
+      end
+      shadow.max_borrow = borrow_max;
+      master_pos = $urandom_range(11, 1);
+      place_nodes(base);
+      cap_on(base);
+      wait_cycles(6 * period);
     endtask
 
     // The block borrows up to POOL_MAX_BORROW
@@ -324,7 +343,7 @@ package tq_pool_test_pkg;
       write_main(REG_LOG_STATUS, 32'h1);
     endtask
 
-    task read_log(output tq_pool_log_t entries[$]);
+    task read_log(output tq_log_entry_t entries[$]);
       bit [31:0] data, hi;
       longint a0, a1;
       int count;
@@ -333,18 +352,14 @@ package tq_pool_test_pkg;
       count = data[6:0];
       if (data[8]) fail($sformatf("LOG_STATUS.OVERFLOW is set (LOG_STATUS=%h)", data));
       for (int i = 0; i < count && i < 64; i++) begin
-        tq_pool_log_t e;
         write_main(REG_LOG_INDEX, i);
         read_main(REG_LOG_DATA_HI, hi, a0, a1);
-        e.code = hi[7:0];
-        e.arg = hi[15:8];
-        e.value = hi[31:16];
-        entries.push_back(e);
+        entries.push_back(log_entry(0, hi));
       end
     endtask
 
     // Exactly n entries of the code, each with argument 0 and the value
-    function void check_log(string what, tq_pool_log_t entries[$], int code, int n, int value);
+    function void check_log(string what, tq_log_entry_t entries[$], int code, int n, int value);
       int seen = 0;
       string all = "";
       foreach (entries[i]) all = {all, $sformatf(" %0d:%0d:%0d", entries[i].code, entries[i].arg, entries[i].value)};
@@ -403,13 +418,7 @@ package tq_pool_test_pkg;
       longint reached, busiest_at;
       int target, most_moves, periods;
       prepare();
-      base = l_lo;
-      borrow_max = l_up - l_lo;
-      shadow.max_borrow = borrow_max;
-      master_pos = $urandom_range(11, 1);
-      place_nodes(base);
-      cap_on(base);
-      wait_cycles(6 * period);
+      place_block(1'b0);
       start_ring();
       join_pool();
       borrow_full(reached);
@@ -448,13 +457,7 @@ package tq_pool_test_pkg;
       longint reached, rise, block_paid = -1, all_paid = -1, limit;
       int target;
       prepare();
-      base = l_lo;
-      borrow_max = l_up - l_lo;
-      shadow.max_borrow = borrow_max;
-      master_pos = $urandom_range(11, 1);
-      place_nodes(base);
-      cap_on(base);
-      wait_cycles(6 * period);
+      place_block(1'b0);
       start_ring();
       join_pool();
       borrow_full(reached);
@@ -513,23 +516,11 @@ package tq_pool_test_pkg;
       longint visits;
       string reach = "", role;
       bit [31:0] data;
-      tq_pool_log_t log[$];
+      tq_log_entry_t log[$];
       lender = seed % 3 == 0;
       role = lender ? "lender" : "borrower";
       prepare();
-      if (lender) begin
-        base = l_up;
-        borrow_max = 2 * shadow.step;
-        shadow.floor_mw = lend_floor(base);
-      end else begin
-        base = l_lo;
-        borrow_max = l_up - l_lo;
-      end
-      shadow.max_borrow = borrow_max;
-      master_pos = $urandom_range(11, 1);
-      place_nodes(base);
-      cap_on(base);
-      wait_cycles(6 * period);
+      place_block(lender);
       if (lender) begin
         cfg.req_rate = 0;
         peers(140);
@@ -644,14 +635,7 @@ package tq_pool_test_pkg;
       longint forwards;
       int lent_at_off;
       prepare();
-      base = l_up;
-      borrow_max = 2 * shadow.step;
-      shadow.max_borrow = borrow_max;
-      shadow.floor_mw = lend_floor(base);
-      master_pos = $urandom_range(11, 1);
-      place_nodes(base);
-      cap_on(base);
-      wait_cycles(6 * period);
+      place_block(1'b1);
       start_ring();
       join_pool();
       borrow_full(reached);
@@ -713,13 +697,9 @@ package tq_pool_test_pkg;
       bit [31:0] data;
       longint a0, a1, limit, first_issue, expiry_at, issue_at, unknown_mark;
       int dropped_before;
-      tq_pool_log_t log[$];
+      tq_log_entry_t log[$];
 
-      start_pwr();
-      fork
-        run_ring();
-        poll();
-      join_none
+      start_pool();
       master_pos = 0;
       base = 2000;
       borrow_max = 2 * shadow.step;
@@ -888,7 +868,7 @@ package tq_pool_test_pkg;
     task no_lease_event(string what);
       bit [31:0] data;
       longint a0, a1;
-      tq_pool_log_t log[$];
+      tq_log_entry_t log[$];
       no_expiry(what);
       read_main(REG_POOL_TOKENS + 12'h10, data, a0, a1);
       $display("MEASURED pool_regs %s POOL_EXPIRIES=%0d", what, data);
