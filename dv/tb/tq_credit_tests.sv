@@ -53,12 +53,7 @@ package tq_credit_test_pkg;
   // and the refill from the conversion lag, so the credit is known as a range. Every pass on the PHY
   // lanes is charged with the weights, and every interval of decisions with the credit in force is
   // held against the bound of the specification, term by term.
-  class tq_credit_monitor;
-    tq_cmd_env env;
-    virtual tq_cmd_if vif;
-    int errors;
-    int max_report = 20;
-
+  class tq_credit_monitor extends tq_port_monitor;
     // REGISTERS IN FORCE
     // Set before the credit is first put in force and not changed while it is
     int w_act = 2000, w_rd = 1200, w_wr = 1400, w_ref_ab = 40000, w_ref_sb = 6000;
@@ -106,14 +101,8 @@ package tq_credit_test_pkg;
     tq_credit_starve starve;
 
     function new(tq_cmd_env env, virtual tq_cmd_if vif);
-      this.env = env;
-      this.vif = vif;
+      super.new(env, vif, "CREDIT");
       foreach (n_decisions[k]) n_decisions[k] = 0;
-    endfunction
-
-    function void err(longint c, string msg);
-      errors++;
-      if (errors <= max_report) $display("CREDIT MONITOR ERROR cycle=%0d: %s", c, msg);
     endfunction
 
     function int weight_max();
@@ -134,13 +123,6 @@ package tq_credit_test_pkg;
         default: return 0;
       endcase
     endfunction
-
-    task run();
-      forever begin
-        @(env.tick);
-        step(env.cycle - 1);
-      end
-    endtask
 
     function int ix(longint c);
       return int'(c - base);
@@ -165,6 +147,13 @@ package tq_credit_test_pkg;
       longint sum = 0;
       for (longint d = from; d <= to; d++) sum += e_all[ix(d)];
       return real'(sum) / real'(to - from + 1) * MW_PER_PJ_CYCLE;
+    endfunction
+
+    // Controller output and entry budget, both at mw
+    function void pin_request(int mw);
+      u_value = longint'(mw) << 12;
+      entry_lo = longint'(mw) << 12;
+      entry_hi = longint'(mw) << 12;
     endfunction
 
     // Applied budget range of the last cycle modelled, in 2^-12 mW
@@ -194,7 +183,7 @@ package tq_credit_test_pkg;
     // ONE CYCLE
     // Called after the environment's step of cycle c. The PHY lanes of c carry the decisions of
     // c - 1, and the model's configuration, timebase and permits are those of cycle c.
-    function void step(longint c);
+    virtual function void step(longint c);
       int i;
       bit m2, m2_prev, bend;
       longint rl = 64'h7FFF_FFFF_FFFF, rh = 0, q;
@@ -786,9 +775,7 @@ package tq_credit_test_pkg;
       // the budget pinned well below the demand
       budget = budget_share(2048, share);
       program_credit(2000, 1200, 1400, 40000, 6000, depth, step, budget, budget, budget);
-      mon.u_value = longint'(budget) << 12;
-      mon.entry_lo = longint'(budget) << 12;
-      mon.entry_hi = longint'(budget) << 12;
+      mon.pin_request(budget);
       reg_commit();
       $display("INFO %s budget=%0d mW (refill %0d per cycle) depth=%0d pJ step=%0d mW per bucket peak=%0d",
                name, budget, refill_of(longint'(budget) << 12), mon.depth, mon.budget_step, mon.peak());
@@ -918,7 +905,6 @@ package tq_credit_test_pkg;
     virtual task body();
       longint entry, measure_from, closed;
       bit [31:0] forced_end;
-      longint waited;
       start_pwr();
       start_monitor();
       starve = new(starve_bound + 8);
@@ -927,9 +913,7 @@ package tq_credit_test_pkg;
 
       // 8 mW is a refill of 400, 25 pJ per cycle
       program_credit(100, 100, 100, 0, 0, 400, 16, 8, 8, 8);
-      mon.u_value = 64'd8 << 12;
-      mon.entry_lo = 64'd8 << 12;
-      mon.entry_hi = 64'd8 << 12;
+      mon.pin_request(8);
       reg_write(REG_STARVE_BOUND, 32'(starve_bound));
       reg_commit();
       check_credit_cfg();
@@ -943,12 +927,7 @@ package tq_credit_test_pkg;
       wait_cycles(3000);
 
       // the cap is entered with no reads in flight, so the credit fills to its cap and the model is exact
-      env.sched[0].traffic_on = 1'b0;
-      waited = 0;
-      while ((env.sched[0].pending() || env.sched[0].in_flight() > 0) && waited < 4000) begin
-        wait_cycles(1);
-        waited++;
-      end
+      drain(0, 4000);
       if (env.sched[0].pending()) fail("subchannel 0 did not drain before the cap was entered");
       commit_mode(4'h4, entry);
       wait_cycles(100);
@@ -960,12 +939,7 @@ package tq_credit_test_pkg;
       wait_cycles(20000);
 
       // drained, so no pass falls between the counts and the FORCED_PASSES read
-      env.sched[0].traffic_on = 1'b0;
-      waited = 0;
-      while ((env.sched[0].pending() || env.sched[0].in_flight() > 0) && waited < 8000) begin
-        wait_cycles(1);
-        waited++;
-      end
+      drain(0, 8000);
       wait_cycles(LATENCY + 2);
       closed = mon.n_closed_pass;
       reg_read(REG_FORCED_PASSES, forced_end);
@@ -977,6 +951,16 @@ package tq_credit_test_pkg;
       $display("INFO %s measured from cycle %0d to %0d", name, measure_from, now());
       report(longint'(forced_end - forced_start), closed);
       check_model();
+    endtask
+
+    // Traffic of subchannel s stopped, then up to most cycles for its queue and flight to empty
+    task drain(int s, int most);
+      int waited = 0;
+      env.sched[s].traffic_on = 1'b0;
+      while ((env.sched[s].pending() || env.sched[s].in_flight() > 0) && waited < most) begin
+        wait_cycles(1);
+        waited++;
+      end
     endtask
 
     function void report(longint forced, longint closed);
@@ -1041,9 +1025,7 @@ package tq_credit_test_pkg;
       reg_commit();
 
       // entry from an estimate of 0: the budget starts at BUDGET_MIN
-      mon.u_value = longint'(mon.budget_min) << 12;
-      mon.entry_lo = longint'(mon.budget_min) << 12;
-      mon.entry_hi = longint'(mon.budget_min) << 12;
+      mon.pin_request(mon.budget_min);
       counters_start();
       commit_mode(4'h4, entry);
       wait_cycles(3000);
