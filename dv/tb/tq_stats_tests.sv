@@ -7,13 +7,6 @@ package tq_stats_test_pkg;
   `include "dv/env/stats/tq_stats_telem.svh"
   `include "dv/env/stats/tq_stats_monitor.svh"
 
-  typedef struct {
-    bit [31:0] time_value;
-    int code;
-    int arg;
-    int value;
-  } tq_log_entry_t;
-
   // BASE TEST
   class tq_stats_test extends tq_top_test;
     // log sources: commit, power, emergency, 2 steps, 8 ranks, 4 lanes and the tenants
@@ -58,18 +51,8 @@ package tq_stats_test_pkg;
 
     // Throttle traffic with reserved encodings mixed in
     virtual function void configure();
-      cfg.density = 4;
-      cfg.p_full = 90;
-      cfg.p_idle = 0;
-      cfg.req_rate = 100;
-      cfg.req_burst = 3;
-      cfg.p_row_hit = 85;
-      cfg.p_ap = 10;
-      cfg.p_write = 50;
-      cfg.p_pd = 0;
-      cfg.p_sr = 0;
+      saturating_traffic(85, 10, 50);
       cfg.p_unknown = 20;
-      cfg.watchdog = 4000;
       cfg.budget_cycles = 400000;
     endfunction
 
@@ -292,13 +275,8 @@ package tq_stats_test_pkg;
       int used, reason;
       longint t;
       update_stale();
-      pwr_vif.temp_valid = 1'b1;
-      pwr_vif.temp_dimm = d[0];
-      pwr_vif.temp_sample = 16'(value);
-      pwr_vif.temp_status = 16'(status);
       t = now();
-      env.wait_cycles(1);
-      pwr_vif.temp_valid = 1'b0;
+      strobe_temp(d, value, status);
       reason = temp[d].check(t, value, status, used);
       if (reason >= 0) begin
         mon.add(tq_stats_monitor::C_TT + reason, t + 2);
@@ -347,14 +325,25 @@ package tq_stats_test_pkg;
       env.wait_cycles(filter_len + 6);
     endtask
 
+    // Pulses longer than a round-robin turn, so no emergency event is lost before the log is full
+    task pulse_train(int n);
+      for (int i = 0; i < n; i++) begin
+        emergency_pulse(ROUND_ROBIN + 4);
+        env.wait_cycles(ROUND_ROBIN);
+      end
+    endtask
+
     // RESET
-    task reset_block(int len);
-      longint start = env.cycle + 1;
-      env.reset_at(start, len);
-      while (env.cycle <= start + len) env.wait_cycles(1);
+    // The monitor, the register model and the telemetry models follow a reset of the block
+    function void follow_reset();
       mon.release_cycle = env.release_cycle;
       regs.reset();
       after_reset();
+    endfunction
+
+    task reset_and_follow(int len);
+      reset_block(len);
+      follow_reset();
     endtask
 
     // EVENT LOG
@@ -367,15 +356,10 @@ package tq_stats_test_pkg;
       overflow = data[8];
       if (count > 64) fail($sformatf("LOG_STATUS.COUNT reads %0d", count));
       for (int i = 0; i < count && i < 64; i++) begin
-        tq_log_entry_t e;
         stats_write(REG_LOG_INDEX, i, a);
         stats_read(REG_LOG_DATA_LO, lo, a);
         stats_read(REG_LOG_DATA_HI, hi, a);
-        e.time_value = lo;
-        e.code = hi[7:0];
-        e.arg = hi[15:8];
-        e.value = hi[31:16];
-        entries.push_back(e);
+        entries.push_back(log_entry(lo, hi));
       end
       // events can arrive during the read-out, so the index past COUNT is judged on a second read
       log_cutoff = status_cycle;
@@ -755,7 +739,7 @@ package tq_stats_test_pkg;
       int count, stale = 300;
       bit overflow;
       start();
-      reset_block($urandom_range(6, 2));
+      reset_and_follow($urandom_range(6, 2));
       env.wait_cycles(40);
       base_setup();
       filter_len = $urandom_range(4, 1);
@@ -832,7 +816,7 @@ package tq_stats_test_pkg;
       start();
 
       // every rank urgent at once after a reset, both steps at SAFE_STEP
-      reset_block($urandom_range(8, 2));
+      reset_and_follow($urandom_range(8, 2));
       env.wait_cycles(60);
       read_log(entries, count, overflow);
       foreach (entries[i])
@@ -867,10 +851,7 @@ package tq_stats_test_pkg;
       // overflow with emergency pulses
       clear_log();
       irq_setup(INT_LOG_OVERFLOW);
-      for (int i = 0; i < 40; i++) begin
-        emergency_pulse(ROUND_ROBIN + 4);
-        env.wait_cycles(ROUND_ROBIN);
-      end
+      pulse_train(40);
       read_log(entries, count, overflow);
       if (count != 64 || !overflow) fail($sformatf("after 80 events the log reads COUNT=%0d OVERFLOW=%0d", count, overflow));
       compare_log(entries, 1);
@@ -908,10 +889,7 @@ package tq_stats_test_pkg;
       // cycle after reset, before the urgent flags rise
       irq_setup(INT_REF_URGENT);
       begin
-        int len = $urandom_range(6, 2);
-        longint start_cycle = env.cycle + 1;
-        env.reset_at(start_cycle, len);
-        while (env.cycle < start_cycle + len) env.wait_cycles(1);
+        reset_for($urandom_range(6, 2));
         regs.reset();
         reg_write(REG_INT_ENABLE, 1 << INT_REF_URGENT);
         mon.release_cycle = env.release_cycle;
@@ -964,11 +942,7 @@ package tq_stats_test_pkg;
 
       clear_log();
       irq_setup(INT_LOG_OVERFLOW);
-      // pulses longer than a round-robin turn, so no emergency event is lost before the log is full
-      for (int i = 0; i < 33; i++) begin
-        emergency_pulse(ROUND_ROBIN + 4);
-        env.wait_cycles(ROUND_ROBIN);
-      end
+      pulse_train(33);
       if (mon.log_expected.size() > 64) mon.expect_cause(INT_LOG_OVERFLOW, mon.log_expected[64].cycle + 2);
       irq_check(INT_LOG_OVERFLOW, "LOG_OVERFLOW", 0);
       clear_log();
@@ -996,22 +970,17 @@ package tq_stats_test_pkg;
       start();
       for (int round = 0; round < 2; round++) begin
         int len = $urandom_range(10, 1);
-        longint start_cycle;
         throttle_setup(64);
         env.start_traffic();
         env.wait_cycles($urandom_range(2000, 800));
         for (int i = 0; i < tq_stats_monitor::C_FALLBACK; i++) nonzero += mon.value_at(i, now() - 2) != 0;
 
         // the read starts its setup phase in the first cycle with rst_n high
-        start_cycle = env.cycle + 1;
-        env.reset_at(start_cycle, len);
-        while (env.cycle < start_cycle + len) env.wait_cycles(1);
+        reset_for(len);
         stats_read(REG_THROTTLED_CYCLES, data, a);
         if (a != env.release_cycle + 1) fail($sformatf("the first access cycle was %0d, reset released in cycle %0d", a, env.release_cycle));
         if (data !== 0) fail($sformatf("THROTTLED_CYCLES reads %0d in the first access after reset", data));
-        mon.release_cycle = env.release_cycle;
-        regs.reset();
-        after_reset();
+        follow_reset();
         check_all_counters();
         env.drain_traffic(4);
         check_all_counters();
