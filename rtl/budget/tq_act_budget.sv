@@ -37,7 +37,6 @@ module tq_act_budget
   logic [NUM_SUBCH-1:0][BANK_W-1:0] split_bank;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] cand_rank;
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BANK_W-1:0] cand_bank;
-  logic [NUM_SUBCH-1:0] split_release;
   logic [NUM_SUBCH-1:0] act_passed;
 
   always_comb begin
@@ -78,7 +77,7 @@ module tq_act_budget
 
   // RANK WINDOWS
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][1:0][RANK_SUM_W-1:0] rank_next;
-  // The sums and the split flags are read only by the bound checker.
+  // The sums are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][RANK_SUM_W-1:0] rank_sum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,21 +173,6 @@ module tq_act_budget
   logic split_priority;
   logic [NUM_SUBCH-1:0] split_flag;
   logic [NUM_SUBCH-1:0][TENANT_W-1:0] split_flag_tenant;
-  logic [NUM_SUBCH-1:0][RANK_W-1:0] split_flag_rank;
-  logic [NUM_SUBCH-1:0][BANK_W-1:0] split_flag_bank;
-
-  // A leave-out that no headroom frees, of the activate the flag remembers. Both sides are
-  // registered, so the compare stays off the decision.
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
-      split_release[s] = 1'b0;
-      for (int unsigned c = 0; c < NUM_CAND; c++) begin
-        if (issue_if.split_clear[s][c] && cand_rank[s][c] == split_flag_rank[s] &&
-            cand_bank[s][c] == split_flag_bank[s])
-          split_release[s] = 1'b1;
-      end
-    end
-  end
 
   tq_act_split #(
       .MAX_ADD(CHAN_MAX_ADD),
@@ -205,14 +189,14 @@ module tq_act_budget
       .split_tenant  (split_tenant),
       .split_rank    (split_rank),
       .split_bank    (split_bank),
-      .split_release (split_release),
+      .split_clear   (issue_if.split_clear),
+      .cand_rank     (cand_rank),
+      .cand_bank     (cand_bank),
       .act_passed    (act_passed),
       .chan_allow    (chan_allow),
       .priority_subch(split_priority),
       .flag          (split_flag),
-      .flag_tenant   (split_flag_tenant),
-      .flag_rank     (split_flag_rank),
-      .flag_bank     (split_flag_bank)
+      .flag_tenant   (split_flag_tenant)
   );
 
   // Every tenant split of this cycle takes the same priority and the same reservations

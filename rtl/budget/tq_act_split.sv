@@ -6,24 +6,26 @@ module tq_act_split
     parameter int unsigned ADD_W   = 3,
     parameter int unsigned SUM_W   = 15
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [ACT_LIMIT_W-1:0]               chan_limit,
-    input  logic [      MAX_ADD:0][   SUM_W-1:0] sum_next,
-    input  logic [      ADD_W-1:0]               add,
-    input  logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] demand,          // activates of the next offer
-    input  logic [  NUM_SUBCH-1:0]               split_withheld,  // on a channel-wide headroom
-    input  logic [  NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant,    // of the first such withhold
-    input  logic [  NUM_SUBCH-1:0][  RANK_W-1:0] split_rank,
-    input  logic [  NUM_SUBCH-1:0][  BANK_W-1:0] split_bank,
-    input  logic [  NUM_SUBCH-1:0]               split_release,   // remembered activate cleared
-    input  logic [  NUM_SUBCH-1:0]               act_passed,
-    output logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow,
-    output logic                                 priority_subch,  // for the permits registered now
-    output logic [  NUM_SUBCH-1:0]               flag,
-    output logic [  NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant,
-    output logic [  NUM_SUBCH-1:0][  RANK_W-1:0] flag_rank,
-    output logic [  NUM_SUBCH-1:0][  BANK_W-1:0] flag_bank
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [ACT_LIMIT_W-1:0]               chan_limit,
+    input logic [      MAX_ADD:0][   SUM_W-1:0] sum_next,
+    input logic [      ADD_W-1:0]               add,
+    input logic [  NUM_SUBCH-1:0][ ALLOW_W-1:0] demand,          // activates of the next offer
+    input logic [  NUM_SUBCH-1:0]               split_withheld,  // on a channel-wide headroom
+    input logic [  NUM_SUBCH-1:0][TENANT_W-1:0] split_tenant,    // of the first such withhold
+    input logic [  NUM_SUBCH-1:0][  RANK_W-1:0] split_rank,
+    input logic [  NUM_SUBCH-1:0][  BANK_W-1:0] split_bank,
+    input logic [  NUM_SUBCH-1:0]               act_passed,
+
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             split_clear,  // no headroom frees it
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][RANK_W-1:0] cand_rank,
+    input logic [NUM_SUBCH-1:0][NUM_CAND-1:0][BANK_W-1:0] cand_bank,
+
+    output logic [NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow,
+    output logic                               priority_subch,  // for the permits registered now
+    output logic [NUM_SUBCH-1:0]               flag,
+    output logic [NUM_SUBCH-1:0][TENANT_W-1:0] flag_tenant
 );
 
   localparam logic [ACT_LIMIT_W-1:0] HEAD_MAX = ACT_LIMIT_W'(NUM_SUBCH * NUM_PASS);
@@ -68,6 +70,20 @@ module tq_act_split
   logic [NUM_SUBCH-1:0][  RANK_W-1:0] flag_rank_q;
   logic [NUM_SUBCH-1:0][  BANK_W-1:0] flag_bank_q;
   logic [NUM_SUBCH-1:0][ ALLOW_W-1:0] chan_allow_q;
+  logic [NUM_SUBCH-1:0]               split_release;
+
+  // A leave-out that no headroom frees, of the activate the flag remembers. Both sides of the
+  // compare are registered, so only the AND with split_clear joins the flag update.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      split_release[s] = 1'b0;
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        if (split_clear[s][c] && cand_rank[s][c] == flag_rank_q[s] &&
+            cand_bank[s][c] == flag_bank_q[s])
+          split_release[s] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
@@ -117,7 +133,5 @@ module tq_act_split
   assign chan_allow  = chan_allow_q;
   assign flag        = flag_q;
   assign flag_tenant = flag_tenant_q;
-  assign flag_rank   = flag_rank_q;
-  assign flag_bank   = flag_bank_q;
 
 endmodule

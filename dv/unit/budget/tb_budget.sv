@@ -378,12 +378,12 @@ module tb_budget;
         mismatch($sformatf("reserve_tenant[%0d]", s), act_model.flag_tenant[s],
                  tenant_if.reserve_tenant[s]);
       checks += 2;
-      if (act_model.flag[s] && int'(u_budget.split_flag_rank[s]) != act_model.flag_rank[s])
+      if (act_model.flag[s] && int'(u_budget.u_split.flag_rank_q[s]) != act_model.flag_rank[s])
         mismatch($sformatf("flag rank[%0d]", s), act_model.flag_rank[s],
-                 u_budget.split_flag_rank[s]);
-      if (act_model.flag[s] && int'(u_budget.split_flag_bank[s]) != act_model.flag_bank[s])
+                 u_budget.u_split.flag_rank_q[s]);
+      if (act_model.flag[s] && int'(u_budget.u_split.flag_bank_q[s]) != act_model.flag_bank[s])
         mismatch($sformatf("flag bank[%0d]", s), act_model.flag_bank[s],
-                 u_budget.split_flag_bank[s]);
+                 u_budget.u_split.flag_bank_q[s]);
       checks += 6;
       if (int'(budget_if.subch_allow[s]) != act_model.subch_allow[s])
         mismatch($sformatf("subch_allow[%0d]", s), act_model.subch_allow[s],
@@ -668,8 +668,8 @@ module tb_budget;
     tick();
     expect_value("release: withheld on the split", issue_if.split_out[1], 4'b0010);
     expect_value("release: flag set", tenant_if.reserve[1], 1);
-    expect_value("release: rank remembered", u_budget.split_flag_rank[1], 2);
-    expect_value("release: bank remembered", u_budget.split_flag_bank[1], 5);
+    expect_value("release: rank remembered", u_budget.u_split.flag_rank_q[1], 2);
+    expect_value("release: bank remembered", u_budget.u_split.flag_bank_q[1], 5);
 
     put_cand(1, 0, CLS_ACT, 2, 0, 0, 3, 6, 1);
     tick();
@@ -689,8 +689,8 @@ module tb_budget;
     tick();
     expect_value("release: taken over", issue_if.split_out[1], 4'b0100);
     expect_value("release: flag kept by the withhold", tenant_if.reserve[1], 1);
-    expect_value("release: new rank", u_budget.split_flag_rank[1], 3);
-    expect_value("release: new bank", u_budget.split_flag_bank[1], 1);
+    expect_value("release: new rank", u_budget.u_split.flag_rank_q[1], 3);
+    expect_value("release: new bank", u_budget.u_split.flag_bank_q[1], 1);
     expect_value("release: new tenant", tenant_if.reserve_tenant[1], 4);
 
     limit_if.rank_act_limit[1][3] = ACT_LIMIT_W'(1);
