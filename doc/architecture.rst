@@ -237,9 +237,9 @@ permit inside the precomputed activate permits, so the priority chain is unchang
 
 The split flag of ``tq_act_split`` remembers the rank and bank of the activate that set it. The
 gate gives a ``split_clear`` bit per candidate for an activate that no channel-wide headroom can
-free (TIMING, RAA, a rank or subchannel budget, steering, emergency), and ``tq_act_budget``
-compares the candidates' rank and bank against the remembered one from C1 state, so only one AND
-per candidate joins the flag update. ``split_out`` now also needs every other activate throttle
+free (TIMING, RAA, a rank or subchannel budget, steering, emergency), and ``tq_act_split``
+compares the candidates' rank and bank against the remembered one from C1 state, next to the flag,
+so only one AND per candidate joins the flag update. ``split_out`` now also needs every other activate throttle
 to permit, through two more precomputed terms per candidate. ``tq_gate_starve`` keeps one
 ``offered`` bit per bank (256 flops), set by any candidate whose scope covers the bank and cleared
 at every tick, and an age whose bank saw no offer since the last tick restarts there.
