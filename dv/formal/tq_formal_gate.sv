@@ -50,6 +50,7 @@ module tq_formal_gate
   localparam int unsigned HOLD_OFFERS = 3;
   localparam int unsigned LAST_RESET_CYCLE = 4;  // offer 3 is decided 4 cycles after reset
   localparam int unsigned COUNT_W = 3;
+  localparam int unsigned PASS_COUNT_W = $clog2(NUM_CAND + 1);
 
   localparam int unsigned PROOF_ORDER = 0;
   localparam int unsigned PROOF_REFRESH = 1;
@@ -182,28 +183,44 @@ module tq_formal_gate
       .phy_slot    (phy_slot)
   );
 
-  // PASSES
-  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] passed;
+  // REFERENCE
+  logic                                                 reset_offer;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   passed;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   refresh_class;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   scope_held;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   earlier_left_out;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][PASS_COUNT_W-1:0] earlier_passes;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0][PASS_COUNT_W-1:0] tenant_rank;
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]                   accept_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0]                   valid_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][        CA_W-1:0] ca0_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][        CA_W-1:0] ca1_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][      RANK_W-1:0] cs_q;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][      SLOT_W-1:0] slot_q;
 
-  always_comb begin
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int c = 0; c < NUM_CAND; c++) begin
-        passed[s][c] = issue_if.outcome[s][c] == OUT_PASS ||
-                       issue_if.outcome[s][c] == OUT_PASS_FORCED;
-      end
-    end
-  end
-
-  // CYCLES SINCE RESET
-  logic [COUNT_W-1:0] high_count;
-  logic               reset_offer;  // offer made in reset or one of offers 1 to 3
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) high_count <= '0;
-    else if (high_count != '1) high_count <= high_count + 1'b1;
-  end
-
-  assign reset_offer = !rst_n || high_count <= COUNT_W'(LAST_RESET_CYCLE);
+  tq_gate_model #(
+      .HOLD_OFFERS     (HOLD_OFFERS),
+      .LAST_RESET_CYCLE(LAST_RESET_CYCLE),
+      .COUNT_W         (COUNT_W)
+  ) u_model (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand            (cand),
+      .outcome         (issue_if.outcome),
+      .reset_offer     (reset_offer),
+      .passed          (passed),
+      .refresh_class   (refresh_class),
+      .scope_held      (scope_held),
+      .earlier_left_out(earlier_left_out),
+      .earlier_passes  (earlier_passes),
+      .tenant_rank     (tenant_rank),
+      .accept_q        (accept_q),
+      .valid_q         (valid_q),
+      .ca0_q           (ca0_q),
+      .ca1_q           (ca1_q),
+      .cs_q            (cs_q),
+      .slot_q          (slot_q)
+  );
 
   // The gate counts the same window. Checked as a lemma, since the induction would otherwise
   // start from a count that takes more steps to wrap than its depth.
@@ -213,34 +230,8 @@ module tq_formal_gate
     if (rst_n) begin
       assert (u_gate.reset_phase == reset_offer);
       assert (32'(u_gate.startup_count) ==
-              ((32'(high_count) < STARTUP_CYCLES) ? 32'(high_count) : STARTUP_CYCLES));
-    end
-  end
-
-  // LEAVE-OUTS OF THE LAST THREE OFFERS
-  logic [NUM_SUBCH-1:0][HOLD_OFFERS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] left_out;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] held;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      left_out <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        logic [NUM_RANKS-1:0][NUM_BANKS-1:0] offer_left_out;
-        offer_left_out = '0;
-        for (int c = 0; c < NUM_CAND; c++) begin
-          if (valid[s][c] && !passed[s][c]) offer_left_out[rank[s][c]] |= scope[s][c];
-        end
-        for (int k = HOLD_OFFERS - 1; k > 0; k--) left_out[s][k] <= left_out[s][k-1];
-        left_out[s][0] <= offer_left_out;
-      end
-    end
-  end
-
-  always_comb begin
-    held = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int k = 0; k < HOLD_OFFERS; k++) held[s] |= left_out[s][k];
+              ((32'(u_model.high_count) < STARTUP_CYCLES) ? 32'(u_model.high_count) :
+                                                            STARTUP_CYCLES));
     end
   end
 
@@ -256,46 +247,9 @@ module tq_formal_gate
         always_comb begin
           count = '0;
           for (int k = HOLD_OFFERS - 1; k >= 0; k--) begin
-            if (left_out[s][k][r][b]) count = HOLD_W'(HOLD_OFFERS - k);
+            if (u_model.left_out[s][k][r][b]) count = HOLD_W'(HOLD_OFFERS - k);
           end
           if (rst_n) assert (u_gate.g_subch[s].u_hold.count[r][b] == count);
-        end
-      end
-    end
-  end
-
-  // EXPECTED LANES
-  // Passed candidates in offer order, registered like the PHY ports.
-  logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             accept_q;
-  logic [NUM_SUBCH-1:0][NUM_PASS-1:0]             valid_q;
-  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] ca0_q;
-  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][  CA_W-1:0] ca1_q;
-  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][RANK_W-1:0] cs_q;
-  logic [NUM_SUBCH-1:0][NUM_PASS-1:0][SLOT_W-1:0] slot_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accept_q <= '0;
-      valid_q  <= '0;
-      ca0_q    <= '0;
-      ca1_q    <= '0;
-      cs_q     <= '0;
-      slot_q   <= '0;
-    end else begin
-      accept_q <= passed;
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        int unsigned count;
-        count = 0;
-        valid_q[s] <= '0;
-        for (int c = 0; c < NUM_CAND; c++) begin
-          if (passed[s][c] && count < NUM_PASS) begin
-            valid_q[s][count] <= 1'b1;
-            ca0_q[s][count]   <= ca0[s][c];
-            ca1_q[s][count]   <= ca1[s][c];
-            cs_q[s][count]    <= rank[s][c];
-            slot_q[s][count]  <= slot[s][c];
-          end
-          if (passed[s][c]) count++;
         end
       end
     end
@@ -316,7 +270,7 @@ module tq_formal_gate
           if (reset_offer) assert (!passed[s][c]);
 
           // no pass over a leave-out of the last three offers
-          if (passed[s][c]) assert ((held[s][rank[s][c]] & scope[s][c]) == '0);
+          if (passed[s][c]) assert (!scope_held[s][c]);
 
           // a throttled class passes a closed energy credit only when exempt, forced or an
           // activate under the minimum share
@@ -334,23 +288,13 @@ module tq_formal_gate
             assert (min_share_ok[s][rank[s][c]] || issue_if.outcome[s][c] == OUT_PASS_FORCED);
 
           // no pass over an earlier leave-out of the same offer
-          for (int e = 0; e < c; e++) begin
-            if (passed[s][c] && valid[s][e] && rank[s][e] == rank[s][c] &&
-                (scope[s][e] & scope[s][c]) != '0)
-              assert (passed[s][e]);
-          end
+          if (passed[s][c]) assert (!earlier_left_out[s][c]);
 
           // an activate passes as the m-th of its tenant only within the tenant permit, unless
           // under the minimum share or forced
           if (issue_if.outcome[s][c] == OUT_PASS && cls[s][c] == CLS_ACT &&
-              !min_share_ok[s][rank[s][c]]) begin
-            int unsigned m;
-            m = 1;
-            for (int e = 0; e < c; e++) begin
-              if (passed[s][e] && cls[s][e] == CLS_ACT && tenant[s][e] == tenant[s][c]) m++;
-            end
-            assert (32'(tenant_allow[s][tenant[s][c]]) >= m);
-          end
+              !min_share_ok[s][rank[s][c]])
+            assert (PASS_COUNT_W'(tenant_allow[s][tenant[s][c]]) >= tenant_rank[s][c]);
         end
 
         // the ports carry exactly the passes of the last decision
@@ -379,20 +323,9 @@ module tq_formal_gate
     always_comb begin
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int c = 0; c < NUM_CAND; c++) begin
-          logic refresh_class;
-          logic blocked;
-          int unsigned earlier;
-          refresh_class = cls[s][c] inside {CLS_REF_AB, CLS_REF_SB, CLS_RFM_AB, CLS_RFM_SB,
-                                             CLS_PRE_PB, CLS_PRE_SB, CLS_PRE_AB};
-          blocked = reset_offer || (held[s][rank[s][c]] & scope[s][c]) != '0;
-          earlier = 0;
-          for (int e = 0; e < c; e++) begin
-            if (valid[s][e] && !passed[s][e] && rank[s][e] == rank[s][c] &&
-                (scope[s][e] & scope[s][c]) != '0)
-              blocked = 1'b1;
-            if (passed[s][e]) earlier++;
-          end
-          if (valid[s][c] && refresh_class && !blocked && earlier < NUM_PASS) assert (passed[s][c]);
+          if (valid[s][c] && refresh_class[s][c] && !reset_offer && !scope_held[s][c] &&
+              !earlier_left_out[s][c] && earlier_passes[s][c] < PASS_COUNT_W'(NUM_PASS))
+            assert (passed[s][c]);
         end
       end
     end

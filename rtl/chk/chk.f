@@ -32,6 +32,7 @@ rtl/chk/tq_rh_steer_chk.sv
 rtl/chk/tq_rh_steer_bind.sv
 rtl/chk/tq_formal_props_faw.sv
 rtl/chk/tq_formal_props_faw_bind.sv
+rtl/chk/tq_gate_model.sv
 rtl/chk/tq_formal_props_gate.sv
 rtl/chk/tq_formal_props_gate_bind.sv
 rtl/chk/tq_formal_props_ref.sv
