@@ -50,25 +50,20 @@ module tq_formal_faw
       .cfg_if        (cfg_if)
   );
 
-  always_comb begin
-    issue_if.outcome  = '0;
-    issue_if.stalled  = '0;
-    issue_if.offered  = '0;
-    issue_if.withheld = '0;
-    issue_if.charged  = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int l = 0; l < NUM_PASS; l++) begin
-        issue_if.lane[s][l]       = '0;
-        issue_if.lane[s][l].valid = lane_valid[s][l];
-        issue_if.lane[s][l].cls   = lane_act[s][l] ? CLS_ACT : lane_other[s][l];
-        issue_if.lane[s][l].rank  = lane_rank[s][l];
-        issue_if.lane[s][l].bg    = lane_bg[s][l];
-        issue_if.lane[s][l].ba    = lane_ba[s][l];
-        issue_if.lane[s][l].slot  = lane_slot[s][l];
-        issue_if.lane[s][l].index = CAND_W'(l);
-      end
-    end
-  end
+  tq_formal_issue u_issue (
+      .lane_valid (lane_valid),
+      .lane_act   (lane_act),
+      .lane_other (lane_other),
+      .lane_rank  (lane_rank),
+      .lane_bg    (lane_bg),
+      .lane_ba    (lane_ba),
+      .lane_slot  (lane_slot),
+      .lane_forced('0),
+      .lane_tenant('0),
+      .stalled    ('0),
+      .hot_pass   ('0),
+      .issue_if   (issue_if)
+  );
 
   tq_faw_track u_faw (
       .clk     (clk),

@@ -53,25 +53,22 @@ module tq_formal_ref
       .cfg_if        (cfg_if)
   );
 
-  always_comb begin
-    issue_if.outcome  = '0;
-    issue_if.offered  = '0;
-    issue_if.withheld = '0;
-    issue_if.charged  = '0;
-    issue_if.stalled  = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      issue_if.stalled[s] = stalled[s];
-      for (int l = 0; l < NUM_PASS; l++) begin
-        issue_if.lane[s][l]       = '0;
-        issue_if.lane[s][l].valid = lane_valid[s][l];
-        issue_if.lane[s][l].cls   = lane_cls[s][l];
-        issue_if.lane[s][l].rank  = lane_rank[s][l];
-        issue_if.lane[s][l].bg    = lane_bg[s][l];
-        issue_if.lane[s][l].ba    = lane_ba[s][l];
-        issue_if.lane[s][l].index = CAND_W'(l);
-      end
-    end
+  tq_formal_issue u_issue (
+      .lane_valid (lane_valid),
+      .lane_act   ('0),
+      .lane_other (lane_cls),
+      .lane_rank  (lane_rank),
+      .lane_bg    (lane_bg),
+      .lane_ba    (lane_ba),
+      .lane_slot  ('0),
+      .lane_forced('0),
+      .lane_tenant('0),
+      .stalled    (stalled),
+      .hot_pass   ('0),
+      .issue_if   (issue_if)
+  );
 
+  always_comb begin
     telem_if.pwr_valid  = 1'b0;
     telem_if.pwr_mw     = '0;
     telem_if.pwr_src    = SRC_TELEM;

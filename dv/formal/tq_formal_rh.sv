@@ -86,21 +86,20 @@ module tq_formal_rh
   assign cfg_if.period_end = 1'b0;
   assign cfg_if.bucket     = '0;
 
-  always_comb begin
-    issue_if.lane        = '0;
-    issue_if.outcome     = '0;
-    issue_if.stalled     = '0;
-    issue_if.offered     = '0;
-    issue_if.withheld    = '0;
-    issue_if.charged     = '0;
-    issue_if.credit_out  = '0;
-    issue_if.other_out   = '0;
-    issue_if.tenant_out  = '0;
-    issue_if.split_out   = '0;
-    issue_if.split_clear = '0;
-    issue_if.hot_pass    = hot_pass;
-    issue_if.steered     = '0;
-  end
+  tq_formal_issue u_issue (
+      .lane_valid ('0),
+      .lane_act   ('0),
+      .lane_other ('0),
+      .lane_rank  ('0),
+      .lane_bg    ('0),
+      .lane_ba    ('0),
+      .lane_slot  ('0),
+      .lane_forced('0),
+      .lane_tenant('0),
+      .stalled    ('0),
+      .hot_pass   (hot_pass),
+      .issue_if   (issue_if)
+  );
 
   tq_rh_steer u_steer (
       .clk     (clk),
