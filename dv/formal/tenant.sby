@@ -21,14 +21,14 @@ smtbmc bitwuzla
 
 [script]
 four:
-step_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=0
-window_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_issue_if.sv tq_tenant_if.sv tq_act_window.sv tq_tenant.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_window.sv --top tq_formal_tenant_window
-reach_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=1 -G MAX_BUCKET_LEN=4
+step_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_count.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=0
+window_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_issue_if.sv tq_tenant_if.sv tq_act_window.sv tq_tenant.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_issue.sv tq_formal_tenant_count.sv tq_formal_tenant_window.sv --top tq_formal_tenant_window
+reach_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=4 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_count.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=1 -G MAX_BUCKET_LEN=4
 --
 eight:
-step_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=0
-window_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_issue_if.sv tq_tenant_if.sv tq_act_window.sv tq_tenant.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_window.sv --top tq_formal_tenant_window
-reach_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=1 -G MAX_BUCKET_LEN=4
+step_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_count.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=0
+window_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_issue_if.sv tq_tenant_if.sv tq_act_window.sv tq_tenant.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_issue.sv tq_formal_tenant_count.sv tq_formal_tenant_window.sv --top tq_formal_tenant_window
+reach_rule: read_slang -D TQ_RANKS_PER_SUBCH=2 -D TQ_TENANTS=8 tq_pkg.sv tq_csr_pkg.sv tq_cfg_if.sv tq_cand_if.sv tq_faw_if.sv tq_budget_if.sv tq_cas_if.sv tq_ref_if.sv tq_therm_if.sv tq_ecredit_if.sv tq_issue_if.sv tq_rh_if.sv tq_limit_if.sv tq_tenant_if.sv tq_telem_if.sv tq_cmd_decode.sv tq_cmd_tap.sv tq_faw_rank.sv tq_faw_track.sv tq_ref_rank.sv tq_ref_raa.sv tq_ref_guard.sv tq_act_window.sv tq_act_split.sv tq_act_budget.sv tq_tenant.sv tq_cas_credit.sv tq_cas_limit.sv tq_energy_credit.sv tq_gate_pick.sv tq_gate_hold.sv tq_gate_starve.sv tq_gate.sv tq_rh_steer.sv tq_decide.sv tq_formal_cfg.sv tq_formal_tenant_room.sv tq_formal_tenant_count.sv tq_formal_tenant.sv --top tq_formal_tenant -G PROOF=1 -G MAX_BUCKET_LEN=4
 --
 
 # The gate takes the permits of the tFAW tracker, refresh guard, CAS limiter, energy credit and
@@ -84,5 +84,7 @@ rtl/rh/tq_rh_steer.sv
 rtl/top/tq_decide.sv
 dv/formal/tq_formal_cfg.sv
 dv/formal/tq_formal_tenant_room.sv
+dv/formal/tq_formal_issue.sv
+dv/formal/tq_formal_tenant_count.sv
 dv/formal/tq_formal_tenant.sv
 dv/formal/tq_formal_tenant_window.sv

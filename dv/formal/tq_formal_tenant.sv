@@ -126,28 +126,28 @@ module tq_formal_tenant
   // ACTIVATES OF THE TENANT ON THE ISSUE BUS
   // A plain pass is neither forced nor under its rank's minimum share. The rank is matched with
   // constant indices only.
-  logic [ADD_W-1:0] charged;
-  logic [ADD_W-1:0] plain;
+  logic [NUM_SUBCH-1:0][NUM_PASS-1:0] share;
+  logic [ADD_W-1:0]                   plain;
 
   always_comb begin
-    charged = '0;
-    plain   = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int l = 0; l < NUM_PASS; l++) begin
-        if (issue_if.lane[s][l].valid && issue_if.lane[s][l].cls == CLS_ACT &&
-            issue_if.lane[s][l].tenant == tenant) begin
-          logic share;
-          share = 1'b0;
-          for (int r = 0; r < NUM_RANKS; r++) begin
-            if (issue_if.lane[s][l].rank == RANK_W'(r))
-              share = u_decide.budget_if.min_share_ok[s][r];
-          end
-          charged = charged + 1'b1;
-          if (!issue_if.lane[s][l].forced && !share) plain = plain + 1'b1;
+        share[s][l] = 1'b0;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (issue_if.lane[s][l].rank == RANK_W'(r))
+            share[s][l] = u_decide.budget_if.min_share_ok[s][r];
         end
       end
     end
   end
+
+  tq_formal_tenant_count u_count (
+      .tenant (tenant),
+      .lane   (issue_if.lane),
+      .share  (share),
+      .charged(),
+      .plain  (plain)
+  );
 
   // RAMPED LIMIT AND HEADROOM OF THE TENANT
   logic                    was_high;

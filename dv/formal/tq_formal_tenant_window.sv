@@ -61,26 +61,22 @@ module tq_formal_tenant_window
   tq_cand_if cand_if ();
   tq_tenant_if tenant_if ();
 
-  always_comb begin
-    issue_if.lane            = '0;
-    issue_if.outcome         = '0;
-    issue_if.stalled         = '0;
-    issue_if.offered         = '0;
-    issue_if.withheld        = '0;
-    issue_if.charged         = '0;
-    issue_if.credit_out      = '0;
-    issue_if.other_out       = '0;
-    issue_if.tenant_out      = '0;
-    issue_if.split_out       = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int l = 0; l < NUM_PASS; l++) begin
-        issue_if.lane[s][l].valid  = lane_valid[s][l];
-        issue_if.lane[s][l].cls    = lane_act[s][l] ? CLS_ACT : CLS_RD;
-        issue_if.lane[s][l].forced = lane_forced[s][l];
-        issue_if.lane[s][l].tenant = lane_tenant[s][l];
-      end
-    end
+  tq_formal_issue u_issue (
+      .lane_valid (lane_valid),
+      .lane_act   (lane_act),
+      .lane_other ('0),
+      .lane_rank  ('0),
+      .lane_bg    ('0),
+      .lane_ba    ('0),
+      .lane_slot  ('0),
+      .lane_forced(lane_forced),
+      .lane_tenant(lane_tenant),
+      .stalled    ('0),
+      .hot_pass   ('0),
+      .issue_if   (issue_if)
+  );
 
+  always_comb begin
     cand_if.cand             = '0;
     cand_if.now              = '0;
     cand_if.demand_act       = '0;
@@ -104,18 +100,13 @@ module tq_formal_tenant_window
   logic [ADD_W-1:0] charged;
   logic [ADD_W-1:0] plain;
 
-  always_comb begin
-    charged = '0;
-    plain   = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int l = 0; l < NUM_PASS; l++) begin
-        if (lane_valid[s][l] && lane_act[s][l] && lane_tenant[s][l] == tenant) begin
-          charged = charged + 1'b1;
-          if (!lane_forced[s][l] && !lane_share[s][l]) plain = plain + 1'b1;
-        end
-      end
-    end
-  end
+  tq_formal_tenant_count u_count (
+      .tenant (tenant),
+      .lane   (issue_if.lane),
+      .share  (lane_share),
+      .charged(charged),
+      .plain  (plain)
+  );
 
   // STEP RULE, AS PROVED BY THE STEP TASK
   // In a cycle after one in which the tenant is bound, plain(t + 1) <= max(0, L(t) - S(t)).
