@@ -1088,6 +1088,11 @@ simulation with assertions on:
        of a cycle within ``max(0, L(t) - S(t))``, plain passes of the window within the limit
        behind the latest one (see `Tenant windows`_)
 
+The gate's properties and the order and refresh harnesses take the expected responses, PHY lanes
+and leave-out history from one reference module, ``tq_gate_model``, so the simulation checker and
+the proofs state the order rule once. The tFAW, refresh, steering and tenant-window harnesses drive
+the issue bus from one module of free lanes, ``tq_formal_issue``.
+
 The checkers run in the four-rank build that the testbenches use, with whatever the tests commit.
 The first cycle after reset shows the reset configuration, so the refresh checks start one cycle
 later, and a commit that raises POSTPONE may end ``urgent`` without a payment, as in the proof.
