@@ -1,8 +1,10 @@
+`include "tq_tb_idle.svh"
+
 module tb_credit;
   import tq_pkg::*;
   import credit_ref_pkg::*;
+  import tq_tb_pkg::*;
 
-  localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned RANDOM_CYCLES = 200000;
   localparam int unsigned PHASE_CYCLES = 400;
   localparam longint WEIGHT_MAX = (longint'(1) << WEIGHT_W) - 1;
@@ -26,8 +28,7 @@ module tb_credit;
       .ecredit_if(ecredit_if.credit)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   credit_ref       model;
@@ -86,8 +87,7 @@ module tb_credit;
   endtask
 
   function automatic void mismatch(string field, longint expected, longint got);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT)
+    if (report(mismatches))
       $display(
           "MISMATCH seed=%0d cycle=%0d %s expected %0d seen %0d", seed, cycle, field, expected, got
       );
@@ -154,8 +154,7 @@ module tb_credit;
     directed_checks++;
     if (longint'(ecredit_if.level) != level || ecredit_if.permit != permit ||
         int'(ecredit_if.credit_held) != credit_held) begin
-      directed_errors++;
-      if (directed_errors <= REPORT_LIMIT)
+      if (report(directed_errors))
         $display(
             "DIRECTED %s seed=%0d cycle=%0d level %0d permit %0b held %0d, expected %0d %0b %0d",
             tag,
@@ -417,9 +416,8 @@ module tb_credit;
     int unsigned chk_saturations;
     int unsigned missing;
     bit          pass;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = RANDOM_CYCLES;
-    void'($urandom(seed));
+    seed = seed_from_args();
+    random_cycles = count_from_args("cycles", RANDOM_CYCLES);
     model = new;
     cycle = 0;
     mismatches = 0;
@@ -436,18 +434,8 @@ module tb_credit;
     full_held_hits = 0;
     heavy_hits = 0;
     last_in_force = 1'b0;
-    cfg_if.cfg = '0;
-    cfg_if.commit = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket = '0;
-    issue_if.lane = '0;
-    issue_if.outcome = '0;
-    issue_if.stalled = '0;
-    issue_if.offered = '0;
-    issue_if.withheld = '0;
-    issue_if.charged = '0;
+    `TQ_TB_IDLE_CFG(cfg_if)
+    `TQ_TB_IDLE_ISSUE(issue_if)
     base.rst_n = 1'b1;
     base.valid = '0;
     base.credit_out = '0;
@@ -479,8 +467,7 @@ module tb_credit;
         "tb_credit seed=%0d cycles=%0d mismatches=%0d directed_errors=%0d/%0d checker_failures=%0d saturations=%0d (expected %0d) below_zero=%0d closed=%0d coverage_holes=%0d %s",
         seed, cycle, mismatches, directed_errors, directed_checks, chk_failures, chk_saturations,
         saturated_expected, below_zero_hits, closed_hits, missing, pass ? "PASS" : "FAIL");
-    if (!pass) $fatal(1);
-    $finish;
+    end_run(pass, "tb_credit");
   end
 
 endmodule
