@@ -1,8 +1,10 @@
+`include "tq_tb_idle.svh"
+
 module tb_rh;
   import tq_pkg::*;
   import rh_ref_pkg::*;
+  import tq_tb_pkg::*;
 
-  localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned RANDOM_CYCLES = 200000;
   localparam int unsigned PHASE_CYCLES = 1500;
   localparam int MEASURE = 512;  // longest interval the testbench measures
@@ -47,8 +49,7 @@ module tb_rh;
       .dropped   (rh_if.dropped)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   rh_ref           model;
@@ -138,8 +139,7 @@ module tb_rh;
             if (k + 1 > longest_tight) longest_tight = k + 1;
           end
           if (passes > bound) begin
-            over++;
-            if (over <= REPORT_LIMIT)
+            if (report(over))
               $display("BOUND seed=%0d cycle=%0d rank %0d.%0d: %0d passes in %0d cycles, bound %0d",
                        seed, cycle, s, r, passes, k + 1, bound);
           end
@@ -163,8 +163,7 @@ module tb_rh;
   endtask
 
   function automatic void mismatch(string field, int s, int r, longint expected, longint got);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT)
+    if (report(mismatches))
       $display("MISMATCH seed=%0d cycle=%0d %s rank %0d.%0d expected %0d seen %0d", seed, cycle,
                field, s, r, expected, got);
   endfunction
@@ -234,8 +233,7 @@ module tb_rh;
         (g >= 0 && int'(rh_if.gap) != g) || (permit >= 0 && int'(rh_if.permit[0][0]) != permit) ||
         (dropped >= 0 && int'(rh_if.dropped[0][0]) != dropped);
     if (wrong) begin
-      directed_errors++;
-      if (directed_errors <= REPORT_LIMIT)
+      if (report(directed_errors))
         $display("DIRECTED %s seed=%0d cycle=%0d M %0b H %0d G %0d permit %0b dropped %0b", tag,
                  seed, cycle, rh_if.in_force, rh_if.hot_level, rh_if.gap, rh_if.permit[0][0],
                  rh_if.dropped[0][0]);
@@ -449,9 +447,8 @@ module tb_rh;
     int unsigned chk_failures;
     int unsigned missing;
     bit          pass;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = RANDOM_CYCLES;
-    void'($urandom(seed));
+    seed = seed_from_args();
+    random_cycles = count_from_args("cycles", RANDOM_CYCLES);
     model = new;
     cycle = 0;
     mismatches = 0;
@@ -480,24 +477,8 @@ module tb_rh;
     end
     foreach (ring_pass[s, r, k]) ring_pass[s][r][k] = 1'b0;
 
-    cfg_if.cfg = '0;
-    cfg_if.commit = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket = '0;
-    issue_if.lane = '0;
-    issue_if.outcome = '0;
-    issue_if.stalled = '0;
-    issue_if.offered = '0;
-    issue_if.withheld = '0;
-    issue_if.charged = '0;
-    issue_if.credit_out = '0;
-    issue_if.other_out = '0;
-    issue_if.tenant_out = '0;
-    issue_if.split_out = '0;
-    issue_if.split_clear = '0;
-    issue_if.steered = '0;
+    `TQ_TB_IDLE_CFG(cfg_if)
+    `TQ_TB_IDLE_ISSUE(issue_if)
     base.rst_n = 1'b1;
     base.mode = 1'b0;
     base.hot = 64;
@@ -521,8 +502,7 @@ module tb_rh;
         seed, cycle, mismatches, directed_errors, directed_checks, chk_failures, intervals, tight,
         longest_tight, least_slack, over, commits, resets, releases, halvings, drops, missing,
         pass ? "PASS" : "FAIL");
-    if (!pass) $fatal(1);
-    $finish;
+    end_run(pass, "tb_rh");
   end
 
 endmodule
