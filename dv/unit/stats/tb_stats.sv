@@ -1,8 +1,11 @@
 // Unit testbench of tq_stats for the steering counters, readouts, flag, cause and log entries.
+`include "tq_tb_idle.svh"
+
 module tb_stats;
   timeunit 1ns; timeprecision 1ps;
 
   import tq_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int CYCLE_LIMIT = 400_000;
   localparam int RANK_SLOTS = 4;
@@ -50,15 +53,14 @@ module tb_stats;
   );
 
   // BOOKKEEPING
-  int seed = 1;
-  int errors = 0;
+  int seed;
+  int unsigned errors = 0;
   int checks = 0;
   int cycle = 0;
   string phase = "setup";
 
   function automatic void fail(string msg);
-    errors++;
-    if (errors <= 40) $display("ERROR cycle %0d [%s]: %s", cycle, phase, msg);
+    if (report(errors, 40)) $display("ERROR cycle %0d [%s]: %s", cycle, phase, msg);
   endfunction
 
   function automatic void check(bit ok, string msg);
@@ -69,51 +71,17 @@ module tb_stats;
   // INPUTS HELD IDLE
   // Only the steering inputs and the candidates' outcomes move in this bench.
   initial begin
-    cfg_if.cfg        = '0;
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
+    `TQ_TB_IDLE_CFG(cfg_if)
+    `TQ_TB_IDLE_ISSUE(issue_if)
+    `TQ_TB_IDLE_REF(ref_if)
+    `TQ_TB_IDLE_TELEM(telem_if)
+    `TQ_TB_IDLE_THERM(therm_if)
     cand_if.cand      = '0;
     cand_if.demand_act = '0;
     cand_if.demand_tenant = '0;
-    issue_if.lane     = '0;
-    issue_if.stalled  = '0;
-    issue_if.offered  = '0;
-    issue_if.withheld = '0;
-    issue_if.charged  = '0;
-    issue_if.credit_out = '0;
-    issue_if.other_out = '0;
-    issue_if.tenant_out = '0;
-    issue_if.split_out = '0;
-    issue_if.split_clear = '0;
-    issue_if.hot_pass = '0;
-    ref_if.col_exempt = '0;
-    ref_if.act_block  = '0;
-    ref_if.pullin     = '0;
-    ref_if.urgent     = '0;
-    ref_if.rfm_req    = '0;
-    telem_if.pwr_valid = 1'b0;
-    telem_if.pwr_mw   = '0;
-    telem_if.pwr_raw  = '0;
-    telem_if.pwr_src  = SRC_NONE;
-    telem_if.src_switch = 1'b0;
-    telem_if.temp_valid = '0;
-    telem_if.temp     = '0;
-    telem_if.temp_raw = '0;
-    telem_if.temp_lost = '0;
-    telem_if.pt_reject = '0;
-    telem_if.tt_reject = '0;
-    telem_if.fallback = 1'b0;
     energy_if.est_valid = 1'b0;
     energy_if.est_mw  = '0;
     energy_if.est_cmd_mw = '0;
-    therm_if.emergency = 1'b0;
-    therm_if.emergency_rise = 1'b0;
-    therm_if.step     = '0;
-    therm_if.step_change = '0;
-    therm_if.pd_req   = '0;
     loop_if.budget    = '0;
     loop_if.in_force  = 1'b0;
     loop_if.safe      = 1'b0;
@@ -650,10 +618,10 @@ module tb_stats;
   endtask
 
   initial begin
-    int accesses = 3000;
-    void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("accesses=%d", accesses));
-    void'($urandom(seed));
+    int accesses;
+    bit pass;
+    seed = seed_from_args();
+    accesses = count_from_args("accesses", 3000);
     foreach (last_mmt[s, r]) last_mmt[s][r] = -1000;
     rst_n = 1'b0;
     stats_bus.req = 1'b0;
@@ -677,13 +645,9 @@ module tb_stats;
     phase = "end";
     $display("tb_stats seed %0d: %0d checks, %0d cycles, %0d cycles with a wrap, %0d errors", seed,
              checks, cycle, wraps, errors);
-    if (errors == 0 && checks > 0) begin
-      $display("tb_stats seed %0d: PASS", seed);
-      $finish;
-    end else begin
-      $display("tb_stats seed %0d: FAIL", seed);
-      $fatal(1, "tb_stats failed");
-    end
+    pass = errors == 0 && checks > 0;
+    $display("tb_stats seed %0d: %s", seed, pass ? "PASS" : "FAIL");
+    end_run(pass, "tb_stats");
   end
 
 endmodule
