@@ -1,12 +1,14 @@
 // Unit testbench of tq_faw_track, driving the issue bus directly against faw_ref_pkg.
+`include "tq_tb_idle.svh"
+
 module tb_faw;
   import tq_pkg::*;
   import faw_ref_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int IDLE_GAP = 100_000;
   localparam int RANDOM_CYCLES = 40_000;
   localparam int SETTLE_CYCLES = 40;  // longer than any distance
-  localparam int REPORT_LIMIT = 20;
   localparam int FAIL_LIMIT = 200;
 
   logic clk;
@@ -24,8 +26,7 @@ module tb_faw;
     .faw_if  (faw_if.faw)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   faw_ref      model;
@@ -45,10 +46,6 @@ module tb_faw;
   bit          skip_compare;
   int          rank_span;
   int          bg_span;
-
-  function automatic int below(int limit);
-    return int'($urandom_range(limit - 1));
-  endfunction
 
   // CONFIGURATION AND LANES
   task automatic set_timing(int tfaw, int trrd_s, int trrd_l);
@@ -122,8 +119,7 @@ module tb_faw;
           seen     = int'(faw_if.first_slot[s][r][g]);
           checks++;
           if (seen != expected) begin
-            mismatches++;
-            if (mismatches <= REPORT_LIMIT) begin
+            if (report(mismatches)) begin
               $display("[%0d] first_slot[%0d][%0d][%0d] expected %0d seen %0d (slot 0 at %0d)",
                        cycle, s, r, g, expected, seen, slot0);
             end
@@ -502,6 +498,7 @@ module tb_faw;
   task automatic finish_run();
     string mode;
     string stats;
+    bit    pass;
     mode = inject ? "inject" : "regular";
     stats = $sformatf(
         "seed=%0d mode=%s cycles=%0d activates=%0d edges(tFAW/tRRD_S/tRRD_L)=%0d/%0d/%0d",
@@ -513,25 +510,20 @@ module tb_faw;
         edge_rrd_s,
         edge_rrd_l
     );
-    if (mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0) begin
-      $display("tb_faw %s checks=%0d mismatches=0 PASS", stats, checks);
-      $finish;
-    end else begin
+    pass = mismatches == 0 && checker_fires == 0 && tb_errors == 0 && checks > 0;
+    if (pass) $display("tb_faw %s checks=%0d mismatches=0 PASS", stats, checks);
+    else
       $display("tb_faw %s checks=%0d mismatches=%0d checker=%0d scenario=%0d FAIL", stats, checks,
                mismatches, checker_fires, tb_errors);
-      $fatal(1, "tb_faw failed");
-    end
+    end_run(pass, "tb_faw");
   endtask
 
   // MAIN
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = seed_from_args();
     if (!$value$plusargs("inject=%d", inject)) begin
       inject = 1'b0;
     end
-    void'($urandom(seed));
     model             = new();
     cycle             = 0;
     slot0             = 0;
@@ -545,18 +537,8 @@ module tb_faw;
     rank_span         = NUM_RANKS;
     bg_span           = NUM_BG;
 
-    cfg_if.cfg        = '0;
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
-    issue_if.outcome  = '{default: OUT_NONE};
-    issue_if.stalled  = '0;
-    issue_if.offered  = '0;
-    issue_if.withheld = '0;
-    issue_if.charged  = '0;
-    clear_lanes();
+    `TQ_TB_IDLE_CFG(cfg_if)
+    `TQ_TB_IDLE_ISSUE(issue_if)
     set_timing(32, 8, 13);
     rst_n = 1'b0;
     @(negedge clk);
