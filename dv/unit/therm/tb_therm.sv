@@ -2,10 +2,10 @@
 module tb_therm;
   import tq_pkg::*;
   import therm_ref_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int RANDOM_CYCLES = 60_000;
   localparam int SATURATE_CYCLES = 4_200_000;  // past 2^40 pJ of four lanes of 65535 pJ
-  localparam int REPORT_LIMIT = 20;
   localparam int FAIL_LIMIT = 200;
   localparam longint TWO_TO_32 = longint'(1) << 32;
 
@@ -37,8 +37,7 @@ module tb_therm;
       .energy_if(energy_if.energy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   therm_ref    model;
@@ -63,10 +62,6 @@ module tb_therm;
   int unsigned cmd_changes;
   int unsigned saturated;
   int unsigned close_periods;
-
-  function automatic int below(int limit);
-    return int'($urandom_range(limit - 1));
-  endfunction
 
   // CONFIGURATION
   task automatic default_cfg();
@@ -152,8 +147,7 @@ module tb_therm;
 
   // COMPARISON
   task automatic mismatch(string what, int expected, int seen);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT) begin
+    if (report(mismatches)) begin
       $display("[%0d] %s expected %0d seen %0d", cycle, what, expected, seen);
     end
   endtask
@@ -633,18 +627,13 @@ module tb_therm;
     $display("events: multi_fall=%0d pd_rises=%0d pd_drops=%0d estimates=%0d cmd_changes=%0d",
              multi_fall, pd_rises, pd_drops, estimates, cmd_changes);
     $display("events: saturated=%0d close_periods=%0d", saturated, close_periods);
-    if (pass) begin
-      $display("PASS: tb_therm seed %0d", seed);
-      $finish;
-    end else begin
-      $display("FAIL: tb_therm seed %0d%s", seed, (holes == "") ? "" : {" holes:", holes});
-      $fatal(1, "tb_therm failed");
-    end
+    if (pass) $display("PASS: tb_therm seed %0d", seed);
+    else $display("FAIL: tb_therm seed %0d%s", seed, (holes == "") ? "" : {" holes:", holes});
+    end_run(pass, "tb_therm");
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_from_args();
     model = new();
     cycle = 0;
     default_cfg();

@@ -3,7 +3,7 @@ THERM_RTL       := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/lib/lib.f -f rtl/thermal
                    -f rtl/energy/energy.f
 THERM_CHK       := rtl/chk/tq_thermal_chk.sv rtl/chk/tq_thermal_bind.sv \
                    rtl/chk/tq_energy_est_chk.sv rtl/chk/tq_energy_est_bind.sv
-THERM_TB        := dv/unit/therm/therm_ref_pkg.sv dv/unit/therm/tb_therm.sv
+THERM_TB         = $(UNIT_TB_COMMON) dv/unit/therm/therm_ref_pkg.sv dv/unit/therm/tb_therm.sv
 THERM_SEEDS     := 1 2 3
 
 # The testbench counts assertion errors itself, so a run goes on to its summary line
@@ -17,11 +17,8 @@ test_therm:
 	mkdir -p $(THERM_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_therm -Mdir $(THERM_BUILD) -o sim \
 	  $(THERM_RTL) $(THERM_CHK) $(THERM_TB)
-	@status=0; \
-	for seed in $(THERM_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) test_therm_seed$$seed $(THERM_BUILD)/sim +seed=$$seed \
-	    $(call THERM_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; \
+	@$(call unit_seeds,test_therm,$(THERM_SEEDS),$(THERM_BUILD)/sim +seed=$$seed \
+	  $(call THERM_RUN_ARGS,$$seed)); \
 	if [ $$status -eq 0 ] || [ -z "$$MUTANT_RUN" ]; then \
 	  scripts/run_test.sh $(TEST_LOGS) test_therm_seed4_saturate $(THERM_BUILD)/sim +seed=4 +saturate \
 	    $(call THERM_RUN_ARGS,saturate) || status=1; \
@@ -29,7 +26,7 @@ test_therm:
 	exit $$status
 
 # Each unit is linted alone, with and without its checker
-lint_therm:
+lint_therm: lint_common
 	$(VERILATOR) --lint-only -Wall --top-module tq_thermal dv/unit/therm/lint.vlt \
 	  rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/lib/lib.f -f rtl/thermal/thermal.f
 	$(VERILATOR) --lint-only -Wall --top-module tq_thermal dv/unit/therm/lint.vlt \
