@@ -1,6 +1,7 @@
 // Long stimulus through both filter configurations, logged for fir_check.py.
 module tb_fir;
   import tq_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int SAMPLES = 20000;  // per stream
   localparam int DRAIN_CYCLES = 20;
@@ -55,8 +56,7 @@ module tb_fir;
       .out_value(temp_out_value)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   int unsigned seed;
   int          log_file;
@@ -66,14 +66,6 @@ module tb_fir;
   int          seeds    [3];
   int          hold     [3];
   int          unknown;
-
-  function automatic bit chance(int per_mille);
-    return int'($urandom_range(999)) < per_mille;
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'($urandom_range(32'(high - low)));
-  endfunction
 
   function automatic int as_temp(logic [TEMP_W-1:0] value);
     logic signed [TEMP_W-1:0] signed_value;
@@ -140,9 +132,8 @@ module tb_fir;
   initial begin
     string path;
     int cycles;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = seed_from_args();
     if (!$value$plusargs("log=%s", path)) $fatal(1, "tb_fir needs +log=<file>");
-    void'($urandom(seed));
     log_file = $fopen(path, "w");
     if (log_file == 0) $fatal(1, "cannot open %s", path);
     foreach (sent[s]) begin

@@ -1,10 +1,12 @@
 // Unit testbench of tq_telem against telem_ref_pkg, compared every cycle.
+`include "tq_tb_idle.svh"
+
 module tb_telem;
   import tq_pkg::*;
   import telem_ref_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int PHASES = 120;
-  localparam int REPORT_LIMIT = 20;
   localparam int FAIL_LIMIT = 200;
 
   logic              clk;
@@ -37,8 +39,7 @@ module tb_telem;
       .telem_if   (telem_if.telem)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   telem_ref    model;
@@ -85,18 +86,6 @@ module tb_telem;
   int unsigned est_pulses;
   bit          pwr_strobe_last;
   bit          temp_strobe_last;
-
-  function automatic bit chance(int per_mille);
-    return int'($urandom_range(999)) < per_mille;
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'($urandom_range(high - low));
-  endfunction
-
-  function automatic int clip(int value, int low, int high);
-    return (value < low) ? low : (value > high) ? high : value;
-  endfunction
 
   // FIELDS AS THE MODEL SEES THEM
   function automatic limits_t pt_limits();
@@ -236,8 +225,7 @@ module tb_telem;
   task automatic expect_value(string name, int expected, int seen);
     checks++;
     if (expected != seen) begin
-      mismatches++;
-      if (mismatches <= REPORT_LIMIT)
+      if (report(mismatches))
         $display("[%0d] %s expected %0d seen %0d", cycle, name, expected, seen);
     end
   endtask
@@ -393,6 +381,7 @@ module tb_telem;
   task automatic finish_run();
     string missing;
     int unsigned failures;
+    bit pass;
     failures = u_dut.u_telem_chk.failures;
     missing  = "";
     for (int r = 0; r < NUM_REASONS; r++) begin
@@ -426,20 +415,17 @@ module tb_telem;
              pwr_outputs, temp_outputs[0], temp_outputs[1], model.double_stale, resets_in_stream,
              filter_restarts);
 
-    if (mismatches == 0 && failures == 0 && missing == "" && checks > 0) begin
-      $display("tb_telem mismatches=0 checker=0 PASS");
-      $finish;
-    end else begin
+    pass = mismatches == 0 && failures == 0 && missing == "" && checks > 0;
+    if (pass) $display("tb_telem mismatches=0 checker=0 PASS");
+    else
       $display("tb_telem mismatches=%0d checker=%0d not reached:%s FAIL", mismatches, failures,
                missing);
-      $fatal(1, "tb_telem failed");
-    end
+    end_run(pass, "tb_telem");
   endtask
 
   // MAIN
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_from_args();
     model = new();
     cycle = 0;
     compare_on = 1'b0;
@@ -473,12 +459,7 @@ module tb_telem;
     pwr_last = 15000;
     pwr_repeat = 0;
 
-    cfg_if.cfg = '0;
-    cfg_if.commit = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket = '0;
+    `TQ_TB_IDLE_CFG(cfg_if)
     commit_random();
     phase_random();
     rst_n = 1'b0;

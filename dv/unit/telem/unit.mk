@@ -2,7 +2,7 @@ TELEM_BUILD := $(BUILD)/unit_telem
 FIR_BUILD   := $(BUILD)/unit_fir
 TELEM_RTL   := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/telem/telem.f
 TELEM_CHK   := rtl/chk/tq_telem_chk.sv rtl/chk/tq_telem_bind.sv
-TELEM_TB    := dv/unit/telem/telem_ref_pkg.sv dv/unit/telem/tb_telem.sv
+TELEM_TB     = $(UNIT_TB_COMMON) dv/unit/telem/telem_ref_pkg.sv dv/unit/telem/tb_telem.sv
 TELEM_SEEDS := 1 2 3 4
 
 # Assertion errors are counted by the checker and reported by the testbench at the end of the run
@@ -22,11 +22,8 @@ test_telem:
 	mkdir -p $(TELEM_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_telem -Mdir $(TELEM_BUILD) -o sim \
 	  $(TELEM_RTL) $(TELEM_CHK) $(TELEM_TB)
-	@status=0; \
-	for seed in $(TELEM_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) test_telem_seed$$seed $(TELEM_BUILD)/sim +seed=$$seed \
-	    $(TELEM_RUN_ARGS) +verilator+coverage+file+$(TELEM_BUILD)/coverage_$$seed.dat || { status=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; \
+	@$(call unit_seeds,test_telem,$(TELEM_SEEDS),$(TELEM_BUILD)/sim +seed=$$seed $(TELEM_RUN_ARGS) \
+	  +verilator+coverage+file+$(TELEM_BUILD)/coverage_$$seed.dat); \
 	exit $$status
 
 $(FIR_PYENV)/.scipy-1.18.1:
@@ -43,18 +40,15 @@ $(FIR_PYENV)/.scipy-1.18.1:
 test_fir: $(FIR_PYENV)/.scipy-1.18.1
 	mkdir -p $(FIR_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_fir -Mdir $(FIR_BUILD) -o sim \
-	  rtl/pkg/tq_pkg.sv -f rtl/telem/telem.f dv/unit/telem/tb_fir.sv
-	@status=0; \
-	for seed in $(FIR_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) test_fir_seed$$seed bash -c \
-	    "$(FIR_BUILD)/sim +seed=$$seed +log=$(FIR_BUILD)/fir_$$seed.txt \
-	      +verilator+coverage+file+$(FIR_BUILD)/coverage_$$seed.dat && \
-	     $(FIR_PYENV)/bin/python dv/unit/telem/fir_check.py $(FIR_BUILD)/fir_$$seed.txt \
-	       rtl/telem/tq_fir_coef_pkg.sv" || { status=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; \
+	  rtl/pkg/tq_pkg.sv -f rtl/telem/telem.f $(UNIT_TB_COMMON) dv/unit/telem/tb_fir.sv
+	@$(call unit_seeds,test_fir,$(FIR_SEEDS),bash -c \
+	  "$(FIR_BUILD)/sim +seed=$$seed +log=$(FIR_BUILD)/fir_$$seed.txt \
+	    +verilator+coverage+file+$(FIR_BUILD)/coverage_$$seed.dat && \
+	   $(FIR_PYENV)/bin/python dv/unit/telem/fir_check.py $(FIR_BUILD)/fir_$$seed.txt \
+	     rtl/telem/tq_fir_coef_pkg.sv"); \
 	exit $$status
 
-lint_telem:
+lint_telem: lint_common
 	$(VERILATOR) --lint-only -Wall --top-module tq_telem dv/unit/telem/lint.vlt \
 	  $(TELEM_RTL) $(TELEM_CHK)
 	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_telem $(TELEM_RTL) $(TELEM_CHK)
