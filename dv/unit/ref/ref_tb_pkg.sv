@@ -1,10 +1,12 @@
 // Stimulus, directed cases and output comparison of the refresh guard unit testbench.
+`include "tq_tb_idle.svh"
+
 package ref_tb_pkg;
   import tq_pkg::*;
   import ref_guard_model_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int RANDOM_CYCLES = 60_000;
-  localparam int REPORT_LIMIT = 20;
 
   // Drives the guard one cycle at a time and compares every output with the model
   class ref_tb;
@@ -59,10 +61,6 @@ package ref_tb_pkg;
     int                                hot_next;  // RH_HOT in force, from the steering unit
     logic [NUM_DIMMS-1:0]              lost_next;
     logic [NUM_DIMMS-1:0][TEMP_W-1:0]  raw_next;
-
-    function int below(int limit);
-      return int'($urandom_range(limit - 1));
-    endfunction
 
     function bit chance(int percent);
       return below(100) < percent;
@@ -156,8 +154,7 @@ package ref_tb_pkg;
               ref_vif.col_exempt[s][r] !== expect_exempt || ref_vif.rfm_req[s][r] !== expect_rfm ||
               ref_vif.act_block[s][r] !== expect_block || ref_vif.hot[s][r] !== expect_hot ||
               ref_vif.mmt_reach[s][r] !== expect_reach || ref_vif.mmt_bank[s][r] !== expect_bank) begin
-            mismatches++;
-            if (mismatches <= REPORT_LIMIT)
+            if (report(mismatches))
               $display("MISMATCH %s cycle %0d s%0d r%0d: urgent %b/%b pullin %b/%b exempt %b/%b rfm %b/%b block %h/%h hot %h/%h reach %b/%b bank %0d/%0d (dut/model) debt %0d",
                        scenario, cycle, s, r, ref_vif.urgent[s][r], expect_urgent,
                        ref_vif.pullin[s][r], expect_pullin, ref_vif.col_exempt[s][r], expect_exempt,
@@ -611,26 +608,9 @@ package ref_tb_pkg;
     // RUN
     task run();
       tb_vif.rst_n = 1'b0;
-      cfg_vif.commit = 1'b0;
-      cfg_vif.bucket_end = 1'b0;
-      cfg_vif.window_end = 1'b0;
-      cfg_vif.period_end = 1'b0;
-      cfg_vif.bucket = '0;
-      issue_vif.lane = '0;
-      issue_vif.outcome = '0;
-      issue_vif.stalled = '0;
-      issue_vif.offered = '0;
-      issue_vif.withheld = '0;
-      issue_vif.charged = '0;
-      telem_vif.pwr_valid = 1'b0;
-      telem_vif.pwr_mw = '0;
-      telem_vif.pwr_src = SRC_NONE;
-      telem_vif.src_switch = 1'b0;
-      telem_vif.temp_valid = '0;
-      telem_vif.temp = '0;
-      telem_vif.pt_reject = '0;
-      telem_vif.tt_reject = '0;
-      telem_vif.fallback = 1'b0;
+      `TQ_TB_IDLE_CFG(cfg_vif)
+      `TQ_TB_IDLE_ISSUE(issue_vif)
+      `TQ_TB_IDLE_TELEM(telem_vif)
       cycle = 0;
       set_temperature(1, 1, 0, 0);
       reset_config();

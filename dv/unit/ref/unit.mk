@@ -1,8 +1,8 @@
 REF_BUILD    := $(BUILD)/unit_ref
 REF_RTL      := rtl/pkg/tq_pkg.sv rtl/csr/tq_csr_pkg.sv rtl/if/*.sv -f rtl/ref/ref.f
 REF_CHK      := rtl/chk/tq_ref_guard_chk.sv rtl/chk/tq_ref_guard_bind.sv
-REF_TB       := dv/unit/ref/ref_tb_if.sv dv/unit/ref/ref_guard_model_pkg.sv dv/unit/ref/ref_tb_pkg.sv \
-                dv/unit/ref/tb_ref.sv
+REF_TB        = $(UNIT_TB_COMMON) dv/unit/ref/ref_tb_if.sv \
+                dv/unit/ref/ref_guard_model_pkg.sv dv/unit/ref/ref_tb_pkg.sv dv/unit/ref/tb_ref.sv
 REF_SEEDS    := 1 2 3 4
 
 # The testbench counts checker failures itself, so every run goes on to its summary line
@@ -15,13 +15,10 @@ test_ref:
 	mkdir -p $(REF_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_ref -Mdir $(REF_BUILD) -o sim \
 	  $(REF_RTL) $(REF_CHK) $(REF_TB)
-	@status=0; \
-	for seed in $(REF_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) test_ref_seed$$seed $(REF_BUILD)/sim +seed=$$seed \
-	    $(call REF_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; \
+	@$(call unit_seeds,test_ref,$(REF_SEEDS),$(REF_BUILD)/sim +seed=$$seed \
+	  $(call REF_RUN_ARGS,$$seed)); \
 	exit $$status
 
-lint_ref:
+lint_ref: lint_common
 	$(VERILATOR) --lint-only -Wall --top-module tq_ref_guard dv/unit/ref/lint.vlt $(REF_RTL) $(REF_CHK)
 	$(SLANG) -Wextra -Werror --allow-toplevel-iface-ports --top tq_ref_guard $(REF_RTL) $(REF_CHK)
