@@ -1,4 +1,6 @@
 // Unit testbench of tq_tenant against tenant_ref_pkg, with small gate and split-flag models.
+`include "tq_tb_idle.svh"
+
 module tb_tenant;
   import tq_pkg::*;
   import tenant_ref_pkg::*;
@@ -50,8 +52,7 @@ module tb_tenant;
       .reached       (tenant_if.reached)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   typedef struct {
@@ -790,8 +791,7 @@ module tb_tenant;
 
   // MAIN
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = tq_tb_pkg::seed_from_args();
     model          = new();
     cycle          = 0;
     started        = 1'b0;
@@ -810,13 +810,7 @@ module tb_tenant;
     cand_if.cand      = '0;
     cand_if.now       = '0;
     cand_if.demand_act = '0;
-    issue_if.outcome  = '{default: OUT_NONE};
-    issue_if.withheld = '0;
-    issue_if.charged  = '0;
-    issue_if.stalled  = '0;
-    issue_if.offered  = '0;
-    issue_if.credit_out = '0;
-    issue_if.other_out = '0;
+    `TQ_TB_IDLE_ISSUE(issue_if)
     set_defaults();
     reset_flags();
     clear_ahead();
