@@ -2,7 +2,6 @@ module tb_cap_loop;
   import tq_pkg::*;
   import tb_cap_loop_pkg::*;
 
-  localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned EST_CYCLES = 700;  // cycles between estimator pulses
   localparam int unsigned EST_DELAY = 11;  // period end to estimator pulse
   localparam int unsigned RANDOM_CYCLES = 200000;
@@ -42,8 +41,7 @@ module tb_cap_loop;
       .pool_if   (pool_if.loop)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   `include "tb_loop_inputs.svh"
 
@@ -85,8 +83,7 @@ module tb_cap_loop;
   assign cfg_if.cfg = cfg;
 
   task automatic fail(string text);
-    errors++;
-    if (errors <= REPORT_LIMIT) $display("MISMATCH seed=%0d cycle=%0d %s", seed, cycle, text);
+    if (tq_tb_pkg::report(errors)) $display("MISMATCH seed=%0d cycle=%0d %s", seed, cycle, text);
   endtask
 
   // MODEL CHECK AT EVERY EDGE
@@ -358,9 +355,8 @@ module tb_cap_loop;
     int last_budget;
     int unsigned conv_waits;
     bit dropped;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = RANDOM_CYCLES;
-    void'($urandom(seed));
+    seed = tq_tb_pkg::seed_from_args();
+    random_cycles = tq_tb_pkg::count_from_args("cycles", RANDOM_CYCLES);
     model = new();
     errors = 0;
     cycle = 0;

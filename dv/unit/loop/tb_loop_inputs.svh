@@ -1,3 +1,5 @@
+`include "tq_tb_idle.svh"
+
   // INPUTS AT REST
   task automatic idle_inputs(bit credit_permit);
     cfg_if.commit = 1'b0;
@@ -5,27 +7,12 @@
     cfg_if.window_end = 1'b0;
     cfg_if.period_end = 1'b0;
     cfg_if.bucket = '0;
-    telem_if.pwr_valid = 1'b0;
-    telem_if.pwr_mw = '0;
-    telem_if.pwr_raw = '0;
-    telem_if.pwr_src = SRC_NONE;
-    telem_if.src_switch = 1'b0;
-    telem_if.temp_valid = '0;
-    telem_if.temp = '0;
-    telem_if.temp_raw = '0;
-    telem_if.temp_lost = '0;
-    telem_if.pt_reject = '0;
-    telem_if.tt_reject = '0;
-    telem_if.fallback = 1'b0;
+    `TQ_TB_IDLE_TELEM(telem_if)
     energy_if.est_valid = 1'b0;
     energy_if.est_mw = '0;
     energy_if.est_cmd_mw = '0;
     ecredit_if.credit_held = '0;
     ecredit_if.permit = credit_permit;
     ecredit_if.level = '0;
-    therm_if.emergency = 1'b0;
-    therm_if.emergency_rise = 1'b0;
-    therm_if.step = '0;
-    therm_if.step_change = '0;
-    therm_if.pd_req = '0;
+    `TQ_TB_IDLE_THERM(therm_if)
   endtask

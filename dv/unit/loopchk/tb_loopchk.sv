@@ -2,14 +2,15 @@ module tb_loopchk;
   import tq_pkg::*;
 
   // CLOCK, RESET AND SEED
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+
+  tq_tb_clock u_clock (.clk(clk));
 
   int unsigned seed = 1;
   string log_path = "loopchk.csv";
   longint cycle;  // 1 is the first cycle with rst_n high
-  int errors;
+  int unsigned errors;
 
   // UNIT UNDER TEST
   tq_cfg_if cfg_if ();
@@ -597,8 +598,7 @@ module tb_loopchk;
                 limit_if.wr_rate
               }
           )) begin
-        errors++;
-        if (errors <= 10) $display("ERROR cycle=%0d loop outputs unknown", cycle);
+        if (tq_tb_pkg::report(errors, 10)) $display("ERROR cycle=%0d loop outputs unknown", cycle);
       end
       if (cycle == run_cycles) begin
         $fclose(fd);
