@@ -1,8 +1,8 @@
 // Self-check of the synchronizer and RAM wrappers against behavioural references.
 module tb_lib;
+  import tq_tb_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned MAX_REPORTS = 20;
 
   localparam int unsigned SYNC_W = 5;
   localparam logic [SYNC_W-1:0] SYNC_RESET = 5'h15;
@@ -18,8 +18,7 @@ module tb_lib;
   logic clk;
   logic rst_n;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // SYNCHRONIZERS
   logic [SYNC_W-1:0] sync_d;
@@ -85,18 +84,7 @@ module tb_lib;
   );
 
   // RANDOM NUMBERS
-  longint unsigned rng;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[31:0];
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  longint unsigned rng;  // xorshift64 state
 
   // REFERENCES
   int unsigned                              seed;
@@ -130,8 +118,7 @@ module tb_lib;
   function automatic void compare(string what, logic [63:0] expected, logic [63:0] seen);
     checks++;
     if (expected !== seen) begin
-      mismatches++;
-      if (mismatches <= MAX_REPORTS) begin
+      if (report(mismatches)) begin
         $display("MISMATCH seed=%0d cycle=%0d %s expected=0x%0h seen=0x%0h", seed, cycle, what,
                  expected, seen);
       end
@@ -160,8 +147,8 @@ module tb_lib;
     check_cycle();
 
     rst_n  = live;
-    sync_d = SYNC_W'(rand32());
-    bit_d  = rand32() % 2 == 1;
+    sync_d = SYNC_W'(xorshift(rng));
+    bit_d  = xorshift(rng) % 2 == 1;
     if (!live && live_hist[0]) sync_resets++;
     live_hist = {live_hist[0], live};
     sync_hist = {sync_hist[0], sync_d};
@@ -171,22 +158,22 @@ module tb_lib;
       ram1_en    = fill_address < RAM1_DEPTH;
       ram1_we    = 1'b1;
       ram1_addr  = RAM1_ADDR_W'(fill_address);
-      ram1_wdata = RAM1_WIDTH'(rand32());
+      ram1_wdata = RAM1_WIDTH'(xorshift(rng));
       ram2_we    = 1'b1;
       ram2_waddr = RAM2_ADDR_W'(fill_address);
-      ram2_wdata = RAM2_WIDTH'({rand32(), rand32()});
+      ram2_wdata = RAM2_WIDTH'({xorshift(rng), xorshift(rng)});
       ram2_re    = 1'b0;
       ram2_raddr = '0;
     end else begin
-      ram1_en    = rand_below(4) != 0;
-      ram1_we    = rand_below(2) == 0;
-      ram1_addr  = RAM1_ADDR_W'(rand_below(RAM1_DEPTH));
-      ram1_wdata = RAM1_WIDTH'(rand32());
-      ram2_we    = rand_below(3) != 0;
-      ram2_waddr = RAM2_ADDR_W'(rand32());
-      ram2_wdata = RAM2_WIDTH'({rand32(), rand32()});
-      ram2_re    = rand_below(3) != 0;
-      ram2_raddr = rand_below(4) == 0 ? ram2_waddr : RAM2_ADDR_W'(rand32());
+      ram1_en    = xorshift_below(rng, 4) != 0;
+      ram1_we    = xorshift_below(rng, 2) == 0;
+      ram1_addr  = RAM1_ADDR_W'(xorshift_below(rng, RAM1_DEPTH));
+      ram1_wdata = RAM1_WIDTH'(xorshift(rng));
+      ram2_we    = xorshift_below(rng, 3) != 0;
+      ram2_waddr = RAM2_ADDR_W'(xorshift(rng));
+      ram2_wdata = RAM2_WIDTH'({xorshift(rng), xorshift(rng)});
+      ram2_re    = xorshift_below(rng, 3) != 0;
+      ram2_raddr = xorshift_below(rng, 4) == 0 ? ram2_waddr : RAM2_ADDR_W'(xorshift(rng));
     end
 
     // One-port: a write leaves the read data as it was
@@ -223,7 +210,7 @@ module tb_lib;
   initial begin
     bit passed;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = count_from_args("seed", 1);
     rng = {32'h6A09_E667, seed} ^ 64'hBB67_AE85_84CA_A73B;
     if (rng == 0) rng = 1;
 
@@ -241,7 +228,7 @@ module tb_lib;
     for (int count = 0; count < 3; count++) step(1'b0, -1);
     for (int address = 0; address < int'(RAM2_DEPTH); address++) step(1'b1, address);
     for (int unsigned count = 0; count < CYCLES; count++) begin
-      step(rand_below(500) != 0, -1);
+      step(xorshift_below(rng, 500) != 0, -1);
     end
     step(1'b1, -1);
 
@@ -250,8 +237,7 @@ module tb_lib;
     $display("test_lib seed=%0d cycles=%0d checks=%0d mismatches=%0d resets=%0d collisions=%0d %s",
              seed, cycle, checks, mismatches, sync_resets, ram2_collisions,
              passed ? "PASS" : "FAIL");
-    if (!passed) $fatal(1);
-    $finish;
+    end_run(passed, "tb_lib");
   end
 
 endmodule

@@ -1,6 +1,9 @@
 // Unit testbench of tq_cmd_tap against a decode reference taken from the command truth table.
+`include "tq_tb_idle.svh"
+
 module tb_tap;
   import tq_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int unsigned OP_W = 5;  // CA0..CA4
   localparam int unsigned NUM_OPS = 1 << OP_W;
@@ -10,7 +13,6 @@ module tb_tap;
   localparam int unsigned HIST = 4;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned DEMAND_CYCLES = 4000;
-  localparam int unsigned MAX_REPORTS = 20;
 
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0] cand_bits_t;
   typedef logic [NUM_SUBCH-1:0][NUM_CAND-1:0][CA_W-1:0] cand_ca_t;
@@ -58,23 +60,10 @@ module tb_tap;
       .cand_if    (cand_if.tap)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // RANDOM NUMBERS
-  // xorshift64, so a seed gives the same run on every simulator build
-  longint unsigned rng;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return rng[31:0];
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  longint unsigned rng;  // xorshift64 state
 
   // DECODE REFERENCE
   // A class keeps Verilator from inlining the table walk into every call site.
@@ -211,7 +200,7 @@ module tb_tap;
   // Word with the given opcode and CA9/CA10, every other bit random
   function automatic logic [CA_W-1:0] make_word(int unsigned op, int unsigned flags);
     logic [CA_W-1:0] ca;
-    ca = CA_W'(rand32());
+    ca = CA_W'(xorshift(rng));
     for (int unsigned bit_index = 0; bit_index < OP_W; bit_index++) begin
       ca[bit_index] = op[OP_W-1-bit_index];
     end
@@ -221,7 +210,7 @@ module tb_tap;
   endfunction
 
   function automatic logic [CA_W-1:0] row_word(int unsigned row);
-    return decode_ref::fit_row(row, CA_W'(rand32()));
+    return decode_ref::fit_row(row, CA_W'(xorshift(rng)));
   endfunction
 
   // RESULTS AND COVERAGE
@@ -254,8 +243,7 @@ module tb_tap;
 
   function automatic void mismatch(string what, int unsigned subch, int unsigned index,
                                    longint unsigned expected, longint unsigned seen);
-    mismatches++;
-    if (mismatches <= MAX_REPORTS) begin
+    if (report(mismatches)) begin
       $display("MISMATCH seed=%0d cycle=%0d subch=%0d cand=%0d %s expected=0x%0h seen=0x%0h", seed,
                cycle, subch, index, what, expected, seen);
     end
@@ -425,12 +413,13 @@ module tb_tap;
 
   function automatic void random_candidate(int unsigned subch, int unsigned index);
     drive.valid[subch][index] = 1'b1;
-    if (rand_below(2) == 0) drive.ca0[subch][index] = row_word(rand_below(NUM_ROWS));
-    else drive.ca0[subch][index] = CA_W'(rand32());
-    drive.ca1[subch][index] = CA_W'(rand32());
-    drive.cs[subch][index] = RANK_W'(rand32());
-    drive.slot[subch][index] = SLOT_W'(rand32());
-    drive.req_class[subch][index] = REQ_CLASS_W'(rand32());
+    if (xorshift_below(rng, 2) == 0)
+      drive.ca0[subch][index] = row_word(xorshift_below(rng, NUM_ROWS));
+    else drive.ca0[subch][index] = CA_W'(xorshift(rng));
+    drive.ca1[subch][index] = CA_W'(xorshift(rng));
+    drive.cs[subch][index] = RANK_W'(xorshift(rng));
+    drive.slot[subch][index] = SLOT_W'(xorshift(rng));
+    drive.req_class[subch][index] = REQ_CLASS_W'(xorshift(rng));
   endfunction
 
   // A commit that brings a new TENANT_MAP. The tap reads only the map, so the bucket timebase and
@@ -443,7 +432,7 @@ module tb_tap;
   function automatic map_t random_map(int unsigned tenants);
     map_t map;
     for (int unsigned req_class = 0; req_class < NUM_REQ_CLASSES; req_class++) begin
-      map[req_class] = TENANT_W'(rand_below(tenants));
+      map[req_class] = TENANT_W'(xorshift_below(rng, tenants));
     end
     return map;
   endfunction
@@ -454,7 +443,7 @@ module tb_tap;
     for (int unsigned subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int unsigned index = 0; index < NUM_CAND; index++) begin
         random_candidate(subch, index);
-        drive.valid[subch][index] = rand_below(100) < density;
+        drive.valid[subch][index] = xorshift_below(rng, 100) < density;
       end
     end
   endfunction
@@ -588,11 +577,11 @@ module tb_tap;
   task automatic random_traffic(int unsigned cycles);
     int unsigned density = 50;
     for (int unsigned count = 0; count < cycles; count++) begin
-      if (rand_below(256) == 0) density = rand_below(101);
-      if (rand_below(64) == 0) commit_map(random_map(NUM_TENANTS));
-      if (rand_below(2000) == 0) begin
-        reset_block(1 + rand_below(4));
-      end else if (rand_below(4000) == 0) begin
+      if (xorshift_below(rng, 256) == 0) density = xorshift_below(rng, 101);
+      if (xorshift_below(rng, 64) == 0) commit_map(random_map(NUM_TENANTS));
+      if (xorshift_below(rng, 2000) == 0) begin
+        reset_block(1 + xorshift_below(rng, 4));
+      end else if (xorshift_below(rng, 4000) == 0) begin
         random_offer(100);
         step(1'b1);
         reset_block(1);
@@ -609,18 +598,18 @@ module tb_tap;
     for (int unsigned subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int unsigned index = 0; index < NUM_CAND; index++) begin
         random_candidate(subch, index);
-        drive.valid[subch][index] = rand_below(100) < 90;
-        if (rand_below(100) < act_pct) drive.ca0[subch][index] = row_word(0);
-        drive.req_class[subch][index] = REQ_CLASS_W'(rand_below(classes));
+        drive.valid[subch][index] = xorshift_below(rng, 100) < 90;
+        if (xorshift_below(rng, 100) < act_pct) drive.ca0[subch][index] = row_word(0);
+        drive.req_class[subch][index] = REQ_CLASS_W'(xorshift_below(rng, classes));
       end
     end
   endfunction
 
   task automatic demand_offers(int unsigned cycles);
     for (int unsigned count = 0; count < cycles; count++) begin
-      if (count % 16 == 0) commit_map(random_map(1 + rand_below(NUM_TENANTS)));
-      activate_offer(40 + rand_below(61), 1 + rand_below(NUM_REQ_CLASSES));
-      step(rand_below(300) != 0);
+      if (count % 16 == 0) commit_map(random_map(1 + xorshift_below(rng, NUM_TENANTS)));
+      activate_offer(40 + xorshift_below(rng, 61), 1 + xorshift_below(rng, NUM_REQ_CLASSES));
+      step(xorshift_below(rng, 300) != 0);
     end
   endtask
 
@@ -806,9 +795,9 @@ module tb_tap;
     int unsigned failures;
     bit          passed;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("wrap=%d", wrap_run)) wrap_run = 0;
-    if (!$value$plusargs("inject=%d", inject)) inject = 0;
+    seed = count_from_args("seed", 1);
+    wrap_run = count_from_args("wrap", 0);
+    inject = count_from_args("inject", 0);
     rng = {32'h9E37_79B9, seed} ^ 64'h2545_F491_4F6C_DD1D;
     if (rng == 0) rng = 1;
 
@@ -819,12 +808,7 @@ module tb_tap;
     sched_cs          = '0;
     sched_slot        = '0;
     sched_class       = '0;
-    cfg_if.cfg        = '0;
-    cfg_if.commit     = 1'b0;
-    cfg_if.bucket_end = 1'b0;
-    cfg_if.window_end = 1'b0;
-    cfg_if.period_end = 1'b0;
-    cfg_if.bucket     = '0;
+    `TQ_TB_IDLE_CFG(cfg_if)
     next_offer        = 1;
     cycle             = 0;
     clear_offer();
@@ -838,8 +822,7 @@ module tb_tap;
       $display(
           "test_tap seed=%0d mode=inject faults=%0d missed=%0d false_alarms=%0d mismatches=%0d %s",
           seed, NUM_FAULTS, faults_missed, false_alarms, mismatches, passed ? "PASS" : "FAIL");
-      if (!passed) $fatal(1);
-      $finish;
+      end_run(passed, "tb_tap");
     end
 
     reset_block(4);
@@ -872,8 +855,7 @@ module tb_tap;
     passed = mismatches == 0 && failures == 0 && holes == 0 && checks > 0;
     $display("test_tap seed=%0d cycles=%0d candidates=%0d mismatches=%0d checker=%0d holes=%0d %s",
              seed, cycle, checks, mismatches, failures, holes, passed ? "PASS" : "FAIL");
-    if (!passed) $fatal(1);
-    $finish;
+    end_run(passed, "tb_tap");
   end
 
 endmodule

@@ -13,7 +13,7 @@ TAP_RUN_ARGS := +verilator+error+limit+1000 +verilator+coverage+file+$(TAP_BUILD
 test_tap:
 	mkdir -p $(TAP_BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_tap -Mdir $(TAP_BUILD) -o sim $(TAP_RTL) $(TAP_CHK) \
-	  dv/unit/tap/tb_tap.sv
+	  $(UNIT_TB_COMMON) dv/unit/tap/tb_tap.sv
 	@$(call run_test,test_tap_seed1,$(TAP_BUILD)/sim +seed=1 $(TAP_RUN_ARGS))
 	@$(call run_test,test_tap_seed2,$(TAP_BUILD)/sim +seed=2 $(TAP_RUN_ARGS))
 	@$(call run_test,test_tap_seed3,$(TAP_BUILD)/sim +seed=3 $(TAP_RUN_ARGS))
@@ -22,7 +22,7 @@ test_tap:
 test_lib:
 	mkdir -p $(TAP_BUILD)/lib
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_lib -Mdir $(TAP_BUILD)/lib -o sim $(LIB_RTL) \
-	  dv/unit/tap/tb_lib.sv
+	  $(UNIT_TB_COMMON) dv/unit/tap/tb_lib.sv
 	@$(call run_test,test_lib_seed1,$(TAP_BUILD)/lib/sim +seed=1 $(TAP_RUN_ARGS))
 	@$(call run_test,test_lib_seed2,$(TAP_BUILD)/lib/sim +seed=2 $(TAP_RUN_ARGS))
 
@@ -31,7 +31,7 @@ test_lib:
 test_tap_wrap: test_tap
 	@$(call run_test,test_tap_seed4_wrap,$(TAP_BUILD)/sim +seed=4 +wrap=1 $(TAP_RUN_ARGS))
 
-lint_tap:
+lint_tap: lint_common
 	$(VERILATOR) --lint-only -Wall --top-module tq_cmd_tap dv/unit/tap/lint.vlt $(TAP_RTL) $(TAP_CHK)
 	$(VERILATOR) --lint-only -Wall dv/unit/tap/lint.vlt rtl/pkg/tq_pkg.sv rtl/chk/tq_cmd_tap_chk.sv \
 	  --top-module tq_cmd_tap_chk
