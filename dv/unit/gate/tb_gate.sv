@@ -1,8 +1,10 @@
+`include "tq_tb_idle.svh"
+
 module tb_gate;
   import tq_pkg::*;
   import tb_gate_pkg::*;
+  import tq_tb_pkg::*;
 
-  localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned RANDOM_CYCLES = 150000;
   localparam int unsigned PHASE_CYCLES = 600;
   localparam int unsigned SCHED_CYCLES = 3000;
@@ -52,8 +54,7 @@ module tb_gate;
       .phy_slot    (phy_slot)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tq_tb_clock u_clock (.clk(clk));
 
   // TESTBENCH STATE
   gate_ref         model;
@@ -190,8 +191,7 @@ module tb_gate;
   endfunction
 
   function automatic void mismatch(string field, string expected, string got);
-    mismatches++;
-    if (mismatches <= REPORT_LIMIT)
+    if (report(mismatches))
       $display(
           "MISMATCH seed=%0d cycle=%0d %s expected %s seen %s", seed, cycle, field, expected, got
       );
@@ -352,8 +352,7 @@ module tb_gate;
 
   // DIRECTED TEST HELPERS
   function automatic void directed_fail(string tag, string text);
-    directed_errors++;
-    if (directed_errors <= REPORT_LIMIT)
+    if (report(directed_errors))
       $display("DIRECTED %s seed=%0d cycle=%0d %s", tag, seed, cycle - 1, text);
   endfunction
 
@@ -701,10 +700,9 @@ module tb_gate;
     string       mode;
     string       summary;
     string       case_index;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = RANDOM_CYCLES;
+    seed = seed_from_args();
+    random_cycles = count_from_args("cycles", RANDOM_CYCLES);
     illegal_offers = $test$plusargs("tq_gate_illegal_offers");
-    void'($urandom(seed));
     model = new;
     cycle = 0;
     after_reset = 0;
@@ -739,20 +737,10 @@ module tb_gate;
     foreach (closed_pass_hits[cls]) closed_pass_hits[cls] = 0;
     foreach (hits_by_class[o, cls]) hits_by_class[o][cls] = 0;
     foreach (hits_by_index[o, c]) hits_by_index[o][c] = 0;
-    cfg_if.cfg              = '0;
-    cfg_if.commit           = 1'b0;
-    cfg_if.bucket_end       = 1'b0;
-    cfg_if.window_end       = 1'b0;
-    cfg_if.period_end       = 1'b0;
-    cfg_if.bucket           = '0;
-    therm_if.emergency_rise = 1'b0;
-    therm_if.step           = '0;
-    therm_if.step_change    = '0;
-    therm_if.pd_req         = '0;
-    ref_if.pullin           = '0;
-    ref_if.urgent           = '0;
-    ref_if.rfm_req          = '0;
-    base                    = open_stim(BOUND_QUIET);
+    `TQ_TB_IDLE_CFG(cfg_if)
+    `TQ_TB_IDLE_THERM(therm_if)
+    `TQ_TB_IDLE_REF(ref_if)
+    base = open_stim(BOUND_QUIET);
 
     @(posedge clk);
     #1;
@@ -855,8 +843,7 @@ module tb_gate;
       )
     };
     $display("%s %s", summary, pass ? "PASS" : "FAIL");
-    if (!pass) $fatal(1);
-    $finish;
+    end_run(pass, "tb_gate");
   end
 
 endmodule

@@ -96,8 +96,7 @@ function automatic cmd_class_e decode_class(logic [CA_W-1:0] ca);
 endfunction
 
 function automatic void case_fail(string path, int line_no, string text);
-  case_errors++;
-  if (case_errors <= REPORT_LIMIT) $display("CASE %s line %0d: %s", path, line_no, text);
+  if (report(case_errors)) $display("CASE %s line %0d: %s", path, line_no, text);
 endfunction
 
 function automatic bit high_at(longint at, const ref longint reset_at[$],

@@ -1,5 +1,6 @@
 package tb_gate_pkg;
   import tq_pkg::*;
+  import tq_tb_pkg::*;
 
   localparam int unsigned HOLD_OFFERS = 3;
   localparam int unsigned RESET_OFFERS = 3;
@@ -525,8 +526,7 @@ package tb_gate_pkg;
     endfunction
 
     function void error(string text);
-      errors++;
-      if (errors <= 10) $display("SCHED %s %s", name, text);
+      if (report(errors, 10)) $display("SCHED %s %s", name, text);
     endfunction
 
     // Responses of offers up to and including last_offer become known

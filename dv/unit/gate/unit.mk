@@ -1,7 +1,8 @@
 GATE_BUILD      := $(BUILD)/unit_gate
 GATE_RTL        := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/gate/gate.f
 GATE_CHK        := rtl/chk/tq_gate_chk.sv rtl/chk/tq_gate_bind.sv
-GATE_TB         := +incdir+dv/unit/gate dv/unit/gate/tb_gate_pkg.sv dv/unit/gate/tb_gate.sv
+GATE_TB          = +incdir+dv/unit/gate $(UNIT_TB_COMMON) \
+                   dv/unit/gate/tb_gate_pkg.sv dv/unit/gate/tb_gate.sv
 GATE_SEEDS      := 1 2 3
 
 # Case tables replayed at the gate: the protocol model's and the top-level hold and reset cases
@@ -28,17 +29,14 @@ test_gate:
 	$(VERILATOR) $(GATE_VL_FLAGS) --top-module tb_gate -Mdir $(GATE_BUILD) -o sim \
 	  $(GATE_RTL) $(GATE_CHK) $(GATE_TB)
 	printf '%s\n' $(GATE_CASES) > $(GATE_BUILD)/cases.txt
-	@status=0; \
-	for seed in $(GATE_SEEDS); do \
-	  scripts/run_test.sh $(TEST_LOGS) test_gate_seed$$seed $(GATE_BUILD)/sim +seed=$$seed \
-	    $(call GATE_RUN_ARGS,$$seed) || { status=1; test -z "$$MUTANT_RUN" || break; }; \
-	done; \
+	@$(call unit_seeds,test_gate,$(GATE_SEEDS),$(GATE_BUILD)/sim +seed=$$seed \
+	  $(call GATE_RUN_ARGS,$$seed)); \
 	if [ $$status -eq 0 ] || [ -z "$$MUTANT_RUN" ]; then \
 	  scripts/run_test.sh $(TEST_LOGS) test_gate_seed4_illegal $(GATE_BUILD)/sim +seed=4 \
 	    +tq_gate_illegal_offers +cases=$(GATE_BUILD)/cases.txt $(call GATE_RUN_ARGS,illegal) || status=1; \
 	fi; \
 	exit $$status
 
-lint_gate:
+lint_gate: lint_common
 	$(VERILATOR) --lint-only -Wall --top-module tq_gate dv/unit/gate/lint.vlt $(GATE_RTL) $(GATE_CHK)
 	$(SLANG) --allow-toplevel-iface-ports --top tq_gate $(GATE_RTL) $(GATE_CHK)
