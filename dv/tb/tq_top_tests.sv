@@ -843,10 +843,28 @@ package tq_top_test_pkg;
     task check_activity();
       if (throttled(0) + throttled(1) + throttled(2) == 0) fail("no command was throttled");
     endtask
+
+    // Requests of n activates to rank r of subchannel s, over the banks in turn. Each takes a row
+    // the bank has not had, so none is a row hit.
+    function void queue_requests(int s, int r, int n);
+      tq_sched sched = env.sched[s];
+      for (int i = 0; i < n; i++) begin
+        int b = i % NUM_BANKS;
+        tq_req q = new();
+        sched.last_row[r][b] = (sched.last_row[r][b] + 1) & 16'hFFFF;
+        q.row = sched.last_row[r][b];
+        q.write = $urandom_range(99) < cfg.p_write;
+        q.req_class = cfg.draw_class();
+        sched.rq[r][b].push_back(q);
+      end
+    endfunction
   endclass
 
   // ACT_LIMITS: the rank, subchannel and channel activate limits, each binding in turn
   class test_act_limits extends tq_thr_test;
+    longint mixed_last;                                    // last bucket of mixed traffic
+    longint turn_first[NUM_RANKS], turn_last[NUM_RANKS];  // buckets of each rank's turn
+
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
       super.new(name, vif, avif, seed);
     endfunction
@@ -877,6 +895,7 @@ package tq_top_test_pkg;
         reg_commit();
         first = bucket_now() + NUM_BUCKETS + 1;
         run_for(phase_cycles);
+        if (level == 0) rank_turns(rank_lim);
         last = bucket_now() - 1;
         measure(level, rank_lim, subch_lim, chan_lim, share, first, last);
       end
@@ -884,6 +903,29 @@ package tq_top_test_pkg;
       check_activity();
       if (forced(0) != 0) fail($sformatf("%0d activates were forced with the guard set to its longest bound", forced(0)));
     endtask
+
+    // Mixed traffic keeps the request queue and the plan of a subchannel full of the ranks with
+    // low limits, so a rank with a high limit can stay short of it for a whole phase. Once that
+    // backlog has drained, each rank index in turn gets twice its limit in requests on both
+    // subchannels with nothing else queued.
+    task rank_turns(int rank_lim[NUM_SUBCH][NUM_RANKS]);
+      mixed_last = bucket_now() - 1;
+      env.drain_traffic();
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        turn_first[r] = bucket_now() + 1;
+        foreach (env.sched[s]) queue_requests(s, r, 2 * rank_lim[s][r]);
+        env.drain_traffic();
+        turn_last[r] = bucket_now() - 1;
+      end
+      env.start_traffic();
+    endtask
+
+    // Buckets from the start of rank r's turn to the first window that reached the limit
+    function int turn_reach(int s, int r, int limit);
+      for (longint k = turn_first[r]; k <= turn_last[r]; k++)
+        if (env.model.window_acts(s, r, k) >= limit) return int'(k - turn_first[r]);
+      return -1;
+    endfunction
 
     // Minimum-share passes bypass the subchannel and channel limits, one per rank at share 1
     task measure(int level, int rank_lim[NUM_SUBCH][NUM_RANKS], int subch_lim[NUM_SUBCH], int chan_lim,
@@ -897,8 +939,9 @@ package tq_top_test_pkg;
         for (int s = 0; s < NUM_SUBCH; s++)
           for (int r = 0; r < NUM_RANKS; r++) begin
             int m = max_window(s, r, first, last);
-            $display("MEASURED %s seed=%0d limit=rank sub=%0d rank=%0d limit=%0d max_per_window=%0d", name, seed,
-                     s, r, rank_lim[s][r], m);
+            $display("MEASURED %s seed=%0d limit=rank sub=%0d rank=%0d limit=%0d max_per_window=%0d mixed_max=%0d turn_max=%0d turn_reached_after_buckets=%0d",
+                     name, seed, s, r, rank_lim[s][r], m, max_window(s, r, first, mixed_last),
+                     max_window(s, r, turn_first[r], turn_last[r]), turn_reach(s, r, rank_lim[s][r]));
             if (m > rank_lim[s][r]) fail($sformatf("rank %0d.%0d passed %0d activates in a window, limit %0d", s, r, m, rank_lim[s][r]));
             if (m < rank_lim[s][r]) fail($sformatf("rank %0d.%0d never reached its limit %0d (%0d)", s, r, rank_lim[s][r], m));
           end
