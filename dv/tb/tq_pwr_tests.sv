@@ -487,9 +487,10 @@ package tq_pwr_test_pkg;
       end
     endtask
 
-    // Background and refresh power, which no budget moves
+    // Background and refresh power of every rank of the build, which no budget moves
     function real floor_mw();
-      return 8.0 * 150.0 * MW_PER_PJ_CYCLE + 8.0 * 40000.0 / 1248.0 * MW_PER_PJ_CYCLE;
+      real ranks = real'(NUM_RANKS_TOTAL);
+      return ranks * 150.0 * MW_PER_PJ_CYCLE + ranks * 40000.0 / 1248.0 * MW_PER_PJ_CYCLE;
     endfunction
 
     // Uncapped power over the last four periods, and the three limits from it
@@ -745,12 +746,12 @@ package tq_pwr_test_pkg;
   endclass
 
   // POWER CAP UNDER A STATIC RANK BUDGET THAT WITHHOLDS MORE THAN THE CREDIT
-  // Ranks 0 and 1 of each subchannel may pass only a few activates per window, so their replayed
-  // activates give the rank budget more leave-outs than the credit in periods near the limit,
-  // while the credit binds the other ranks. A loop that froze its integrator whenever other throttles
-  // withheld more than the credit would stall short of the limit after the step up.
+  // The lower half of the ranks of each subchannel may pass only a few activates per window, so
+  // their replayed activates give the rank budget more leave-outs than the credit in periods near
+  // the limit, while the credit binds the upper half. A loop that froze its integrator whenever
+  // other throttles withheld more than the credit would stall short of the limit after the step up.
   class test_pwr_cap_rank extends test_pwr_cap;
-    int rank_limit = 4, limited_ranks = 2;
+    int rank_limit = 4, limited_ranks = NUM_RANKS / 2;
     int low_pct = 50, high_pct = 90;  // limits as a share of the power above the floor
 
     function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
