@@ -8,7 +8,7 @@ $(foreach c,$(PWR_CAP_NAMES),$(eval TOP_SEEDS_$(c) := 1 2 3))
 
 TOP_SEEDS_pwr_emergency    := 1 2
 TOP_SEEDS_pwr_cap_lull     := 1 2 3
-TOP_SEEDS_pwr_cap_rank     := 1
+TOP_SEEDS_pwr_cap_rank     := 1 2 3
 TOP_SEEDS_pwr_fallback     := 1 2
 TOP_SEEDS_pwr_thermal      := 1 2
 TOP_SEEDS_pwr_corner_ref   := 1
