@@ -176,7 +176,9 @@ outcome.
      - 1-2
      - Rank, subchannel and channel activate limits binding in turn under saturating traffic;
        activates per window counted on the PHY must reach the limit and never pass it (plus one
-       per rank for minimum-share passes above the rank level).
+       per rank for minimum-share passes above the rank level). After the mixed traffic of the
+       rank phase, each rank in turn gets twice its drawn limit in row misses with nothing else
+       queued, because ranks with low limits fill the scheduler model's queue.
      - outcomes by position
    * - min_share
      - 1-2

@@ -323,13 +323,6 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   scheduler offers again at least once every E cycles (STARVE_BOUND / 4). A scheduler that waits
   longer before a replay finds the age started again, as the specification states. In the random
   runs of the gate's unit bench forced passes fell from 55,667 to 2,668 on seed 1 for that reason.
-- `test_top_act_limits` seed 1 fails its check that every rank reaches its drawn limit: with the
-  late refresh-management hint its traffic peaks at 18 activates per window for a limit of 19. The
-  scoreboard matched every cycle, and it is in `dv/known_issues.txt`.
-- In the first cycle after reset the top-level hot mask reads 0 on `hint_rh_hot_o`, while the
-  specification has every bank hot from reset (every count is RAAMMT). The top-level reference
-  model counts the bits of that cycle and does not check them, as it already does for the other
-  hints. This was not traced to its cause.
 - Under a rank limit `test_top_tenant_reserve_wait` now finds the owner's flag cleared by
   `split_clear` (finding H1), so that part of the test prints its figures and no longer requires
   refusals on a kept unit. The part with the owner's scheduler stopped keeps its check.
@@ -377,10 +370,8 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   refresh, RAA, TEMP_HIGH and STARVE_BOUND fields stay at their reset values, and the induction
   lemmas name unit internals, so a rename there breaks the proof build. An activate at exactly
   tFAW is about 38 steps from reset, and no bounded run shows it reachable.
-- At the reduced sizes `reduced_act_limits_1` fails because seed 1 draws a rank limit of 17 that
-  the traffic, which peaks at 16 activates per window, never reaches, so the test's check that the
-  limit binds fails. The scoreboard matched every cycle of it. The register map is the same in
-  every build, and the reduced runs check that the registers of absent ranks read zero.
+- The register map is the same in every build, and the reduced runs check that the registers of
+  absent ranks read zero.
 - The emergency bound of F + 4 cycles with a metastable synchronizer is argued in the
   specification. The testbench drives the pin at random phases but models no metastability.
 - Most top-level tests let the scheduler model answer the refresh hints from its own copy of the
