@@ -367,12 +367,12 @@ and times it before placement on data pins. The README gives the latest figures.
 runs from the tap's C1 flops through the gate's priority chain and the issue bus into the tracker's
 first-slot flops, and is reported on its own.
 
-The ten worst setup paths of an earlier ``make synth`` run all meet 3125 ps. Five run from the APB
-address port, which carries a 35% input delay, through the register decode into the increment of
-CLAMP_COUNT in tq_csr (slack +341.6 ps to +524.4 ps). The other five start at one of two registers
-and end in five others (slack +510.6 ps to +540.1 ps). The mapped netlist names neither, so we have
-not placed them in a unit. None of the ten is on the decision-to-permit loop, which had +1184.6 ps
-in that run.
+The ten worst setup paths of the ``make synth`` run with steering (commit 48c0396) all meet
+3125 ps. Six run from the APB address port, which carries a 35% input delay, through the register
+decode into six bits of one register (slack +244.7 ps to +463.5 ps), and the other four start at
+one register and end in four others (+478.3 ps to +490.7 ps). The mapped netlist names neither,
+so we have not placed them in a unit. None of the ten is on the decision-to-permit loop, which had
++1223.9 ps in that run.
 
 Area
 ----
@@ -380,88 +380,123 @@ Area
 ``make synth`` also synthesizes the full-size block with the unit boundaries kept
 (``read_slang --best-effort-hierarchy``) and sums the ``stat -top`` report of that run per unit
 with ``scripts/unit_cells.py``. The flat run stays the one that is timed and whose cell count we
-quote (238,159 cells in the last run). The hierarchical total is higher because no logic is
-merged across unit boundaries.
+quote (204,260 cells with steering, 238,159 before the area changes and steering). The
+hierarchical total is higher because no logic is merged across unit boundaries.
 
 Every unit comes out of the hierarchical run as a module of its own, so a unit's row holds the
 cells of the unit and of every module below it. A submodule that yosys inlines into its parent
-would be counted with the parent unit, but in the last run every submodule kept a module of its
+would be counted with the parent unit, but in these runs every submodule kept a module of its
 own. The cells left in ``tq_top`` and in ``tq_decide``, which only holds units, are listed as
 glue. The RAA counters (the eight ``tq_ref_raa``) are listed apart from the rest of the refresh
 guard.
 
+The table gives each unit before steering, on main with the event-log macro and the lean
+activate windows (commit 303995f, ``make synth_units``), and with steering and the late RAA flags
+(commit 48c0396, the hierarchical part of ``make synth``). The RTL of every unit outside the
+steering change is the same in both runs, so their differences of up to 517 cells
+(``tq_faw_track``) are the spread of the synthesis itself.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Unit
-     - Cells
+     - Before steering
+     - With steering
      - Share
    * - ``tq_csr``
-     - 24,206
-     - 11.0 %
+     - 29,812
+     - 30,447
+     - 13.9 %
    * - ``tq_cmd_tap``
-     - 2,797
-     - 1.3 %
+     - 3,800
+     - 3,798
+     - 1.7 %
    * - ``tq_faw_track``
-     - 17,542
-     - 8.0 %
+     - 17,171
+     - 16,654
+     - 7.6 %
    * - ``tq_gate``
-     - 21,789
-     - 9.9 %
+     - 22,275
+     - 28,481
+     - 13.0 %
    * - ``tq_ref_guard`` without the RAA counters
-     - 4,134
-     - 1.9 %
+     - 4,170
+     - 4,320
+     - 2.0 %
    * - RAA counters (8 ``tq_ref_raa``)
-     - 56,416
-     - 25.6 %
+     - 56,408
+     - 36,336
+     - 16.5 %
+   * - ``tq_rh_steer``
+     - --
+     - 1,815
+     - 0.8 %
    * - ``tq_act_budget``
-     - 14,382
+     - 8,707
+     - 8,966
+     - 4.1 %
+   * - ``tq_tenant``
+     - 14,281
+     - 14,288
      - 6.5 %
    * - ``tq_cas_limit``
-     - 7,228
-     - 3.3 %
+     - 6,788
+     - 6,788
+     - 3.1 %
    * - ``tq_energy_credit``
-     - 881
-     - 0.4 %
+     - 1,004
+     - 1,004
+     - 0.5 %
    * - ``tq_cap_loop``
-     - 15,315
-     - 7.0 %
+     - 15,159
+     - 15,176
+     - 6.9 %
+   * - ``tq_pool``
+     - 5,965
+     - 5,973
+     - 2.7 %
    * - ``tq_telem``
-     - 12,359
+     - 12,403
+     - 12,350
      - 5.6 %
    * - ``tq_energy_est``
-     - 7,058
+     - 7,074
+     - 7,074
      - 3.2 %
    * - ``tq_thermal``
-     - 2,375
+     - 2,373
+     - 2,373
      - 1.1 %
    * - ``tq_stats``
-     - 33,453
-     - 15.2 %
+     - 18,353
+     - 23,737
+     - 10.8 %
    * - Glue (``tq_top`` and ``tq_decide`` themselves)
-     - 76
-     - 0.0 %
+     - 124
+     - 124
+     - 0.1 %
    * - Total
-     - 220,011
+     - 225,867
+     - 219,704
      - 100 %
 
-We cut the RAA counters by applying each count's step one cycle late. A bank keeps a base count
-and two flags for an activate or a decrement in the last cycle, and the decrement of each BA is
-registered with them. One adder per bank then adds the step from registers alone, while the four
-outcome flags are still compared from the present count and the lanes only select them, so the
-decision-to-permit loop gains nothing. This replaced the incrementer, the two saturating
-subtracts and the 9-bit outcome select of every bank. The eight ``tq_ref_raa`` went from 77,272
-to 56,416 cells in the hierarchical run, and a flat synthesis of the refresh guard alone went from
-72,356 to 58,393 cells.
+Steering costs 14,456 cells in the hierarchical run: 6,206 in ``tq_gate`` (the steering term in the
+precomputed activate permits, ``split_clear``, ``hot_pass``, ``steered`` and the 256 offered bits
+of the age restart), 5,384 in ``tq_stats`` (eight withheld counters, the dropped and RAA
+leave-out counters, the hot-bank counts and the log source), 1,815 in ``tq_rh_steer``, 635 in
+``tq_csr``, 259 in ``tq_act_budget`` with the remembered rank and bank of the split flags, and 157
+in the refresh guard and ``tq_tenant``. The late RAA flags took the counters from 56,408 to 36,336
+cells in the same change, so the block came out 6,163 cells smaller.
 
-The table is from the run before the event-log macro, the lean activate windows and steering.
-Since then the hierarchical runs gave ``tq_stats`` 18,424 cells with the macro (from 39,442),
-``tq_act_budget`` 8,707 and ``tq_tenant`` 14,281 with the windows of the current count and the 15
-finished buckets (from 14,701 and 19,124), and the RAA counters 36,128 with the late flags (from
-56,408). Flat runs of single units gave ``tq_gate`` 29,955 cells with steering and the age restart
-(from 24,105) and ``tq_rh_steer`` 1,926. The whole tree with every change has not been synthesized
-yet.
+We cut the RAA counters twice. First each count's step was applied one cycle late: a bank keeps
+a base count and two flags for an activate or a decrement in the last cycle, and the decrement of
+each BA is registered with them. One adder per bank then adds the step from registers alone. This
+replaced the incrementer, the two saturating subtracts and the 9-bit outcome select of every
+bank, and took the eight ``tq_ref_raa`` from 77,272 to 56,416 cells. Then the RAAMMT block, the
+refresh-management request and the hot flag were compared once per bank on the count of the
+cycle and registered, one cycle late, in place of the four outcome compares that the lanes
+selected from.
 
 The candidates below were measured as noted. The figures for a single module come from a flat
 synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no make target.
@@ -471,7 +506,10 @@ synthesis of that module alone with the steps of ``syn/synth.tcl``, which has no
   buckets, which is the same window because ``bucket`` only advances at a bucket end (proved
   cycle-equivalent on a scratch build, not in ``make formal``). In single-window runs a rank
   window went from 1,002 to 475 cells, a subchannel window from 1,189 to 607 and the channel
-  window from 1,385 to 790.
+  window from 1,385 to 790. In the hierarchical run ``tq_act_budget`` went from 14,701 to 8,707
+  cells and ``tq_tenant`` from 19,124 to 14,281.
+- The event log moved onto the platform's 64 x 64 register file (see `Statistics`_ above), which
+  took ``tq_stats`` from 39,442 to 18,424 cells in the hierarchical run.
 - The 55 statistics counters of ``tq_stats`` each carry a 32-bit incrementer. On a copy of the
   unit, an 8-bit low part per counter with a pending carry and one 24-bit incrementer that serves
   the pending carries in round-robin order (a read or a load adds the carry on the way out) took
