@@ -369,7 +369,7 @@ first-slot flops, and is reported on its own.
 
 The ten worst setup paths of the ``make synth`` run with steering (commit 48c0396) all meet
 3125 ps. Six run from the APB address port, which carries a 35% input delay, through the register
-decode into six bits of one register (slack +244.7 ps to +463.5 ps), and the other four start at
+decode into six flops (slack +244.7 ps to +463.5 ps), and the other four start at
 one register and end in four others (+478.3 ps to +490.7 ps). The mapped netlist names neither,
 so we have not placed them in a unit. None of the ten is on the decision-to-permit loop, which had
 +1223.9 ps in that run.
