@@ -194,10 +194,10 @@ if it starts to pass.
 | Hot activates per rank over any interval with steering in force (review finding H5) | at most RH_BURST + ceil((t - 1) / G), minimum-share and forced passes apart | never above it: the checker of `tq_rh_steer` over every interval of up to 48 cycles and over every interval with constant settings in all top-level runs, the unit bench over 6.3 to 12.9 million intervals per seed (met exactly in intervals of up to 511 cycles), and `rh_h5_bound` with 24 pairs of hot passes in consecutive cycles in 40 rounds. Proved unbounded by k-induction at full ranges (10 s) and in the stated form with RH_GAP up to 15 and RH_BURST up to 7 (146 s) | `make test` (`test_rh`, `test_top_rh_bound`, `test_top_rh_h5_bound`), `make formal` (`formal_rh`) |
 | Largest RAA count of a hammered bank, RAAMMT 96, RAAIMT 32, REF_DEC 8, RH_HOT 40, RH_GAP 64, RH_BURST 2 | measured | 39 with steering off and 41 on at a refresh-management delay of 200 cycles (the peak barely passes RH_HOT), 53 off and 44 on at 800 cycles, as the DRAM model counts them | `make test` (`test_top_rh_figure`) |
 | Steering findings H1 to H4 at the top | as the review table states | H2: the debt never below -2 with 46 and 49 dropped charges, and every later sparse activate passed on a token; H3: a raised RH_HOT in force 377 cycles after its commit; H4: 7 deferred hot activates per seed offered again after 1,500 cycles, none forced; H1: `tenant_last_unit` wasted no unit on either seed, and under a rank limit the flag of `tenant_reserve_wait` now clears, with reservations of at most 119 and 80 cycles (334 and 300 before) | `make test` (`test_top_rh_h*`, `test_top_tenant_last_unit`, `test_top_tenant_reserve_wait`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +277.9 ps with the lean windows and +272.5 ps with the event-log macro (each alone, before steering), +289.9 ps on main before them (commit de09335), +262.3 ps on the tenant RTL before the candidate modports and +300.0 ps before the tenant budgets | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1279.7 ps with the lean windows and +1287.8 ps into the permit flops (+1367.0 ps into the energy credit) with the event-log macro, each alone and before steering; +1210.4 and +1313.3 ps on main before them (commit de09335); +1112.2 and +1253.2 ps on the tenant RTL before the candidate modports, +1171.4 and +1292.7 ps before the tenant budgets | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +48.3 ps with the event-log macro, into its write address against the macro's 50 ps hold time (+73.8 ps before) | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | not measured on the tree with all of the changes below. Flat runs: 229,613 with the lean activate windows and 218,889 with the event-log macro, each on main before the other and before steering (238,159 before both). Hierarchical runs: `tq_stats` 39,442 to 18,424 with the macro, `tq_act_budget` 14,701 to 8,707 and `tq_tenant` 19,124 to 14,281 with the lean windows, the RAA counters 56,408 to 36,128 with the late flags; `tq_gate` 24,105 to 29,955 with steering and the age restart, and `tq_rh_steer` 1,926, in flat runs of each unit alone | `make synth`, `make synth_units` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +244.7 ps on main with steering, the event-log macro and the lean windows (commit 48c0396), from the APB address port, and +281.5 ps in the reduced build. Before: +277.9 ps with the lean windows and +272.5 ps with the macro (each alone, before steering), +289.9 ps before both (commit de09335) | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1223.9 ps into the permit flops and +1334.1 ps into the energy credit on main with steering (commit 48c0396), +1463.0 and +1522.2 ps in the reduced build. Before: +1279.7 ps with the lean windows and +1287.8 ps with the macro, each alone; +1210.4 and +1313.3 ps before both (commit de09335) | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +47.9 ps on main with steering (commit 48c0396), +48.5 ps in the reduced build. The macro-only run had +48.3 ps into the macro's write address against its 50 ps hold time | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 204,260 in the flat run on main with steering and both area changes (commit 48c0396), from 238,159 before them; 114,255 in the reduced build. Hierarchical runs: 219,704 with steering and 225,867 before it (commit 303995f, with both area changes); steering adds 14,456 cells (6,206 in `tq_gate`, 5,384 in `tq_stats`, 1,815 in `tq_rh_steer`, 635 in `tq_csr`, 416 elsewhere) and the late RAA flags save 20,072 (56,408 to 36,336). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | `tq_stats` with the steering statistics and the event log on the register-file macro passed: 20,884 cells (34,914 before), +178.8 ps setup and +14.2 ps hold at WC, +674.9 ps and +5.6 ps at BC, 0 DRC violations, 1.68 h, 8.6 GB. `tq_decide` and `tq_csr` were not laid out again on the steering RTL (known issues). Before the steering RTL all eight partitions passed on main: 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC). The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
