@@ -199,8 +199,8 @@ if it starts to pass.
 | Worst hold slack, slow corner, before placement | 0 ps or more | +47.9 ps on main with steering (commit 48c0396), +48.5 ps in the reduced build. The macro-only run had +48.3 ps into the macro's write address against its 50 ps hold time | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 204,260 in the flat run on main with steering and both area changes (commit 48c0396), from 238,159 before them; 114,255 in the reduced build. Hierarchical runs: 219,704 with steering and 225,867 before it (commit 303995f, with both area changes); steering adds 14,456 cells (6,206 in `tq_gate`, 5,384 in `tq_stats`, 1,815 in `tq_rh_steer`, 635 in `tq_csr`, 416 elsewhere) and the late RAA flags save 20,072 (56,408 to 36,336). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | `tq_stats` with the steering statistics and the event log on the register-file macro passed: 20,884 cells (34,914 before), +178.8 ps setup and +14.2 ps hold at WC, +674.9 ps and +5.6 ps at BC, 0 DRC violations, 1.68 h, 8.6 GB. `tq_decide` and `tq_csr` were not laid out again on the steering RTL (known issues). Before the steering RTL all eight partitions passed on main: 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC). The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with the tenant budgets and the candidate modports of the decision partition (commit 81ebb2e, 157,383 cells, 10.4 minutes and 1.2 GB for the synthesis), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
-| Top-level tests on the netlist | pass | on the same netlist, seed 1 each: `path_random` passed with 12,695 cycles compared and nothing throttled; `throttle_caps` passed with 11,080 cycles compared cycle for cycle and 14,832 throttle leave-outs (6,331 activates, 5,151 reads, 3,350 writes) and 217 forced passes; `throttle_credit` passed with 18,143 throttle leave-outs, 12,936 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` passed with 16,073 cycles compared cycle for cycle and 31,332 throttle leave-outs, tenant 0 held at 32 activates a window with a worst margin of 0 over 858 windows. The same four runs on the RTL at the reduced sizes give the same summaries | `make gate_top`, `make gate_top_rtl` |
+| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with steering, the event-log macro (its model) and the lean windows (commit 48c0396, 136,703 cells, 62 minutes and 1.2 GB for the synthesis on a loaded machine), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
+| Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error. The same five runs on the RTL at the reduced sizes give the same summaries for `rh_bound` | `make gate_top`, `make gate_top_rtl` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build and of the default eight-tenant build, on `tq_decide` with its tFAW tracker, refresh guard, CAS limiter and energy credit cut to free permits, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (CPU seconds beside two layouts: four tenants step 11 s, window 15 s, reach 26 s; eight tenants step 11 s, window 31 s, reach 32 s) On the steering RTL every earlier task proved again (order 12 s, refresh guard 4 s, refresh gate 11 s, tenant step 17 and 19 s, tenant window 21 and 24 s), with the steering permit and the hot mask free inputs of the gate proofs. New: the RAA flags of each rank (the count, the one-cycle-late block, request and hot flags, the reach pulse, and an activate let through by the block finding its bank below RAAMMT, for offers that keep scheduler rule 6) proved unbounded in four tasks of 27 to 33 s; a hot activate passing a closed steering permit only under the minimum share or forced, in the order proof; and the hot-activate bound of `tq_rh_steer` (`formal_rh`, 10 s at full ranges and 146 s in the stated form at reduced ranges, with a reach task that meets the bound exactly) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 60 rows. The 14 rows drawn for steering (M053 to M066 on `tq_rh_steer`, the late RAA flags, the split-flag release and the age restart) are all killed by `test_rh`, `test_ref`, `test_budget` and `test_gate`; M064 (the reset of the hot mask) survived until `test_ref` compared the outputs just after reset. Of the other rows, run one by one on the steering tree, 42 are killed, M019 is proved equivalent by eqy and M030 and M036 are waived with their reasons; M031 was not judged there because its target failed in that tree before the last model change. M032 and M033 left the table with their lines (the per-outcome RAA thresholds). The last whole `make mutants-ci` is that of `.ci/run` | `make mutants-ci` |
