@@ -257,13 +257,30 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   `ring_case_pool_enable_drain` cover both. The cycles of the protocol model's case files were laid
   out by hand from the specification's timing, so each check sits at least 10 cycles from the
   event it depends on.
-- `make test_top_reduced` ran on main with the tenant tests in its list: 71 runs passed, and
-  two failed and are listed. `reduced_act_limits_1` is described below. In
-  `reduced_pwr_cap_rank_1` the rank limits of the two-rank build hold the uncapped power at 384 to
-  403 mW per period, and the test steps the limit up to 401 mW, so the credit hardly binds and
-  the power follows the traffic (383 to 402 mW, not within 3 % in every period). The levels of
-  that test are set for four ranks. The other reduced power-cap runs met the target.
-  `tenant_pwr_windup`, added after that run, passed at the reduced sizes in a run of its own.
+- The power cap misses its target under a rank budget when the demand swings from period to
+  period. `test_top_pwr_cap_rank` now runs seeds 1 to 3. Seed 1 passes (settled in 30,720
+  cycles, overshoot 1.79 %), seed 3 settles in 73,728 cycles with an overshoot of 5.46 %, and
+  seed 2 meets both figures but not the test's own check that the rank budget withholds more
+  than the credit in 4 of 13 blocks. A run of seed 4 by hand never settled (overshoot 8.64 %), and
+  at the reduced sizes seeds 1 to 3 overshoot by 6.3 %, 10.3 % and 17.2 %. Seeds 2 and 3 and
+  reduced seed 1 are in `dv/known_issues.txt`. The scheduler model's requests swing between the
+  limited and the free rank, so the uncapped power moves by up to 140 mW between periods, and
+  some light periods stay more than 3 % below the limit with budget unused, which no controller
+  can mend. The overshoots come from a gap in the anti-windup rule, which the RTL builds as
+  specified: the integrator is frozen only in a period in which the credit alone withheld
+  nothing, so a light period with a few hundred such leave-outs (266 to 1,626 in blocks 6 to 11
+  of seed 4, against 3,000 to 11,000 in a binding period) lets the whole rising term in. The
+  budget then climbs by about 30 mW a period while it goes unused, and the next heavy period
+  overshoots. A rule that scales the rising integral term by the share of the period in which
+  the credit alone held something back would close the gap, with a period of no such cycle
+  giving today's freeze. It is not specified, built or tested. The levels of the test cannot
+  simply be moved: at 75 % of the power above the floor seeds 2 to 4 meet the figures, but the
+  rank budget then withholds more than the credit in 0 to 2 blocks only.
+- `make test_top_reduced` ran on main with the tenant tests in its list, before steering: 71
+  runs passed and two failed. `act_limits` now reaches every limit at the reduced sizes (seeds 1
+  to 6 by hand), and `pwr_cap_rank` is described above. `tenant_pwr_windup`, added after that
+  run, passed at the reduced sizes in a run of its own, and the other reduced power-cap runs
+  passed again with the power floor scaled to the ranks of the build.
 - The lull test meets the target with the credit cap, so it would now catch a freeze at the
   credit's depth (the plan's first rule of review finding E3), but no mutant or scratch copy has
   shown that. `test_top_tenant_pwr_step` passes on the anti-windup rule before review finding T2,
