@@ -686,3 +686,30 @@ How the tests fail on the plan as first written, from those second runs:
   of plain hot passes in consecutive cycles over the 40 rounds holds 2 passes where the earlier
   bound allows 1, the first in cycles 980 and 981. With the bound of the specification all 3,321
   intervals are within it.
+
+Open findings
+-------------
+
+These were found in measured results and are not fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - W1
+     - The integrator is frozen only in a period in which the credit alone withheld nothing. A
+       light period under a rank budget still has a few hundred credit-alone leave-outs (266 to
+       1,626 against 3,000 to 11,000 in a binding period), so the whole rising term goes in and
+       the budget climbs by about 30 mW a period while it goes unused. The next heavy period
+       overshoots by 5.5 % to 8.6 % at the full sizes and by up to 17.2 % at the reduced sizes.
+     - medium
+     - Scale the rising integral term by the share of the period in which the credit alone held
+       something back, through EST_RECIP on the shared multiplier. A period with no such cycle
+       gives the present freeze, and a falling term stays whole. Not specified or built.
+     - ``test_top_pwr_cap_rank`` seeds 2 and 3 and ``reduced_pwr_cap_rank`` seed 1, listed as
+       known failures
