@@ -711,5 +711,5 @@ These were found in measured results and are not fixed.
      - Scale the rising integral term by the share of the period in which the credit alone held
        something back, through EST_RECIP on the shared multiplier. A period with no such cycle
        gives the present freeze, and a falling term stays whole. Not specified or built.
-     - ``test_top_pwr_cap_rank`` seeds 2 and 3 and ``reduced_pwr_cap_rank`` seed 1, listed as
-       known failures
+     - ``test_top_pwr_cap_rank`` seed 3 and ``reduced_pwr_cap_rank`` seed 1, listed as known
+       failures, and seed 4 of the same test run by hand
