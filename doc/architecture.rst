@@ -651,6 +651,29 @@ partitions at a time on an otherwise lightly loaded machine:
 
 With that, every partition passes on main's RTL, and the README has the table.
 
+The sixth attempt ran on main with row-hammer steering, the event-log macro and the lean
+activate windows (commit 48c0396), one detailed router at a time:
+
+- ``tq_stats`` with the macro passed every criterion: +178.8 ps setup and +14.2 ps hold at WC,
+  +674.9 ps and +5.6 ps at BC, 20,884 cells, 1.68 h, 8.6 GB.
+- ``tq_decide``: +58.7 ps setup and +16.1 ps hold at WC, +800.3 ps and +4.5 ps at BC, 48,549 cells,
+  0 DRC violations. The router brought 9,692 violations after its first pass to 0 in four passes
+  (53 minutes, 16.8 GB at most), and the flow took 2.39 h on a machine that the synthesis runs and
+  the tests shared. The worst setup path at WC runs from ``therm_if.emergency`` to the issue bus
+  output ``issue_out.lane``, a path from an input port straight to an output port. The split
+  release compare moved into ``tq_act_split`` after this layout started, and eqy proved
+  ``tq_act_budget`` equivalent before and after, so the layout stands for the RTL on main.
+- ``tq_csr``: +531.8 ps setup and +13.9 ps hold at WC, +752.6 ps and +4.8 ps at BC, 31,655 cells,
+  0 DRC violations. It ran in two parts, because its detailed router (12.0 GB at most) could not
+  run beside the one of ``tq_decide``: the flow up to global routing first
+  (``PNR_STOP=grt``), then ``make pnr_csr`` again from there once ``tq_decide`` had finished, where
+  the router brought 8,355 violations after its first pass to 0 in four passes and the second
+  part took 0.87 h. The worst setup path at WC runs from the sanitizer's state to
+  ``cfg_if.commit``.
+
+With that, the three partitions that steering changed pass on main's RTL. The other five
+partitions have the RTL of the fifth attempt.
+
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on
 an idle machine. The figures come from ``make pnr``'s report script on each finished partition:

@@ -198,7 +198,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1223.9 ps into the permit flops and +1334.1 ps into the energy credit on main with steering (commit 48c0396), +1463.0 and +1522.2 ps in the reduced build. Before: +1279.7 ps with the lean windows and +1287.8 ps with the macro, each alone; +1210.4 and +1313.3 ps before both (commit de09335) | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +47.9 ps on main with steering (commit 48c0396), +48.5 ps in the reduced build. The macro-only run had +48.3 ps into the macro's write address against its 50 ps hold time | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 204,260 in the flat run on main with steering and both area changes (commit 48c0396), from 238,159 before them; 114,255 in the reduced build. Hierarchical runs: 219,704 with steering and 225,867 before it (commit 303995f, with both area changes); steering adds 14,456 cells (6,206 in `tq_gate`, 5,384 in `tq_stats`, 1,815 in `tq_rh_steer`, 635 in `tq_csr`, 416 elsewhere) and the late RAA flags save 20,072 (56,408 to 36,336). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | `tq_stats` with the steering statistics and the event log on the register-file macro passed: 20,884 cells (34,914 before), +178.8 ps setup and +14.2 ps hold at WC, +674.9 ps and +5.6 ps at BC, 0 DRC violations, 1.68 h, 8.6 GB. `tq_decide` and `tq_csr` were not laid out again on the steering RTL (known issues). Before the steering RTL all eight partitions passed on main: 166,457 cells in all, worst setup +90.5 ps (`tq_decide`, WC) and worst hold +0.9 ps (`tq_stats`, BC). The release layouts and the earlier attempts are in `doc/architecture.rst` | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes. With steering (commit 48c0396): `tq_decide` +58.7 / +16.1 ps at WC and +800.3 / +4.5 ps at BC, 48,549 cells (54,053 before); `tq_stats` with the event-log macro +178.8 / +14.2 and +674.9 / +5.6 ps, 20,884 cells (34,914 before); `tq_csr` +531.8 / +13.9 and +752.6 / +4.8 ps, 31,655 cells. The other five on the RTL of commit 81ebb2e. Worst setup +58.7 ps (`tq_decide`, WC), worst hold +4.5 ps (`tq_decide`, BC). Per partition below and in `doc/architecture.rst` | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with steering, the event-log macro (its model) and the lean windows (commit 48c0396, 136,703 cells, 62 minutes and 1.2 GB for the synthesis on a loaded machine), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error. The same five runs on the RTL at the reduced sizes give the same summaries for `rh_bound` | `make gate_top`, `make gate_top_rtl` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
@@ -210,16 +210,20 @@ if it starts to pass.
 
 ### Layout by partition
 
-Each partition ran in a flow of its own, at most two at a time, on the RTL of commit 81ebb2e (the
-later commits named change no RTL file, only `tq_thermal`'s utilization in `syn/flow.mk`). Slack is
-from `syn/pnr_sta.tcl` on the routed design, and the run time and memory are those of the whole
-flow and its largest process.
+Each partition ran in a flow of its own. `tq_decide`, `tq_stats` and `tq_csr`, which steering and
+the area changes touched, ran on commit 48c0396, one detailed router at a time. The other five
+partitions have the RTL of commit 81ebb2e (the later commits named change no RTL file of theirs,
+only `tq_thermal`'s utilization in `syn/flow.mk`). The split release compare moved inside
+`tq_act_budget` after 48c0396, and eqy proved that unit equivalent before and after. Slack is from
+`syn/pnr_sta.tcl` on the routed design, and the run time and memory are those of the whole flow
+and its largest process (for `tq_csr` the part from detailed routing on, see
+`doc/architecture.rst`).
 
 | Partition | Commit | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
 |---|---|---|---|---|---|---|
-| `tq_decide` | 81ebb2e | +90.5 / +23.8 | +797.6 / +7.5 | 54,053 | 1.44 | 14.1 |
-| `tq_stats` | 81ebb2e | +276.0 / +6.3 | +730.7 / +0.9 | 34,914 | 1.38 | 10.1 |
-| `tq_csr` | 52d8930 | +533.6 / +23.1 | +754.6 / +8.4 | 31,588 | 0.96 | 10.5 |
+| `tq_decide` | 48c0396 | +58.7 / +16.1 | +800.3 / +4.5 | 48,549 | 2.39 | 16.0 |
+| `tq_stats` | 48c0396 | +178.8 / +14.2 | +674.9 / +5.6 | 20,884 | 1.68 | 8.6 |
+| `tq_csr` | 48c0396 | +531.8 / +13.9 | +752.6 / +4.8 | 31,655 | 0.87 | 12.0 |
 | `tq_cap_loop` | b36c7c8 | +397.2 / +18.8 | +840.7 / +7.2 | 15,232 | 0.36 | 5.9 |
 | `tq_telem` | b36c7c8 | +747.2 / +13.0 | +856.0 / +5.0 | 13,250 | 0.30 | 4.7 |
 | `tq_pool` | b36c7c8 | +125.9 / +36.7 | +869.7 / +13.4 | 7,447 | 0.20 | 3.1 |
@@ -319,13 +323,12 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   with `tenant_absent`, which checks the registers, flags, clamp flags and map fields of the absent
   tenants 4 to 7 under traffic. `tenant_rank_limits` and `tenant_credit` scale their tenant limits
   and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
-- `tq_decide` and `tq_csr` were not laid out again on the steering RTL. The `tq_csr` layout was
-  stopped by the machine's memory limit in detailed routing (60 % done, 12.5 GB) while two other
-  layouts ran beside it, and the `tq_decide` layout was stopped in detailed routing for time. Their
-  last passing layouts are those of main before steering. `make synth` has not run on the tree
-  with every change, so the whole-block cells and slacks in the table come from runs of the area
-  changes alone. `make gate_netlist`, `gate_x` and `gate_top` ran on main before steering
-  (`gate_x` again with the event-log macro), not with a steering run on the netlist.
+- `make test_top_reduced` has not run as a whole since steering. `rh_bound` ran at the reduced
+  sizes in `make gate_top_rtl` and on the netlist.
+- The last `.ci/run`, on a clean clone pinned to five cores of a machine that the layouts shared,
+  passed in 61 minutes with 224 CPU minutes (5,691 CPU seconds in the runs and 5,311 in the mutant
+  rows with their builds, up from 3,741 in the run before). On two cores that is close to the
+  two-hour limit, so the mutant builds and the longest power runs are the next things to trim.
 - The layouts ran as single-partition `make pnr_<partition>` runs in clones, and
   `scripts/pnr_report.py` read their build folders. No single `make pnr` invocation has run all
   eight partitions.
