@@ -652,7 +652,8 @@ partitions at a time on an otherwise lightly loaded machine:
 With that, every partition passes on main's RTL, and the README has the table.
 
 The sixth attempt ran on main with row-hammer steering, the event-log macro and the lean
-activate windows (commit 48c0396), one detailed router at a time:
+activate windows (commit 48c0396, and 674a60a for ``tq_stats``, whose files are the same), one
+detailed router at a time:
 
 - ``tq_stats`` with the macro passed every criterion: +178.8 ps setup and +14.2 ps hold at WC,
   +674.9 ps and +5.6 ps at BC, 20,884 cells, 1.68 h, 8.6 GB.

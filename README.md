@@ -211,7 +211,8 @@ if it starts to pass.
 ### Layout by partition
 
 Each partition ran in a flow of its own. `tq_decide`, `tq_stats` and `tq_csr`, which steering and
-the area changes touched, ran on commit 48c0396, one detailed router at a time. The other five
+the area changes touched, ran on commit 48c0396 (`tq_stats` on 674a60a, whose files of that partition are the same), one
+detailed router at a time. The other five
 partitions have the RTL of commit 81ebb2e (the later commits named change no RTL file of theirs,
 only `tq_thermal`'s utilization in `syn/flow.mk`). The split release compare moved inside
 `tq_act_budget` after 48c0396, and eqy proved that unit equivalent before and after. Slack is from
@@ -222,7 +223,7 @@ and its largest process (for `tq_csr` the part from detailed routing on, see
 | Partition | Commit | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
 |---|---|---|---|---|---|---|
 | `tq_decide` | 48c0396 | +58.7 / +16.1 | +800.3 / +4.5 | 48,549 | 2.39 | 16.0 |
-| `tq_stats` | 48c0396 | +178.8 / +14.2 | +674.9 / +5.6 | 20,884 | 1.68 | 8.6 |
+| `tq_stats` | 674a60a | +178.8 / +14.2 | +674.9 / +5.6 | 20,884 | 1.68 | 8.6 |
 | `tq_csr` | 48c0396 | +531.8 / +13.9 | +752.6 / +4.8 | 31,655 | 0.87 | 12.0 |
 | `tq_cap_loop` | b36c7c8 | +397.2 / +18.8 | +840.7 / +7.2 | 15,232 | 0.36 | 5.9 |
 | `tq_telem` | b36c7c8 | +747.2 / +13.0 | +856.0 / +5.0 | 13,250 | 0.30 | 4.7 |
