@@ -192,35 +192,37 @@ module tq_gate_chk
     end
   end
 
-  // HOLD HISTORY: SCOPES LEFT OUT IN THE LAST THREE OFFERS
-  logic [NUM_SUBCH-1:0][HOLD_OFFERS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] left_out;
-  logic [NUM_SUBCH-1:0][  NUM_RANKS-1:0][NUM_BANKS-1:0]                held;
+  // HOLD HISTORY
+  // The scopes left out in the last three offers come from the gate model that the property set
+  // and the order proof use. Its lanes follow offer order, while this checker follows the gate's
+  // lane index below, so only the history is taken from it.
+  logic [NUM_SUBCH-1:0][NUM_CAND-1:0] scope_held;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      left_out <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SUBCH; s++) begin
-        for (int k = HOLD_OFFERS - 1; k > 0; k--) left_out[s][k] <= left_out[s][k-1];
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          logic [NUM_BANKS-1:0] scope;
-          scope = '0;
-          for (int c = 0; c < NUM_CAND; c++) begin
-            if (cand[s][c].valid && !passed[s][c] && cand[s][c].rank == RANK_W'(r))
-              scope |= cand[s][c].scope;
-          end
-          left_out[s][0][r] <= scope;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    held = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int k = 0; k < HOLD_OFFERS; k++) held[s] |= left_out[s][k];
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  tq_gate_model #(
+      .HOLD_OFFERS     (HOLD_OFFERS),
+      .LAST_RESET_CYCLE(LAST_RESET_CYCLE),
+      .COUNT_W         (COUNT_W)
+  ) u_model (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand            (cand),
+      .outcome         (outcome),
+      .reset_offer     (),
+      .passed          (),
+      .refresh_class   (),
+      .scope_held      (scope_held),
+      .earlier_left_out(),
+      .earlier_passes  (),
+      .tenant_rank     (),
+      .accept_q        (),
+      .valid_q         (),
+      .ca0_q           (),
+      .ca1_q           (),
+      .cs_q            (),
+      .slot_q          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // EXPECTED RESPONSES AND PHY LANES
   logic [NUM_SUBCH-1:0][NUM_CAND-1:0]             accept_q;
@@ -324,7 +326,7 @@ module tq_gate_chk
       a_held :
       assert property (@(posedge clk) disable iff (!rst_n)
         (cand[s][c].valid && high_count > COUNT_W'(LAST_RESET_CYCLE)) |->
-          ((outcome[s][c] == OUT_HELD) == |(held[s][cand[s][c].rank] & cand[s][c].scope)))
+          ((outcome[s][c] == OUT_HELD) == scope_held[s][c]))
       else begin
         failures++;
         $error("candidate %0d of subchannel %0d: HELD does not match the hold history", c, s);
@@ -332,7 +334,7 @@ module tq_gate_chk
 
       a_no_held_pass :
       assert property (@(posedge clk) disable iff (!rst_n)
-        passed[s][c] |-> !(|(held[s][cand[s][c].rank] & cand[s][c].scope)))
+        passed[s][c] |-> !scope_held[s][c])
       else begin
         failures++;
         $error("candidate %0d of subchannel %0d passed with a held scope", c, s);

@@ -1,6 +1,6 @@
 GATE_BUILD      := $(BUILD)/unit_gate
 GATE_RTL        := rtl/pkg/tq_pkg.sv rtl/if/*.sv -f rtl/gate/gate.f
-GATE_CHK        := rtl/chk/tq_gate_chk.sv rtl/chk/tq_gate_bind.sv
+GATE_CHK        := rtl/chk/tq_gate_model.sv rtl/chk/tq_gate_chk.sv rtl/chk/tq_gate_bind.sv
 GATE_TB          = +incdir+dv/unit/gate $(UNIT_TB_COMMON) \
                    dv/unit/gate/tb_gate_pkg.sv dv/unit/gate/tb_gate.sv
 GATE_SEEDS      := 1 2 3
