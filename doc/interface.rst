@@ -2102,9 +2102,12 @@ Step
 The source ``pwr_src``, the measurement ``M``, the freeze flag ``F`` and the new-period flag ``N``
 are sampled in cycle ``s``.
 ``M`` is the period mean ``MP`` when ``pwr_src`` is ``SRC_TELEM``, ``V`` is 1 and ``src_switch`` is
-0, all in cycle ``s``. In every other case ``M`` is ``energy_if.est_mw``, the estimator's last
-completed period. ``F`` is 1 when ``WC(s) = 0``, and ``N`` is given in `Repeated period`_. Then,
-with ``L`` PWR_LIMIT
+0, all in cycle ``s``. In every other case ``M`` is the estimate with its offset,
+``clip(est_mw + O, 0, 65535)``, where ``est_mw`` is ``energy_if.est_mw``, the estimator's last
+completed period. ``F`` is 1 when ``WC(s) = 0``, and ``N`` is given in `Repeated period`_. ``SP``
+in cycle ``s`` is the setpoint of the cycle: the limit while the setpoint tracks a rejoin (see
+`Pool reset`_), PWR_LIMIT while ``MODE2`` is 0 and in an entry cycle, and the register ``SP``
+otherwise. Then, with ``L`` PWR_LIMIT
 and ``D`` SETPOINT_STEP in cycle ``s``:
 
 .. list-table::
@@ -2127,14 +2130,23 @@ and ``D`` SETPOINT_STEP in cycle ``s``:
        ``K > 0``.
        ``I = A(s+5) - P' + K``.
    * - ``s+6``
-     - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``.
+     - ``U = clip(I + P, BUDGET_MIN << 12, BUDGET_MAX << 12)``, ``P' = P`` and ``SP = SP1``. A
+       step that started while the setpoint tracked a rejoin writes the limit of ``s+6`` as ``SP``.
    * - ``s+8``
      - ``loop_if.update`` is 1. ``R = U`` from ``s+7``, so a step that lowers the budget shows in
        ``loop_if.budget`` in this cycle.
 
-For a step whose source is ``SRC_NONE`` nothing is multiplied and only ``SP = SP1`` is written
+For a step whose source is ``SRC_NONE`` nothing is multiplied and only ``SP`` is written
 in ``s+6``. Every intermediate fits without saturation: ``|P|`` and ``|K|`` are below 2^32, and
 ``I + P`` below 2^34. BUDGET_MIN and BUDGET_MAX are the values in cycle ``s+6``.
+
+The estimator offset ``O`` (17 bits, signed) is ``MP - est_mw`` of the start cycle of the last step
+whose ``M`` is ``MP``. Both measure the same period, so ``O`` is the error of the estimate on that
+period's traffic. A step on the estimate, a switch step included, adds it back, so a fallback and a
+return within a period or two do not move the budget by the error of the energy weights. During a
+fallback of any length the estimator still sets how ``M`` moves. ``O`` resets to 0 and is 0 in every
+cycle after one with ``MODE2`` at 0, so after entry the estimate is taken as it is until the first
+step on a period mean.
 
 In real numbers, with ``a`` the applied budget and ``e`` the error in mW, the step is a positional
 PI whose integrator is rebased on the applied budget (back-calculation with unit tracking gain):
@@ -2207,13 +2219,16 @@ entry too. In an entry cycle, with
 
 the budget takes ``A(t+1) = min(A(t), B_E(t) << 12)`` (see `Applied budget`_), so the loop starts
 from the command power of the last completed period, or from where the ramp of an earlier exit has
-got to if that is lower. ``SP`` keeps its tracking of PWR_LIMIT. The credit starts at zero, because
+got to if that is lower. ``SP`` takes PWR_LIMIT of the entry cycle, so a commit that turns the cap on
+and changes PWR_LIMIT starts the setpoint at the new limit, and a step that starts in the entry
+cycle ramps from it. The credit starts at zero, because
 it is held at zero while it is not in force. If it is still in force from an earlier exit it keeps
 its level.
 
 While ``MODE2`` is 0, or ``pwr_src`` is ``SRC_NONE``, and in an entry cycle, the controller tracks:
-``U(t+1) = A(t+1)`` and ``P'(t+1) = 0``. While ``MODE2`` is 0 ``SP`` also takes PWR_LIMIT in every
-cycle and no step runs (a step in progress is dropped). So at entry, and on leaving the safe level,
+``U(t+1) = A(t+1)`` and ``P'(t+1) = 0``. While ``MODE2`` is 0, and in an entry cycle, ``SP`` also
+takes PWR_LIMIT in every cycle, and while ``MODE2`` is 0 no step runs (a step in progress is
+dropped). So at entry, and on leaving the safe level,
 the output equals the applied budget and the integrator starts from it (``I = A``, ``P' = 0``).
 Entry therefore gives no bump, and from the safe level the loop starts at SAFE_BUDGET.
 
@@ -2228,12 +2243,13 @@ pending or in progress.
 Source switch
 ^^^^^^^^^^^^^
 
-A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M = est_mw``, for a switch
+A switch in cycle ``s`` starts a step in ``s`` on the new source with ``M`` the estimate and its
+offset ``O``, for a switch
 to ``SRC_TELEM`` as well as for a fallback, and ``loop_if.update`` follows in ``s+8``. The step
 adds an integral term only when no step on a source has taken the period yet (see `Repeated
 period`_). The mean
 restarts with the switch, so after a switch to ``SRC_TELEM`` the step at the next ``est_valid``
-also takes ``est_mw``, and the first step on a period mean comes at the ``est_valid`` after that.
+also takes the estimate, and the first step on a period mean comes at the ``est_valid`` after that.
 When the switch step lowers the budget, ``loop_if.budget`` changes in ``s+8``, the conversion is
 issued in ``s+8`` (the controller does not issue then) and ``ecredit_if.refill`` changes in
 ``s+11``. With the telemetry drop of PT_TIMING.STALE + 2 cycles after the last strobe, the
@@ -3223,7 +3239,9 @@ every other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.
 that its lease still runs from its last token, as its lender's restore does. An instance that
 becomes the active master drops what it borrowed in the same cycle (``B = 0``, no lease expiry is
 raised), because its lease starts again with ``Q``. When its lease runs out in that same cycle, the
-expiry is raised with the ``B`` it drops. A token that comes back after exactly
+expiry is raised with the ``B`` it drops. A visit in whose first or second cycle the instance
+becomes the active master starts from ``B = 0`` and ends with ``B = 0``, so what it borrows leaves
+the ring. A token that comes back after exactly
 POOL_ROUND cycles finds ``Q = POOL_ROUND - 1``, so a lease of POOL_ROUND does not end on a ring that
 keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:
@@ -3276,6 +3294,8 @@ enabled, an instance is held at ``min(POOL_FLOOR, PWR_LIMIT)`` for ``Lease + 2 x
 reset (rejoin ends with cycle 1,281 after reset at the reset values, and the limit shows the base
 two cycles later). While it rejoins, and in the cycle it leaves rejoin, the
 loop's setpoint follows the limit in every cycle, so leaving rejoin does not start a setpoint ramp.
+A step that starts in one of those cycles takes ``SP1`` as that limit and writes ``SP`` as the limit
+of its cycle ``s+6``, so it does not put the setpoint back to the floor after the rejoin.
 
 Recall
 ~~~~~~

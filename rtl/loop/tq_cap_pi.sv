@@ -78,23 +78,17 @@ module tq_cap_pi
   // The limit is the pool's effective limit. While the pool is in use a setpoint above it drops
   // to it at once, so a lend, an expiry or a recall is not overrun for several periods.
   logic [MW_W-1:0] setpoint_q;
+  logic [MW_W-1:0] setpoint;
   logic [MW_W-1:0] setpoint_moved;
   logic [  MW_W:0] setpoint_up;
   logic [MW_W-1:0] limit_mw;
   logic [MW_W-1:0] step_mw;
   logic            rejoin_q;
   logic            rejoin_track;
+  logic            limit_track;
 
   assign limit_mw = pool_limit;
   assign step_mw  = cfg_if.cfg.setpoint_step;
-
-  always_comb begin
-    setpoint_up = {1'b0, setpoint_q} + {1'b0, step_mw};
-    if (setpoint_q < limit_mw)
-      setpoint_moved = (setpoint_up > {1'b0, limit_mw}) ? limit_mw : setpoint_up[MW_W-1:0];
-    else if (!pool_in_use && setpoint_q - limit_mw > step_mw) setpoint_moved = setpoint_q - step_mw;
-    else setpoint_moved = limit_mw;
-  end
 
   // Rejoin and the cycle it falls in
   always_ff @(posedge clk) begin
@@ -103,6 +97,24 @@ module tq_cap_pi
   end
 
   assign rejoin_track = pool_rejoin || rejoin_q;
+
+  // A commit can turn the cap on and change PWR_LIMIT in one cycle, so the entry cycle still
+  // tracks the limit, and a step that starts in it ramps from the new one.
+  assign limit_track = !power_on || entry;
+
+  always_comb begin
+    if (rejoin_track) setpoint = limit_mw;
+    else if (limit_track) setpoint = cfg_if.cfg.pwr_limit;
+    else setpoint = setpoint_q;
+  end
+
+  always_comb begin
+    setpoint_up = {1'b0, setpoint} + {1'b0, step_mw};
+    if (setpoint < limit_mw)
+      setpoint_moved = (setpoint_up > {1'b0, limit_mw}) ? limit_mw : setpoint_up[MW_W-1:0];
+    else if (!pool_in_use && setpoint - limit_mw > step_mw) setpoint_moved = setpoint - step_mw;
+    else setpoint_moved = limit_mw;
+  end
 
   // WITHHOLD COUNT PER PERIOD
   // Counted in every mode, and kept across a source switch, so a step always finds the count of
@@ -138,6 +150,7 @@ module tq_cap_pi
   logic                mean_taken;
   logic     [MW_W-1:0] measured_q;
   logic     [MW_W-1:0] setpoint_next_q;
+  logic                step_track_q;
   logic                freeze_q;
   logic                bound_q;
 
@@ -173,10 +186,35 @@ module tq_cap_pi
 
   assign mean_taken = telem_if.pwr_src == SRC_TELEM && mean_usable && !telem_if.src_switch;
 
+  // ESTIMATOR OFFSET
+  // Every step on a period mean keeps the mean less the estimate of the same period, and a step
+  // on the estimate adds it back, so a brief loss of telemetry does not move the budget by the
+  // error of the weights.
+  localparam int unsigned OFFSET_W = MW_W + 1;
+  localparam logic signed [OFFSET_W:0] MW_CEIL = (OFFSET_W + 1)'(2 ** MW_W - 1);
+
+  logic signed [OFFSET_W-1:0] offset_q;
+  logic signed [  OFFSET_W:0] est_offset;
+  logic        [    MW_W-1:0] est_corrected;
+
+  assign est_offset = $signed({2'b00, energy_if.est_mw}) + (OFFSET_W + 1)'(offset_q);
+
+  always_comb begin
+    if (est_offset < 0) est_corrected = '0;
+    else if (est_offset > MW_CEIL) est_corrected = '1;
+    else est_corrected = est_offset[MW_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !power_on) offset_q <= '0;
+    else if (start && mean_taken) offset_q <= $signed({1'b0, mean_mw}) - $signed({1'b0, energy_if.est_mw});
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      measured_q      <= mean_taken ? mean_mw : energy_if.est_mw;
+      measured_q      <= mean_taken ? mean_mw : est_corrected;
       setpoint_next_q <= setpoint_moved;
+      step_track_q    <= rejoin_track;
       freeze_q        <= credit_total_q == '0;
       bound_q         <= credit_total_q != '0;
     end
@@ -254,9 +292,9 @@ module tq_cap_pi
         output_q    <= output_budget;
         prop_last_q <= prop_q;
       end
-      if (rejoin_track) setpoint_q <= limit_mw;
-      else if (!power_on) setpoint_q <= cfg_if.cfg.pwr_limit;
-      else if (finish) setpoint_q <= setpoint_next_q;
+      // A step that started while the limit was tracked through a rejoin ends on the limit
+      if (rejoin_track || limit_track) setpoint_q <= setpoint;
+      else if (finish) setpoint_q <= step_track_q ? limit_mw : setpoint_next_q;
     end
   end
 
