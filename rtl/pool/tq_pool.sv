@@ -209,6 +209,21 @@ module tq_pool
   assign ring_data_o  = out_flit_q & {FLIT_W{rst_n}};
 
   // VISIT
+  // A visit reads the loan in its first cycle and writes it in its second. A new master drops
+  // its loan in either cycle, so the visit starts from no loan then and ends with none, and what
+  // it borrows leaves the ring.
+  logic              master_rise_q;
+  logic              visit_drop;
+  logic [POOL_W-1:0] visit_borrowed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) master_rise_q <= 1'b0;
+    else master_rise_q <= master_rise;
+  end
+
+  assign visit_borrowed = master_rise ? '0 : borrowed_q;
+  assign visit_drop     = master_rise || master_rise_q;
+
   tq_pool_visit u_visit (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -222,7 +237,7 @@ module tq_pool
       .meas_mw      (pool_if.meas_mw),
       .meas_valid   (pool_if.meas_valid),
       .bound        (pool_if.bound),
-      .borrowed     (borrowed_q),
+      .borrowed     (visit_borrowed),
       .lent         (lent_q),
       .claim        (claim_q),
       .free         (stage1_flit_q.free),
@@ -257,7 +272,7 @@ module tq_pool
       claim_q    <= '0;
     end else if (visit_write) begin
       // A new master's lease starts again, so it drops its loan at once.
-      borrowed_q <= master_rise ? '0 : borrowed_next;
+      borrowed_q <= visit_drop ? '0 : borrowed_next;
       lent_q     <= lent_next;
       claim_q    <= claim_next;
     end else begin
