@@ -28,6 +28,7 @@ module tb_gate_x;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_urgent;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_rfm;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] hint_powerdown;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hint_rh_hot;
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0] phy_valid;
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0] phy_ca0;
   logic [NUM_SUBCH-1:0][NUM_PASS-1:0][CA_W-1:0] phy_ca1;
@@ -71,6 +72,7 @@ module tb_gate_x;
       .hint_urgent_o   (hint_urgent),
       .hint_rfm_o      (hint_rfm),
       .hint_powerdown_o(hint_powerdown),
+      .hint_rh_hot_o   (hint_rh_hot),
       .phy_valid_o     (phy_valid),
       .phy_ca0_o       (phy_ca0),
       .phy_ca1_o       (phy_ca1),
@@ -123,6 +125,7 @@ module tb_gate_x;
       if (hint_urgent !== '0) fail($sformatf("hint_urgent_o=%b in reset", hint_urgent));
       if (hint_rfm !== '0) fail($sformatf("hint_rfm_o=%b in reset", hint_rfm));
       if (hint_powerdown !== '0) fail($sformatf("hint_powerdown_o=%b in reset", hint_powerdown));
+      if (hint_rh_hot !== '0) fail($sformatf("hint_rh_hot_o=%h in reset", hint_rh_hot));
       if (pready !== 1'b0) fail($sformatf("PREADY=%b in reset", pready));
       if (irq !== 1'b0) fail($sformatf("irq_o=%b in reset", irq));
       if (pool_valid_out !== 1'b0) fail($sformatf("pool_valid_o=%b in reset", pool_valid_out));
@@ -134,6 +137,7 @@ module tb_gate_x;
       if ($isunknown(hint_urgent)) fail($sformatf("hint_urgent_o=%b", hint_urgent));
       if ($isunknown(hint_rfm)) fail($sformatf("hint_rfm_o=%b", hint_rfm));
       if ($isunknown(hint_powerdown)) fail($sformatf("hint_powerdown_o=%b", hint_powerdown));
+      if ($isunknown(hint_rh_hot)) fail($sformatf("hint_rh_hot_o=%h", hint_rh_hot));
       if ($isunknown(pready)) fail($sformatf("PREADY=%b", pready));
       if ($isunknown(pslverr)) fail($sformatf("PSLVERR=%b", pslverr));
       if ($isunknown(irq)) fail($sformatf("irq_o=%b", irq));
