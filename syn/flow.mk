@@ -120,8 +120,10 @@ PNR_UTIL_thermal := 15
 # the same sources as the .f lists. A partition's interface ports become ports of its own.
 pnr_sources = $(SLANG) -q --allow-toplevel-iface-ports --top $(1) -f $(RTL_F) --Mall $(2)
 
-# $(call pnr_flow,part) runs the stock flow on one partition in a work folder of its own
-pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# $(call pnr_flow,part) runs the stock flow on one partition in a work folder of its own. The stock
+# flow is run with one job, because some of its results are made as side files of another step and
+# have no rule of their own, so a parallel make looks for them too early.
+pnr_flow = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) PNR_TOP=$(PNR_TOP_$(1)) \
 	  $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
 	  PNR_FILE_LIST=$(CURDIR)/$(PNR_DIR)/$(1)/verilog_files.txt
