@@ -144,7 +144,7 @@ gated only with ``rst_n``.
    * - ``temp_dimm_i``
      - in
      - 1
-     - DIMM of the sample. DIMM ``d`` holds ranks ``2d`` and ``2d+1`` of both subchannels.
+     - DIMM of the sample. `Refresh guard`_ gives the ranks of each DIMM.
    * - ``temp_sample_i``
      - in
      - 16
@@ -591,7 +591,8 @@ steering.
 A bank whose first throttle leave-out is in cycle ``j`` is therefore expired from a cycle between
 ``j + 2E + 2`` and ``j + 3E + 1``, which is at most STARVE_BOUND cycles later. A command
 that is the oldest of its bank passes at most STARVE_BOUND cycles plus one replay (8 cycles) plus
-its activate timing after its first throttle leave-out. A command queued behind others of its bank
+its activate timing after its first throttle leave-out, provided no two earlier candidates of its
+offers pass (a ``WIDTH`` leave-out is not a throttle). A command queued behind others of its bank
 waits for them first, so its bound is the sum over the commands ahead of it, counting a refresh
 that rule 5 put ahead of it as one of them. Passes of the exempt classes (refresh, precharge and
 the rest) and passes to other banks never reset a bank's age. A read or write that passes because
@@ -634,8 +635,9 @@ and turns them into the refresh exemption and the RAAMMT block that the gate use
 three refresh hints for the scheduler. It watches the issue bus and never withholds a command. A
 refresh, a refresh management or a precharge is never blocked by it.
 
-There are 2 subchannels of 4 ranks each. Rank ``r`` of either subchannel sits on DIMM ``r / 2``
-(ranks 0 and 1 on DIMM 0, ranks 2 and 3 on DIMM 1). Bank ``b = 4*BG + BA`` of a rank is bit ``b``
+There are 2 subchannels of ``TQ_RANKS_PER_SUBCH`` ranks each. Rank ``r`` of either subchannel
+sits on DIMM ``r / (TQ_RANKS_PER_SUBCH / 2)``: ranks 0 and 1 on DIMM 0 and ranks 2 and 3 on DIMM 1
+with 4 ranks, rank ``r`` on DIMM ``r`` with 2. Bank ``b = 4*BG + BA`` of a rank is bit ``b``
 of its 32-bit bank vector, as in the gate.
 
 Ports
@@ -1884,7 +1886,7 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
      - none
      - ``rd_rate[s]``, ``wr_rate[s]``
    * - 3 thermal
-     - ``TA(d)`` with ``d = r / 2``
+     - ``TA(d)``, ``d`` the DIMM of rank ``r`` (see `Refresh guard`_)
      - none
      - ``min(TR(0), TR(1))`` for reads, the same with the write rates
 
@@ -2751,7 +2753,7 @@ picojoules is the sum of a command part and a background part:
      - EW_REF.SB
    * - any other class on a lane
      - 0
-   * - each of the 8 ranks in active standby
+   * - each rank of the build in active standby
      - EW_BG0.ACTIVE
    * - each rank in power-down
      - EW_BG0.PD
@@ -3262,7 +3264,7 @@ can have taken it below. It leaves rejoin, and ``E`` becomes PWR_LIMIT, at the f
   issue comes ``Lease + 2 x Round`` cycles after reset. A token that was on the ring at the reset
   reaches the master within a round and is dropped there.
 
-The first two apply to an instance that is not the active master.
+The first applies only to an instance that is not the active master.
 
 A reset also returns PWR_LIMIT and the pool registers to their reset values, so the sum holds
 through a reset of an instance only when its base and pool registers are the same after it (as in
