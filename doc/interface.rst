@@ -3364,20 +3364,21 @@ Registers
 Software writes shadow registers, then writes 1 to CTRL.COMMIT. The sanitizer takes a snapshot of
 the whole shadow set in the cycle after the request, clamps every field that is zero, beyond what the
 DRAM can physically issue, or inconsistent with another field, and computes EST_RECIP. The result is
-copied into the active registers in one cycle, at the end of the first bucket after sanitizing
-finishes (the ``bucket_end`` cycle). In that cycle CTRL.COMMIT clears, the clamp flags of every
-clamped field are set, CLAMP_COUNT rises by the number of clamped fields, and INT_STATUS.COMMIT_DONE
-is set, together with INT_STATUS.CLAMP when a field was clamped. Active copies are read-only at the
-shadow's offset plus 0x400. The shadow keeps what software wrote, never the clamped value.
+copied into the active registers in one cycle, the first ``bucket_end`` cycle at or after the
+request cycle (the access cycle of the write to CTRL) plus 52. In that cycle CTRL.COMMIT clears,
+the clamp flags of every clamped field are set, CLAMP_COUNT rises by the number of clamped fields,
+and INT_STATUS.COMMIT_DONE is set, together with INT_STATUS.CLAMP when a field was clamped. Active
+copies are read-only at the shadow's offset plus 0x400. The shadow keeps what software wrote, never
+the clamped value.
 
 A commit completes within 64 + BUCKET_LEN cycles (sanitizing takes at most 64 cycles).
 
 APB behaviour
 ~~~~~~~~~~~~~
 
-- Accesses outside the statistics block complete with no wait state. Accesses to the statistics
-  block (0x800 to 0xCFC) wait one or more cycles for the statistics unit, except an unprivileged
-  write, which is refused at once.
+- Accesses outside the statistics block complete with no wait state, and a read there returns the
+  register's value in the setup cycle. Accesses to the statistics block (0x800 to 0xCFC) wait one
+  or more cycles for the statistics unit, except an unprivileged write, which is refused at once.
 - A write changes only the bytes whose PSTRB bit is set. A WC write clears the strobed bytes of the
   register, and a W1C or W1S write acts on the strobed bytes only.
 - Writes need privileged access (PPROT[0] = 1). An unprivileged write changes nothing and gets
@@ -3412,7 +3413,7 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
    0x010,CLAMP_FLAGS1,FLAGS,31:0,W1C,0,Clamp flags 32 to 63
-   0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
+   0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps. A write in the copy cycle of a commit leaves that commit's count
    0x018,INT_STATUS,CAUSE,13:0,W1C,0,Interrupt causes (see the interrupt table)
    0x01C,INT_ENABLE,ENABLE,13:0,RW,0,Interrupt enables
    0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
@@ -3882,7 +3883,8 @@ Event log
 The log holds up to 64 entries of 64 bits in arrival order. LOG_STATUS.COUNT gives the number of
 entries, LOG_INDEX selects one (0 is the oldest), and LOG_DATA_LO and LOG_DATA_HI read it. An index
 at or past COUNT reads 0. A write to LOG_STATUS with any byte strobe set empties the log and clears
-OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is set.
+OVERFLOW. A clear drops the written entries only, and events still pending are written after it
+with their own time. When the log holds 64 entries, further events are lost and OVERFLOW is set.
 
 .. list-table::
    :header-rows: 1
@@ -3892,8 +3894,9 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - Field
    * - 31:0
      - Time: the DRAM-clock time of slot 0 of the offer that the gate decides (stage C2) in the
-       cycle the event reached the statistics unit. Events of one cycle carry the same time. Until
-       offer 1 reaches the gate the time is that of offer 0, 0xFFFFFFF8.
+       cycle the event reached the statistics unit. For a commit, the offer decided in the
+       ``bucket_end`` cycle of the copy. Events of one cycle carry the same time. Until offer 1
+       reaches the gate the time is that of offer 0, 0xFFFFFFF8.
    * - 39:32
      - Code (table below)
    * - 47:40
@@ -3914,7 +3917,7 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - 0
      - 0
    * - 2
-     - Power source change (fallback or return)
+     - Every change of ``pwr_src``, the first after reset included
      - 0
      - the new source (0 telemetry, 1 estimator, 2 none)
    * - 3
@@ -3932,7 +3935,7 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
    * - 6
      - Pass forced by the starvation guard
      - ``4s + r``
-     - the command class (``cmd_class_e``)
+     - the command class: 1 ACT, 2 RD, 3 WR
    * - 7
      - Pool lease expiry
      - 0
