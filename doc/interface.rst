@@ -144,7 +144,7 @@ gated only with ``rst_n``.
    * - ``temp_dimm_i``
      - in
      - 1
-     - DIMM of the sample. DIMM ``d`` holds ranks ``2d`` and ``2d+1`` of both subchannels.
+     - DIMM of the sample. `Refresh guard`_ gives the ranks of each DIMM.
    * - ``temp_sample_i``
      - in
      - 16
@@ -591,7 +591,8 @@ steering.
 A bank whose first throttle leave-out is in cycle ``j`` is therefore expired from a cycle between
 ``j + 2E + 2`` and ``j + 3E + 1``, which is at most STARVE_BOUND cycles later. A command
 that is the oldest of its bank passes at most STARVE_BOUND cycles plus one replay (8 cycles) plus
-its activate timing after its first throttle leave-out. A command queued behind others of its bank
+its activate timing after its first throttle leave-out, provided no two earlier candidates of its
+offers pass (a ``WIDTH`` leave-out is not a throttle). A command queued behind others of its bank
 waits for them first, so its bound is the sum over the commands ahead of it, counting a refresh
 that rule 5 put ahead of it as one of them. Passes of the exempt classes (refresh, precharge and
 the rest) and passes to other banks never reset a bank's age. A read or write that passes because
@@ -634,8 +635,9 @@ and turns them into the refresh exemption and the RAAMMT block that the gate use
 three refresh hints for the scheduler. It watches the issue bus and never withholds a command. A
 refresh, a refresh management or a precharge is never blocked by it.
 
-There are 2 subchannels of 4 ranks each. Rank ``r`` of either subchannel sits on DIMM ``r / 2``
-(ranks 0 and 1 on DIMM 0, ranks 2 and 3 on DIMM 1). Bank ``b = 4*BG + BA`` of a rank is bit ``b``
+There are 2 subchannels of ``TQ_RANKS_PER_SUBCH`` ranks each. Rank ``r`` of either subchannel
+sits on DIMM ``r / (TQ_RANKS_PER_SUBCH / 2)``: ranks 0 and 1 on DIMM 0 and ranks 2 and 3 on DIMM 1
+with 4 ranks, rank ``r`` on DIMM ``r`` with 2. Bank ``b = 4*BG + BA`` of a rank is bit ``b``
 of its 32-bit bank vector, as in the gate.
 
 Ports
@@ -1884,7 +1886,7 @@ not enabled contributes nothing, so with MODE at 0 every target equals its ceili
      - none
      - ``rd_rate[s]``, ``wr_rate[s]``
    * - 3 thermal
-     - ``TA(d)`` with ``d = r / 2``
+     - ``TA(d)``, ``d`` the DIMM of rank ``r`` (see `Refresh guard`_)
      - none
      - ``min(TR(0), TR(1))`` for reads, the same with the write rates
 
@@ -2767,7 +2769,7 @@ picojoules is the sum of a command part and a background part:
      - EW_REF.SB
    * - any other class on a lane
      - 0
-   * - each of the 8 ranks in active standby
+   * - each rank of the build in active standby
      - EW_BG0.ACTIVE
    * - each rank in power-down
      - EW_BG0.PD
@@ -3280,7 +3282,7 @@ can have taken it below. It leaves rejoin, and ``E`` becomes PWR_LIMIT, at the f
   issue comes ``Lease + 2 x Round`` cycles after reset. A token that was on the ring at the reset
   reaches the master within a round and is dropped there.
 
-The first two apply to an instance that is not the active master.
+The first applies only to an instance that is not the active master.
 
 A reset also returns PWR_LIMIT and the pool registers to their reset values, so the sum holds
 through a reset of an instance only when its base and pool registers are the same after it (as in
@@ -3382,20 +3384,21 @@ Registers
 Software writes shadow registers, then writes 1 to CTRL.COMMIT. The sanitizer takes a snapshot of
 the whole shadow set in the cycle after the request, clamps every field that is zero, beyond what the
 DRAM can physically issue, or inconsistent with another field, and computes EST_RECIP. The result is
-copied into the active registers in one cycle, at the end of the first bucket after sanitizing
-finishes (the ``bucket_end`` cycle). In that cycle CTRL.COMMIT clears, the clamp flags of every
-clamped field are set, CLAMP_COUNT rises by the number of clamped fields, and INT_STATUS.COMMIT_DONE
-is set, together with INT_STATUS.CLAMP when a field was clamped. Active copies are read-only at the
-shadow's offset plus 0x400. The shadow keeps what software wrote, never the clamped value.
+copied into the active registers in one cycle, the first ``bucket_end`` cycle at or after the
+request cycle (the access cycle of the write to CTRL) plus 52. In that cycle CTRL.COMMIT clears,
+the clamp flags of every clamped field are set, CLAMP_COUNT rises by the number of clamped fields,
+and INT_STATUS.COMMIT_DONE is set, together with INT_STATUS.CLAMP when a field was clamped. Active
+copies are read-only at the shadow's offset plus 0x400. The shadow keeps what software wrote, never
+the clamped value.
 
 A commit completes within 64 + BUCKET_LEN cycles (sanitizing takes at most 64 cycles).
 
 APB behaviour
 ~~~~~~~~~~~~~
 
-- Accesses outside the statistics block complete with no wait state. Accesses to the statistics
-  block (0x800 to 0xCFC) wait one or more cycles for the statistics unit, except an unprivileged
-  write, which is refused at once.
+- Accesses outside the statistics block complete with no wait state, and a read there returns the
+  register's value in the setup cycle. Accesses to the statistics block (0x800 to 0xCFC) wait one
+  or more cycles for the statistics unit, except an unprivileged write, which is refused at once.
 - A write changes only the bytes whose PSTRB bit is set. A WC write clears the strobed bytes of the
   register, and a W1C or W1S write acts on the strobed bytes only.
 - Writes need privileged access (PPROT[0] = 1). An unprivileged write changes nothing and gets
@@ -3430,7 +3433,7 @@ is generated from this table by ``scripts/gen_regs_h.py``.
    0x008,STATUS,CREDIT_IN_FORCE,16,RO,0,The energy credit of the power cap applies
    0x00C,CLAMP_FLAGS0,FLAGS,31:0,W1C,0,Clamp flags 0 to 31 (see the clamp flag table)
    0x010,CLAMP_FLAGS1,FLAGS,31:0,W1C,0,Clamp flags 32 to 63
-   0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps
+   0x014,CLAMP_COUNT,COUNT,31:0,WC,0,Fields clamped over all commits; wraps. A write in the copy cycle of a commit leaves that commit's count
    0x018,INT_STATUS,CAUSE,13:0,W1C,0,Interrupt causes (see the interrupt table)
    0x01C,INT_ENABLE,ENABLE,13:0,RW,0,Interrupt enables
    0x020,EST_RECIP,RECIP,31:0,RO,262144,floor(2^32 / active EST_PERIOD); computed by the sanitizer
@@ -3900,7 +3903,8 @@ Event log
 The log holds up to 64 entries of 64 bits in arrival order. LOG_STATUS.COUNT gives the number of
 entries, LOG_INDEX selects one (0 is the oldest), and LOG_DATA_LO and LOG_DATA_HI read it. An index
 at or past COUNT reads 0. A write to LOG_STATUS with any byte strobe set empties the log and clears
-OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is set.
+OVERFLOW. A clear drops the written entries only, and events still pending are written after it
+with their own time. When the log holds 64 entries, further events are lost and OVERFLOW is set.
 
 .. list-table::
    :header-rows: 1
@@ -3910,8 +3914,9 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - Field
    * - 31:0
      - Time: the DRAM-clock time of slot 0 of the offer that the gate decides (stage C2) in the
-       cycle the event reached the statistics unit. Events of one cycle carry the same time. Until
-       offer 1 reaches the gate the time is that of offer 0, 0xFFFFFFF8.
+       cycle the event reached the statistics unit. For a commit, the offer decided in the
+       ``bucket_end`` cycle of the copy. Events of one cycle carry the same time. Until offer 1
+       reaches the gate the time is that of offer 0, 0xFFFFFFF8.
    * - 39:32
      - Code (table below)
    * - 47:40
@@ -3932,7 +3937,7 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
      - 0
      - 0
    * - 2
-     - Power source change (fallback or return)
+     - Every change of ``pwr_src``, the first after reset included
      - 0
      - the new source (0 telemetry, 1 estimator, 2 none)
    * - 3
@@ -3950,7 +3955,7 @@ OVERFLOW. When the log holds 64 entries, further events are lost and OVERFLOW is
    * - 6
      - Pass forced by the starvation guard
      - ``4s + r``
-     - the command class (``cmd_class_e``)
+     - the command class: 1 ACT, 2 RD, 3 WR
    * - 7
      - Pool lease expiry
      - 0
