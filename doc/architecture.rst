@@ -323,6 +323,10 @@ sets with the abstract for ``tq_stats`` and the whole block only. The netlist si
 the macro took ``tq_stats`` from 39,442 to 18,424 cells: the RAM went from 21,009 cells
 (3,050 µm²) to the macro and one tie cell (229 µm²).
 
+The one-port wrapper ``tq_ram_1p`` writes at the clock edge when ``en`` and ``we`` are high. A read
+(``en`` high, ``we`` low) gives ``rdata`` in the next cycle, which holds until the next read. No unit
+of this release instantiates it, and the library bench ``test_lib`` checks it.
+
 Budget pooling
 --------------
 

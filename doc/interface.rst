@@ -1053,7 +1053,7 @@ with the bucket of cycle ``t + 1``:
 In a cycle that is not a bucket end this is the current bucket, cycle ``t`` included, and the 15
 buckets before it. At a bucket end the oldest of those buckets drops out, so the next bucket starts
 with the 15 completed buckets and an empty bucket of its own. Buckets before reset count as empty.
-The subchannel sum is the sum of its four rank sums, and the channel sum the sum of all eight.
+The subchannel sum is the sum of its rank sums, and the channel sum the sum of every rank's.
 
 In the hardware the bucket that drops out is the one at index ``bucket + 1``, which is cleared in
 the same cycle and reused by the next bucket. A BUCKET_LEN change does not change the counts, so the
@@ -1827,8 +1827,8 @@ Interfaces
      - Throttle leave-outs of one cycle that the credit alone made (0 to 8).
    * - ``limit_if.*``
      - out
-     - Ramped limits, 8 rank and 2 subchannel activate limits, 1 channel activate limit, 2 read
-       and 2 write rates.
+     - Ramped limits, one activate limit per rank of the build, 2 subchannel and 1 channel
+       activate limits, 2 read and 2 write rates.
    * - ``ecredit_if.refill``
      - out
      - Credit refill per cycle in 1/16 pJ, 22 bits (see `Refill conversion`_).
@@ -2822,7 +2822,7 @@ need the multiplier twice in one cycle. The bound checker flags them.
 Pipeline
 ~~~~~~~~
 
-The sum of four command terms and eight background terms does not fit one 320 MHz cycle together
+The sum of four command terms and one background term per rank of the build does not fit one 320 MHz cycle together
 with a 40-bit add, so we register it in steps:
 
 .. list-table::
