@@ -1053,7 +1053,8 @@ with the bucket of cycle ``t + 1``:
 In a cycle that is not a bucket end this is the current bucket, cycle ``t`` included, and the 15
 buckets before it. At a bucket end the oldest of those buckets drops out, so the next bucket starts
 with the 15 completed buckets and an empty bucket of its own. Buckets before reset count as empty.
-The subchannel sum is the sum of its rank sums, and the channel sum the sum of every rank's.
+The subchannel sum is the sum of its rank sums, and the channel sum the sum over every rank of the
+build.
 
 In the hardware the bucket that drops out is the one at index ``bucket + 1``, which is cleared in
 the same cycle and reused by the next bucket. A BUCKET_LEN change does not change the counts, so the
