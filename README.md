@@ -71,8 +71,12 @@ subchannel, in order, three cycles later. The contract at the ports and register
   reaches the peak command energy, so no mode change releases the backlog. Entry starts from the
   estimator's command power of the last period, and the integrator's rise is frozen only in a
   period with no leave-out for which the credit was the only throttle that failed. A step on a
-  power-source switch adds no integral term for a period that an earlier step already used. One
-  gain rule serves every mix, and the specification gives it.
+  power-source switch adds no integral term for a period that an earlier step already used. A
+  step on the estimate adds the offset between the last period mean and the estimate of that
+  period, so a brief fallback does not move the budget by the error of the energy weights. The
+  setpoint takes PWR_LIMIT while the cap is off and in its entry cycle, so a commit that turns the
+  cap on with a new limit controls to that limit at once. One gain rule serves every mix, and the
+  specification gives it.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
