@@ -79,6 +79,12 @@ module tb_cap_loop;
   int                     pool_offset;  // pool limit less PWR_LIMIT
   bit                     pool_use;
   int unsigned            rejoin_left;  // cycles of rejoin still to drive
+  logic            [15:0] pool_floor;  // POOL_FLOOR, the limit is min(floor, PWR_LIMIT) in a rejoin
+  int unsigned            floor_lag;  // cycles the limit stays at the floor after a rejoin
+  int unsigned            floor_left;
+  bit                     commit_before_est;  // the next commit falls in the cycle before est_valid
+  bit                     switch_on_commit;  // the source changes in the cycle the commit shows
+  pwr_src_e               commit_source;
 
   assign cfg_if.cfg = cfg;
 
@@ -196,10 +202,15 @@ module tb_cap_loop;
       if (cfg_if.commit) begin
         cfg = next_cfg;
         commit_wanted = 1'b0;
+        commit_before_est = 1'b0;
+        if (switch_on_commit) source = commit_source;
+        switch_on_commit = 1'b0;
       end
       bucket_count = cfg_if.bucket_end ? 0 : bucket_count + 1;
       cfg_if.bucket_end = bucket_count == int'(cfg.bucket_len) - 1;
-      cfg_if.commit = cfg_if.bucket_end && commit_wanted;
+      // A commit two cycles before the estimate pulse shows its set in the cycle of the pulse
+      cfg_if.commit = commit_wanted &&
+          (commit_before_est ? est_count == EST_CYCLES - 3 : cfg_if.bucket_end);
 
       // The credit holds command power to the budget while it is in force. Telemetry holds one
       // sample every 48 to 112 cycles, and the smoothed value is deliberately wrong, as the loop
@@ -236,11 +247,19 @@ module tb_cap_loop;
       if (cmd_delay == 1) energy_if.est_cmd_mw = 16'(cmd_mw);
       if (cmd_force) energy_if.est_cmd_mw = cmd_forced_mw;
 
-      // The pool's limit, in use while it rejoins
-      pool_if.limit = 16'(clip(longint'(cfg.pwr_limit) + pool_offset, 0, 65535));
+      // The pool's limit, in use while it rejoins. The limit is min(POOL_FLOOR, PWR_LIMIT) in a
+      // rejoin and for up to two cycles after it.
       pool_if.rejoin = rejoin_left != 0;
       pool_if.in_use = pool_use || pool_if.rejoin;
-      if (rejoin_left != 0) rejoin_left--;
+      if (rejoin_left != 0 || floor_left != 0)
+        pool_if.limit = 16'(min2(longint'(pool_floor), longint'(cfg.pwr_limit)));
+      else pool_if.limit = 16'(clip(longint'(cfg.pwr_limit) + pool_offset, 0, 65535));
+      if (rejoin_left != 0) begin
+        rejoin_left--;
+        floor_left = floor_lag;
+      end else if (floor_left != 0) begin
+        floor_left--;
+      end
 
       telem_if.src_switch = telem_if.pwr_src != source;
       telem_if.fallback = telem_if.pwr_src == SRC_TELEM && source != SRC_TELEM;
@@ -347,6 +366,58 @@ module tb_cap_loop;
     if (loop_if.budget != 16'hFFFF) fail({when, ": budget not full scale"});
   endtask
 
+  // An entry whose commit also sets a new PWR_LIMIT, with a step that starts in the entry cycle:
+  // either the estimate pulse falls in it or the source changes in it
+  task automatic entry_with_step();
+    cfg_t c;
+    c = cfg;
+    if (c.mode[MODE_PWRCAP]) begin
+      c.mode[MODE_PWRCAP] = 1'b0;
+      commit_cfg(c);
+      run($urandom_range(0, 100));
+    end
+    c.mode[MODE_PWRCAP] = 1'b1;
+    c.pwr_limit = 16'($urandom_range(9000, 36000));
+    if ($urandom_range(0, 1) == 0) begin
+      commit_before_est = 1'b1;
+    end else begin
+      switch_on_commit = 1'b1;
+      commit_source = pwr_src_e'((int'(source) + int'($urandom_range(1, 2))) % 3);
+    end
+    commit_cfg(c);
+  endtask
+
+  // A rejoin whose last cycle falls one cycle before to three cycles after an estimate pulse, so
+  // the step of that pulse starts while the setpoint tracks the rejoin and ends after it
+  task automatic rejoin_over_step();
+    int n, x;
+    n = $urandom_range(4, 60);
+    x = int'($urandom_range(0, 4)) - 1;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (est_count != EST_CYCLES - 1 - (n - x));
+    pool_floor = 16'($urandom_range(0, 30000));
+    floor_lag = $urandom_range(0, 2);
+    rejoin_left = n;
+  endtask
+
+  // An estimate far from the mean gives a large offset at the next step on the mean. The estimate
+  // then jumps and the source falls back, so the step of the fallback may clip M at 0 or 65535.
+  task automatic offset_swing();
+    est_force = 1'b1;
+    est_forced_mw = 16'($urandom_range(0, 65535));
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!energy_if.est_valid);
+    est_forced_mw = 16'($urandom_range(0, 65535));
+    run($urandom_range(10, 300));
+    source = pwr_src_e'($urandom_range(1, 2));
+    run($urandom_range(10, 300));
+    est_force = 1'b0;
+  endtask
+
   initial begin
     cfg_t c;
     int unsigned random_cycles;
@@ -378,6 +449,12 @@ module tb_cap_loop;
     pool_offset = 0;
     pool_use = 1'b0;
     rejoin_left = 0;
+    pool_floor = 16'hFFFF;
+    floor_lag = 0;
+    floor_left = 0;
+    commit_before_est = 1'b0;
+    switch_on_commit = 1'b0;
+    commit_source = SRC_NONE;
     pool_if.limit = cfg.pwr_limit;
     pool_if.in_use = 1'b0;
     pool_if.rejoin = 1'b0;
@@ -544,14 +621,19 @@ module tb_cap_loop;
     run(EST_CYCLES * 5);
 
     // FREEZE OF THE INTEGRATOR
-    // On the estimate with KP = 0, an error of 1000 mW moves the budget by 500 mW per step.
+    // On the estimate with KP = 0, an error of 1000 mW moves the budget by 500 mW per step. An
+    // exit clears the estimator offset of the steps on the mean, and no step on the mean follows,
+    // so the steps measure the forced estimate as it is.
+    c.mode[MODE_PWRCAP] = 1'b0;
+    commit_cfg(c);
+    c.mode[MODE_PWRCAP] = 1'b1;
     c.kp = 16'd0;
     c.ki = 16'h0800;
     c.budget_step = 12'hFFF;
-    commit_cfg(c);
     est_force = 1'b1;
     est_forced_mw = 16'd19000;
     source = SRC_EST;
+    commit_cfg(c);
     expect_steps("no leave-outs of the credit alone", HELD_NONE, 0);
     expect_steps("leave-outs of the credit alone", HELD_CREDIT, 500);
     expect_steps("one leave-out of the credit alone per period", HELD_SINGLE, 500);
@@ -599,9 +681,11 @@ module tb_cap_loop;
     // RANDOM MIX
     for (int unsigned n = 0; n < random_cycles;) begin
       int unsigned gap;
+      longint unsigned start_cycle;
+      start_cycle = cycle;
       gap = $urandom_range(1, 400);
       case ($urandom_range(
-          0, 14
+          0, 18
       ))
         0, 1: begin
           commit_cfg(random_cfg(cfg));
@@ -618,17 +702,34 @@ module tb_cap_loop;
           pool_offset = $urandom_range(0, 16000) - 8000;
           pool_use = $urandom_range(0, 1);
         end
-        13: rejoin_left = $urandom_range(1, 60);
+        13: begin
+          pool_floor = $urandom_range(0, 1) == 0 ? 16'hFFFF : 16'($urandom_range(0, 30000));
+          floor_lag = $urandom_range(0, 2);
+          rejoin_left = $urandom_range(1, 60);
+        end
         14: begin
           pool_offset = 0;
           pool_use = 1'b0;
         end
+        15: entry_with_step();
+        16: rejoin_over_step();
+        17: offset_swing();
+        // a fallback and a return within a period
+        18: begin
+          if (source == SRC_TELEM) begin
+            source = pwr_src_e'($urandom_range(1, 2));
+            run($urandom_range(1, 600));
+            source = SRC_TELEM;
+          end
+        end
         default: ;
       endcase
       run(gap);
-      n += gap + 1;
+      // the cycles the case waited count too
+      n += int'(cycle - start_cycle) + 1;
     end
     therm_if.emergency = 1'b0;
+    est_force = 1'b0;
     pool_offset = 0;
     pool_use = 1'b0;
     run(2000);
@@ -658,6 +759,21 @@ module tb_cap_loop;
     if (model.pool_ramps == 0) fail("no setpoint above the limit ever ramped down");
     if (model.rejoin_tracks == 0) fail("the setpoint never followed the limit in a rejoin");
     if (model.measurements == 0) fail("no step ever gave the pool a measurement");
+    if (model.limit_entries == 0) fail("no entry changed PWR_LIMIT in the same commit");
+    if (model.entry_steps == 0) fail("no step started in an entry cycle");
+    if (model.entry_limit_steps == 0)
+      fail("no step started in an entry cycle whose commit changed PWR_LIMIT");
+    if (model.rejoin_late_steps == 0)
+      fail("no step started while the setpoint tracked a rejoin and finished after it");
+    if (model.rejoin_moved_steps == 0)
+      fail("no step of a rejoin wrote a limit other than its SP1");
+    if (model.offset_steps == 0) fail("no step on the estimate had a non-zero offset");
+    if (model.mean_offsets == 0) fail("no step on the mean set a non-zero offset");
+    if (model.offset_clips == 0) fail("the estimate and its offset were never clipped");
+    if (model.quick_returns == 0)
+      fail("no return to telemetry within a period of its fallback with a non-zero offset");
+    if (model.dropped_mean_steps == 0)
+      fail("no switch dropped a step on the mean that had changed the offset");
     $display("SUMMARY seed=%0d cycles=%0d updates=%0d conv_waits=%0d ramp_rises=%0d", seed, cycle,
              updates, model.conv_waits, model.ramp_rises);
     $display("SUMMARY entries=%0d clipped_entries=%0d forced_entries=%0d held_exits=%0d",
@@ -670,6 +786,13 @@ module tb_cap_loop;
              model.mean_steps, model.fallback_steps, model.voided_means, model.clamped_means);
     $display("SUMMARY pool_drops=%0d pool_ramps=%0d rejoin_tracks=%0d measurements=%0d",
              model.pool_drops, model.pool_ramps, model.rejoin_tracks, model.measurements);
+    $display("SUMMARY limit_entries=%0d entry_steps=%0d entry_limit_steps=%0d", model.limit_entries,
+             model.entry_steps, model.entry_limit_steps);
+    $display("SUMMARY rejoin_steps=%0d rejoin_late_steps=%0d rejoin_moved_steps=%0d",
+             model.rejoin_steps, model.rejoin_late_steps, model.rejoin_moved_steps);
+    $display("SUMMARY offset_steps=%0d offset_clips=%0d mean_offsets=%0d quick_returns=%0d",
+             model.offset_steps, model.offset_clips, model.mean_offsets, model.quick_returns);
+    $display("SUMMARY dropped_mean_steps=%0d", model.dropped_mean_steps);
     if (errors != 0 || dut.u_chk.failures != 0)
       $fatal(
           1,

@@ -82,8 +82,12 @@ package tb_cap_loop_pkg;
     bit pending;
     pwr_src_e step_source;
     longint measured;
-    longint setpoint;
-    longint setpoint_next;
+    longint setpoint;  // the register SP
+    longint setpoint_next;  // SP1
+    longint offset;  // O, the estimator offset: MP - est_mw of the last step on the mean
+    bit step_rejoin;  // the step started while the setpoint tracked a rejoin
+    bit step_on_mean;  // the step's M is MP
+    longint offset_before;  // O before the step on the mean set it
     bit freeze;
     bit fresh;  // an estimator pulse that no step on a source has taken
     bit step_fresh;  // the step's period not yet integrated
@@ -98,6 +102,10 @@ package tb_cap_loop_pkg;
 
     // MEASUREMENT FOR THE POOL AND ITS LIMIT
     bit rejoin_last;
+    longint pwr_limit_last;  // PWR_LIMIT of the previous cycle
+    pwr_src_e src_last;  // pwr_src of the previous cycle
+    bit fallback_open;  // the source left SRC_TELEM and has not come back
+    int fallback_ends;  // period ends since that fallback
     bit bound;  // WC != 0 at the step start
     longint meas_mw;
     bit meas_valid;
@@ -126,6 +134,17 @@ package tb_cap_loop_pkg;
     int unsigned pool_ramps;  // setpoint above the limit ramped down, the pool not in use
     int unsigned rejoin_tracks;  // cycles the setpoint followed the limit in a rejoin
     int unsigned measurements;  // steps that gave the pool a measurement
+    int unsigned limit_entries;  // entry whose commit also changed PWR_LIMIT
+    int unsigned entry_steps;  // step started in an entry cycle
+    int unsigned entry_limit_steps;  // of those, with PWR_LIMIT not the register SP
+    int unsigned rejoin_steps;  // step started while the setpoint tracked a rejoin
+    int unsigned rejoin_late_steps;  // of those, finished after the tracking ended
+    int unsigned rejoin_moved_steps;  // of those, writing a limit that is not their SP1
+    int unsigned offset_steps;  // step on the estimate with a non-zero offset
+    int unsigned offset_clips;  // estimate and offset clipped to 0 or 65535
+    int unsigned mean_offsets;  // step on the mean that set a non-zero offset
+    int unsigned quick_returns;  // return to SRC_TELEM within a period of the fallback, O not 0
+    int unsigned dropped_mean_steps;  // step on the mean that a switch dropped, having changed O
 
     function new();
       longint w;
@@ -155,6 +174,10 @@ package tb_cap_loop_pkg;
       step_fresh = 0;
       step_source = SRC_NONE;
       setpoint = 20000;
+      offset = 0;
+      step_rejoin = 0;
+      step_on_mean = 0;
+      offset_before = 0;
       out = FULL;
       out_real = real'(FULL) / 4096.0;
       prop_last = 0;
@@ -163,6 +186,10 @@ package tb_cap_loop_pkg;
       finished = 0;
       update = 0;
       rejoin_last = 0;
+      pwr_limit_last = 20000;
+      src_last = SRC_NONE;
+      fallback_open = 0;
+      fallback_ends = 0;
       meas_mw = 0;
       meas_valid = 0;
       meas_bound = 0;
@@ -200,7 +227,7 @@ package tb_cap_loop_pkg;
                         longint pool_limit, bit pool_in_use,
                         bit pool_rejoin);
       bit power_on, no_source, entry, start, finish, pi_issue, mean_issue, conv_issue;
-      bit in_force_next;
+      bit in_force_next, tracking;
       longint request, applied_next, product, budget_min, budget_max, entry_budget, raised;
       real request_real, applied_next_real, product_real;
       longint t_next[NUM_LIMITS], l_next[NUM_LIMITS];
@@ -212,6 +239,8 @@ package tb_cap_loop_pkg;
       power_on = cfg.mode[MODE_PWRCAP];
       no_source = src == SRC_NONE;
       entry = power_on && !power_on_last;
+      // The setpoint tracks a rejoin while the pool rejoins and in the cycle it leaves rejoin
+      tracking = pool_rejoin || rejoin_last;
       start = power_on && (src_switch || ((est_valid || pending) && phase == 0));
       finish = power_on && phase == 6 && !start;
       budget_min = longint'(cfg.budget_min) * 4096;
@@ -250,6 +279,7 @@ package tb_cap_loop_pkg;
         if (est_cmd_mw < longint'(cfg.budget_min) || est_cmd_mw > longint'(cfg.budget_max))
           clipped_entries++;
         if (in_force) forced_entries++;
+        if (longint'(cfg.pwr_limit) != pwr_limit_last && !tracking) limit_entries++;
       end
       if (!entry && request > applied && bucket_end && raised < request) ramp_rises++;
       if (!power_on && in_force) held_exits++;
@@ -260,6 +290,8 @@ package tb_cap_loop_pkg;
       in_force_next = power_on || (in_force && refill < peak_of(cfg));
 
       if (start && phase != 0) dropped_steps++;
+      // The offset is that of the last step on the mean even when a switch drops the step
+      if (start && phase != 0 && step_on_mean && offset != offset_before) dropped_mean_steps++;
       if (start && pending && !src_switch && !est_valid) deferred_steps++;
 
       // TARGETS
@@ -373,6 +405,10 @@ package tb_cap_loop_pkg;
         prop_last = prop;
         prop_last_real = prop_real;
       end
+      if (finish && step_rejoin && !tracking) begin
+        rejoin_late_steps++;
+        if (pool_limit != setpoint_next) rejoin_moved_steps++;
+      end
       // The pool takes the measurement of every step on a source, in its last cycle
       if (finish && step_source != SRC_NONE) begin
         meas_mw = measured;
@@ -392,35 +428,69 @@ package tb_cap_loop_pkg;
       end else begin
         fresh = fresh || est_valid;
       end
+      // Fallbacks and returns to telemetry, for the summary
+      if (src_switch && src_last == SRC_TELEM && src != SRC_TELEM) begin
+        fallback_open = 1;
+        fallback_ends = 0;
+      end else if (src_switch && src == SRC_TELEM) begin
+        if (power_on && fallback_open && fallback_ends <= 1 && offset != 0) quick_returns++;
+        fallback_open = 0;
+      end
+      if (period_end) fallback_ends++;
+      src_last = src;
       if (start) begin
-        longint sp, goal, step;
+        longint sp, sp_cycle, goal, step;
+        bit on_mean;
         goal = pool_limit;
         step = longint'(cfg.setpoint_step);
         step_source = src;
-        measured = (src == SRC_TELEM && mean_usable && !src_switch) ? mean_mw : est_mw;
+        // M is the mean on a usable period of telemetry, otherwise the estimate and its offset
+        on_mean = src == SRC_TELEM && mean_usable && !src_switch;
+        measured = on_mean ? mean_mw : clip(est_mw + offset, 0, 65535);
+        if (!on_mean && offset != 0) offset_steps++;
+        if (!on_mean && measured != est_mw + offset) offset_clips++;
+        if (on_mean && mean_mw != est_mw) mean_offsets++;
+        offset_before = offset;
+        if (on_mean) offset = mean_mw - est_mw;
+        step_on_mean = on_mean;
         freeze = credit_total == 0;
         bound = credit_total != 0;
         if (credit_total == 1) lone_leave_outs++;
-        sp = setpoint;
+        // SP of the cycle: the limit while tracking a rejoin, PWR_LIMIT in an entry cycle
+        if (tracking) sp_cycle = pool_limit;
+        else if (entry) sp_cycle = longint'(cfg.pwr_limit);
+        else sp_cycle = setpoint;
+        sp = sp_cycle;
         if (sp < goal) sp = min2(goal, sp + step);
         else if (sp > goal && pool_in_use) sp = goal;
         else if (sp > goal) sp = max2(goal, sp - step);
-        if (setpoint > goal && setpoint - goal > step) begin
+        if (sp_cycle > goal && sp_cycle - goal > step) begin
           if (pool_in_use) pool_drops++;
           else pool_ramps++;
         end
         setpoint_next = sp;
+        step_rejoin = tracking;
+        if (tracking) rejoin_steps++;
+        if (entry) begin
+          entry_steps++;
+          if (setpoint != longint'(cfg.pwr_limit)) entry_limit_steps++;
+        end
       end
-      // In a rejoin and in the cycle after it the setpoint follows the pool's limit
-      if (pool_rejoin || rejoin_last) begin
+      // In a rejoin and in the cycle after it the setpoint follows the pool's limit. While MODE
+      // bit 2 is clear and in an entry cycle it takes PWR_LIMIT. A step that started while it
+      // tracked a rejoin writes the limit of its last cycle.
+      if (tracking) begin
         setpoint = pool_limit;
         rejoin_tracks++;
-      end else if (!power_on) begin
+      end else if (!power_on || entry) begin
         setpoint = longint'(cfg.pwr_limit);
       end else if (finish) begin
-        setpoint = setpoint_next;
+        setpoint = step_rejoin ? pool_limit : setpoint_next;
       end
       rejoin_last = pool_rejoin;
+      pwr_limit_last = longint'(cfg.pwr_limit);
+      // The offset is 0 in every cycle after one with MODE bit 2 clear
+      if (!power_on) offset = 0;
 
       update = power_on && finished;
       finished = finish;
