@@ -31,6 +31,9 @@ VARIANTS = {
     "ramp_half": "ramp step of BUDGET_STEP << 11",
     "ramp_every": "ramp in every cycle, not only at bucket_end",
     "limit_clamp_early": "emergency clamp on the limits in the cycle of the level",
+    "entry_keeps_setpoint": "the entry cycle does not track PWR_LIMIT, a step in it ramps from the old one",
+    "rejoin_writes_sp1": "a step that starts while the setpoint tracks a rejoin writes its SP1",
+    "offset_none": "no estimator offset, a step on the estimate takes est_mw as it is",
 }
 
 
@@ -85,8 +88,10 @@ class PeriodMean:
 
 
 class Step:
-    def __init__(self, start, src, measured, setpoint, freeze, on_mean, fresh):
+    def __init__(self, start, src, measured, setpoint, freeze, on_mean, fresh, rejoin, bound):
         self.start = start
+        self.rejoin = rejoin  # started while the setpoint tracked a rejoin
+        self.bound = bound  # WC != 0, the pool's K
         self.fresh = fresh  # first step on a source since the estimator's pulse
         self.src = src
         self.measured = measured
@@ -114,6 +119,12 @@ class Model:
         self.output = FULL_MW  # U
         self.prop_last = 0.0  # P'
         self.setpoint = 20000.0  # SP
+        self.offset = 0  # O, MP - est_mw of the last step on the mean
+        self.rejoin_last = 0
+        self.limit_last = 20000  # PWR_LIMIT of the previous cycle
+        self.meas = (0, 0, 0)  # the pool's M, V and K
+        self.src_last = SRC_NONE
+        self.fallback_ends = None  # period ends since the source left SRC_TELEM
         self.converted = FULL_MW  # AC
         self.refill = self.conversion(FULL_MW)
         self.refill_due = {}
@@ -132,7 +143,9 @@ class Model:
                           repeat_steps=0, repeat_terms=0, handed_on=0,
                           conversions=0, deferred=0, clipped_low=0, clipped_high=0, inverted_limits=0,
                           dropped_by_switch=0, dropped_by_exit=0, ramp_cycles=0, force_after_exit=0,
-                          force_left_at_full_scale=0)
+                          force_left_at_full_scale=0, limit_entries=0, entry_steps=0,
+                          entry_limit_steps=0, rejoin_steps=0, rejoin_late_steps=0, rejoin_moved=0,
+                          offset_steps=0, offset_clips=0, quick_returns=0)
 
     def conversion(self, applied):
         units = applied * 4096.0  # exact, a 28-bit integer
@@ -151,7 +164,7 @@ class Model:
             return self.credit_count <= 1
         return self.credit_count == 0
 
-    def start_step(self, t, c, i, dropping):
+    def start_step(self, t, c, i, dropping, entry, tracking):
         src = c["src"][i]
         handed = dropping and self.step.fresh
         fresh = bool(c["est_valid"][i]) or self.fresh or handed
@@ -161,30 +174,79 @@ class Model:
             self.stats["repeat_steps"] += 1
         self.fresh = src == SRC_NONE and fresh
         switch = c["src_switch"][i]
+        est = c["est_mw"][i]
         use_mean = src == SRC_TELEM and self.mean.valid and not switch
-        measured = self.mean.mean if use_mean else c["est_mw"][i]
-        limit, rise = float(c["limit"][i]), float(c["sp_step"][i])
-        if self.setpoint < limit:
-            sp1 = min(limit, self.setpoint + rise)
-        elif self.setpoint > limit:
-            sp1 = max(limit, self.setpoint - rise)
+        # M is the mean, or the estimate with the offset of the last step on the mean
+        if use_mean:
+            measured = self.mean.mean
+            self.offset = self.mean.mean - est
+        elif self.variant == "offset_none":
+            measured = est
         else:
-            sp1 = self.setpoint
+            measured = clip(est + self.offset, 0, 65535)
+            if self.offset != 0:
+                self.stats["offset_steps"] += 1
+            if measured != est + self.offset:
+                self.stats["offset_clips"] += 1
+        # SP of the cycle: the limit while tracking a rejoin, PWR_LIMIT in an entry cycle
+        limit, rise = float(c["pool_limit"][i]), float(c["sp_step"][i])
+        if tracking:
+            setpoint = limit
+            self.stats["rejoin_steps"] += 1
+        elif entry and self.variant != "entry_keeps_setpoint":
+            setpoint = float(c["limit"][i])
+        else:
+            setpoint = self.setpoint
+        if entry:
+            self.stats["entry_steps"] += 1
+            if self.setpoint != c["limit"][i]:
+                self.stats["entry_limit_steps"] += 1
+        if setpoint < limit:
+            sp1 = min(limit, setpoint + rise)
+        elif setpoint > limit and c["in_use"][i]:
+            sp1 = limit
+        elif setpoint > limit:
+            sp1 = max(limit, setpoint - rise)
+        else:
+            sp1 = setpoint
         if self.credit_count == 1:
             self.stats["lone_counts"] += 1
-        self.step = Step(t, src, measured, sp1, self.frozen(), use_mean, fresh)
+        self.step = Step(t, src, measured, sp1, self.frozen(), use_mean, fresh, tracking,
+                         self.credit_count != 0)
+
+    def finish_setpoint(self, step, c, i, tracking):
+        """SP written in s+6: SP1, or the limit of s+6 for a step that started in a rejoin."""
+        if step.rejoin and self.variant != "rejoin_writes_sp1":
+            written = float(c["pool_limit"][i])
+        else:
+            written = step.setpoint
+        if step.rejoin and not tracking:
+            self.stats["rejoin_late_steps"] += 1
+            if float(c["pool_limit"][i]) != step.setpoint:
+                self.stats["rejoin_moved"] += 1
+        return written
 
     def cycle(self, t, c, i):
         """Returns the model outputs of cycle t and advances to t+1 on the inputs of cycle t."""
         if t in self.refill_due:
             self.refill = self.refill_due.pop(t)
-        outputs = (self.applied, self.refill, self.in_force, self.safe)
+        outputs = (self.applied, self.refill, self.in_force, self.safe) + self.meas
 
         mode = c["mode"][i]
         mode2 = (mode >> MODE_PWRCAP) & 1
         src = c["src"][i]
         switch = c["src_switch"][i]
         entry = mode2 and not self.mode2_last
+        # the setpoint tracks a rejoin while the pool rejoins and in the cycle it leaves rejoin
+        tracking = bool(c["rejoin"][i] or self.rejoin_last)
+        if entry and c["limit"][i] != self.limit_last and not tracking:
+            self.stats["limit_entries"] += 1
+        if switch and self.src_last == SRC_TELEM and src != SRC_TELEM:
+            self.fallback_ends = 0
+        elif switch and src == SRC_TELEM:
+            if mode2 and self.fallback_ends is not None and self.fallback_ends <= 1 and self.offset != 0:
+                self.stats["quick_returns"] += 1
+            self.fallback_ends = None
 
         # TRIGGER
         in_progress = self.step is not None and t <= self.step.start + STEP_CYCLES
@@ -193,10 +255,10 @@ class Model:
                 if in_progress:
                     self.stats["dropped_by_switch"] += 1
                 self.pending = False
-                self.start_step(t, c, i, in_progress)
+                self.start_step(t, c, i, in_progress, entry, tracking)
             elif (c["est_valid"][i] or self.pending) and not in_progress:
                 self.pending = False
-                self.start_step(t, c, i, False)
+                self.start_step(t, c, i, False, entry, tracking)
             else:
                 self.pending = self.pending or bool(c["est_valid"][i])
                 self.fresh = self.fresh or bool(c["est_valid"][i])
@@ -250,10 +312,11 @@ class Model:
                         self.stats["clipped_low"] += 1
                     elif raw > hi:
                         self.stats["clipped_high"] += 1
-                    new_setpoint = step.setpoint
+                    self.meas = (step.measured, 1, int(step.bound))
+                    new_setpoint = self.finish_setpoint(step, c, i, tracking)
                     self.expected_updates[step.start + 8] = step
             elif age == 6:
-                new_setpoint = step.setpoint
+                new_setpoint = self.finish_setpoint(step, c, i, tracking)
                 self.expected_updates[step.start + 8] = step
             if age >= STEP_CYCLES:
                 self.step = None
@@ -300,11 +363,22 @@ class Model:
         elif new_output is not None:
             self.output = new_output
             self.prop_last = step.prop
-        if not mode2:
+        if tracking:
+            self.setpoint = float(c["pool_limit"][i])
+        elif not mode2 or (entry and self.variant != "entry_keeps_setpoint"):
             self.setpoint = float(c["limit"][i])
         elif new_setpoint is not None:
             self.setpoint = new_setpoint
         self.applied = next_applied
+        self.rejoin_last = c["rejoin"][i]
+        self.limit_last = c["limit"][i]
+        self.src_last = src
+        if c["period_end"][i] and self.fallback_ends is not None:
+            self.fallback_ends += 1
+        # the offset and the pool's V are 0 in every cycle after one with MODE bit 2 clear
+        if not mode2:
+            self.offset = 0
+            self.meas = (self.meas[0], 0, self.meas[2])
 
         # IN FORCE AND SAFE LEVEL
         heaviest = 64 * max(c["ew_act"][i], c["ew_rd"][i], c["ew_wr"][i])
@@ -427,14 +501,14 @@ def check(log, variant, quiet=False):
     combiner = Combiner(ranks, subchannels, variant)
     with_limits = variant is None or variant.startswith("limit_")
     errors = 0
-    counts = dict(budget=0, refill=0, in_force=0, safe=0, limits=0, updates=0)
+    counts = dict(budget=0, refill=0, in_force=0, safe=0, pool=0, limits=0, updates=0)
     first_off = {}
     seen_updates = set()
     say = (lambda text: None) if quiet else print
 
     model_budget = np.zeros(len(cycles))
     for i, t in enumerate(cycles):
-        applied, refill, in_force, safe = model.cycle(t, c, i)
+        applied, refill, in_force, safe, meas_mw, meas_valid, meas_bound = model.cycle(t, c, i)
         model_budget[i] = applied
         limits = combiner.cycle(c, i) if with_limits else None
 
@@ -452,6 +526,12 @@ def check(log, variant, quiet=False):
         if c["safe"][i] != safe:
             counts["safe"] += 1
             first_off.setdefault("safe", (t, safe, c["safe"][i]))
+        # the pool's measurement: M, V and K of the last step on a source
+        pool = (meas_mw, meas_valid, meas_bound)
+        seen_pool = (c["meas_mw"][i], c["meas_valid"][i], c["meas_bound"][i])
+        if seen_pool != pool:
+            counts["pool"] += 1
+            first_off.setdefault("pool", (t, pool, seen_pool))
         # the targets of cycle 1 are the unit's reset values, so limits count from cycle 3
         if with_limits and t >= 3:
             seen = [c[n][i] for n in limit_names]
@@ -532,6 +612,15 @@ def main():
         (stats["limit_rises"] >= 20, "fewer than 20 limit ramp steps"),
         (stats["ramp_cycles"] >= 20, "fewer than 20 ramp steps of the budget"),
         (stats["conversions"] >= 40, "fewer than 40 refill conversions"),
+        (stats["limit_entries"] >= 2, "fewer than 2 entries changed PWR_LIMIT in the same commit"),
+        (stats["entry_limit_steps"] >= 2,
+         "fewer than 2 steps started in an entry cycle whose commit changed PWR_LIMIT"),
+        (stats["rejoin_moved"] >= 2,
+         "fewer than 2 steps started while the setpoint tracked a rejoin and wrote a limit other "
+         "than their SP1"),
+        (stats["offset_steps"] >= 5, "fewer than 5 steps on the estimate had a non-zero offset"),
+        (stats["quick_returns"] >= 1,
+         "no return to telemetry within a period of its fallback had a non-zero offset"),
     ]
     for ok, text in needs:
         if not ok:

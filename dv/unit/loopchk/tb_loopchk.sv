@@ -35,10 +35,15 @@ module tb_loopchk;
       .pool_if   (pool_if)
   );
 
-  // The model has no pool, so the loop's limit is PWR_LIMIT and pooling is never in use
-  assign pool_if.limit  = cfg_if.cfg.pwr_limit;
-  assign pool_if.in_use = 1'b0;
-  assign pool_if.rejoin = 1'b0;
+  // The pool's limit is PWR_LIMIT and pooling is not in use, except in a few rejoins: the limit is
+  // then min(POOL_FLOOR, PWR_LIMIT) in the rejoin and up to two cycles after it
+  logic pool_rejoin = 1'b0;
+  logic pool_hold = 1'b0;
+  logic [MW_W-1:0] pool_floor = '0;
+  assign pool_if.limit  = (pool_hold && pool_floor < cfg_if.cfg.pwr_limit) ? pool_floor :
+      cfg_if.cfg.pwr_limit;
+  assign pool_if.in_use = pool_rejoin;
+  assign pool_if.rejoin = pool_rejoin;
 
   `include "tb_loop_inputs.svh"
 
@@ -167,6 +172,11 @@ module tb_loopchk;
   bit src_pending;
   longint src_phase;  // cycle of the period for the switch, or -1 for any cycle clear of the ends
   longint next_limit_step, next_demand, next_therm, next_emer;
+  bit entry_at_est;  // the pending commit waits for the next est_valid and falls in its cycle
+  bit rejoin_wanted;  // a rejoin starts with the next period
+  bit rejoin_on;  // a rejoin is driven
+  longint rejoin_end = -1, floor_end = -1;  // its last cycle, and the last one of the floor
+  int switch_after_est;  // the pending switch falls this many cycles after the next est_valid
 
   function automatic real gauss();
     real u1 = (real'($urandom) + 1.0) / 4294967297.0;
@@ -296,6 +306,23 @@ module tb_loopchk;
       next_est = c + d;
       if (delays.exists(d)) delays[d]++;
       else delays[d] = 1;
+      // an entry in the cycle of the estimate pulse, so a step starts in the entry cycle
+      if (entry_at_est && cfg_pending) begin
+        cfg_when = next_est;
+        entry_at_est = 1'b0;
+      end
+      // a rejoin that ends from one cycle before to three after the pulse, so the step of the
+      // pulse starts while the setpoint tracks the rejoin and ends after it. The floor lasts to the
+      // pulse at least, and ends before the step does.
+      if (rejoin_on && rejoin_end < 0) begin
+        rejoin_end = next_est + longint'($urandom_range(4)) - 1;
+        floor_end  = (rejoin_end < next_est ? next_est : rejoin_end) + longint'($urandom_range(2));
+      end
+      // a switch that drops the step of the pulse
+      if (switch_after_est > 0 && src_pending) begin
+        src_phase = (next_est + longint'(switch_after_est)) % period;
+        switch_after_est = 0;
+      end
     end
     energy_if.est_valid <= 1'b0;
     if (c == next_est) begin
@@ -309,9 +336,30 @@ module tb_loopchk;
     end
     if (c == next_cmd) energy_if.est_cmd_mw <= MW_W'(longint'(cmd_report));
 
-    // withhold counts
-    if (c % period == 1) new_held_pattern();
+    // withhold counts. A rejoin runs over one whole period, which has no leave-out of the credit
+    // alone, and its floor lies below the power and the limit, so the step at its end is frozen
+    // with a falling integral term and ends on a limit more than SETPOINT_STEP higher.
+    if (c % period == 1) begin
+      new_held_pattern();
+      if (rejoin_wanted) begin
+        rejoin_wanted = 1'b0;
+        rejoin_on = 1'b1;
+        rejoin_end = -1;
+        floor_end = -1;
+        held_kinds[held_kind]--;
+        held_kind = HELD_NONE;
+        if (held_kinds.exists(held_kind)) held_kinds[held_kind]++;
+        else held_kinds[held_kind] = 1;
+        pool_floor = floor_below((board_mw < real'(k.pwr_limit)) ? board_mw : real'(k.pwr_limit),
+                                 k.setpoint_step);
+      end
+    end
     drive_held(c);
+
+    // pool rejoin and its limit
+    pool_rejoin <= rejoin_on && (rejoin_end < 0 || c <= rejoin_end);
+    pool_hold <= rejoin_on && (floor_end < 0 || c <= floor_end);
+    if (rejoin_on && floor_end >= 0 && c >= floor_end) rejoin_on = 1'b0;
 
     // thermal steps and emergency level
     therm_if.step_change <= '0;
@@ -340,13 +388,14 @@ module tb_loopchk;
     cfg_if.commit <= 1'b0;
     telem_if.src_switch <= 1'b0;
     schedule(c);
-    if (cfg_pending && (cfg_when < 0 ? clear_of_period(c) : c == cfg_when)) begin
+    if (cfg_pending && !entry_at_est && (cfg_when < 0 ? clear_of_period(c) : c == cfg_when)) begin
       cfg_if.cfg <= next_cfg;
       cfg_if.commit <= 1'b1;
       cfg_pending = 1'b0;
       cfg_when = -1;
     end
-    if (src_pending && (src_phase < 0 ? clear_of_period(c) : c % period == src_phase)) begin
+    if (src_pending && switch_after_est == 0 &&
+        (src_phase < 0 ? clear_of_period(c) : c % period == src_phase)) begin
       // a step starts on the switch, and the exit drops it in its fourth cycle
       if (exit_after_switch) begin
         cfg_t k = cfg_pending ? next_cfg : cfg_if.cfg;
@@ -377,6 +426,27 @@ module tb_loopchk;
 
   function automatic logic [MW_W-1:0] limit_near(real share);
     return MW_W'(int'(plant_bg + share * demand_mw));
+  endfunction
+
+  // A limit 2000 to 5000 mW from the given one, more than any SETPOINT_STEP of the run, so a
+  // setpoint that started from the old limit would ramp and differ at the next step
+  function automatic logic [MW_W-1:0] limit_away(logic [MW_W-1:0] from);
+    int room = int'(from) - int'(plant_bg) - 500;
+    if (room >= 2000 && $urandom_range(1) == 0)
+      return MW_W'(int'(from) - int'($urandom_range(room < 5000 ? room : 5000, 2000)));
+    return MW_W'(int'(from) + int'($urandom_range(5000, 2000)));
+  endfunction
+
+  // POOL_FLOOR 300 to 1500 mW more than SETPOINT_STEP below the given power, or 0, so a setpoint
+  // left at the floor would need a ramp step to reach the limit
+  function automatic logic [MW_W-1:0] floor_below(real mw, logic [MW_W-1:0] sp_step);
+    longint v = longint'(mw) - longint'(sp_step) - longint'($urandom_range(1500, 300));
+    return MW_W'(v < 0 ? 0 : v);
+  endfunction
+
+  // A rejoin from the start of the next period to the cycles around its estimate pulse
+  function automatic void start_rejoin();
+    rejoin_wanted = 1'b1;
   endfunction
 
   // Other sources of the combiner, drawn anew at every commit that touches them
@@ -413,13 +483,15 @@ module tb_loopchk;
   task automatic schedule(longint c);
     cfg_t k = cfg_pending ? next_cfg : cfg_if.cfg;
     case (c)
-      // the setpoint takes PWR_LIMIT only while MODE bit 2 is clear, so the limit goes first
+      // the setpoint takes PWR_LIMIT while MODE bit 2 is clear and in the entry cycle, so a limit
+      // set before the entry and one set with it both start the setpoint
       600: begin
         k.pwr_limit = limit_near(0.8);
         change(k);
       end
       1000: begin
         k.mode = {1'($urandom_range(1)), 1'b1, 2'($urandom_range(3))};
+        k.pwr_limit = limit_away(k.pwr_limit);
         k.bucket_len = 9'd16;
         k.est_period = 20'(period);
         k.est_recip = 32'((64'd1 << 32) / 64'(period));
@@ -439,13 +511,19 @@ module tb_loopchk;
         draw_weights(k);
         change(k);
       end
-      // exit and quick re-entry, with the credit possibly still in force
+      // a fallback and a return within a period, each step on the estimate and its offset
+      18000: set_src(SRC_EST);
+      18000 + 300: set_src(SRC_TELEM);
+      // a rejoin at a floor, ending around an estimate pulse
+      20000: start_rejoin();
+      // exit and quick re-entry, with the credit possibly still in force, and a new limit
       24000: begin
         k.mode[MODE_PWRCAP] = 1'b0;
         change(k);
       end
       24000 + 16 * 2: begin
         k.mode[MODE_PWRCAP] = 1'b1;
+        k.pwr_limit = limit_away(k.pwr_limit);
         change(k);
       end
       30000: set_src(SRC_EST);
@@ -465,6 +543,9 @@ module tb_loopchk;
         draw_sources(k);
         change(k);
       end
+      46000: set_src(SRC_NONE);
+      46000 + 200: set_src(SRC_TELEM);
+      48000: start_rejoin();
       50000: begin
         k.budget_min = MW_W'($urandom_range(9000, 4000));
         change(k);
@@ -477,12 +558,15 @@ module tb_loopchk;
         k.budget_step = BSTEP_W'($urandom_range(4095, 200));
         change(k);
       end
+      // an entry with a new limit in the cycle of an estimate pulse
       60000: begin
         k.mode = 4'($urandom_range(15)) | 4'b0100;
+        k.pwr_limit = limit_away(k.pwr_limit);
         k.budget_min = MW_W'($urandom_range(1500, 100));
         k.budget_max = MW_W'($urandom_range(12000, 3000));
         draw_weights(k);
         change(k);
+        entry_at_est = 1'b1;
       end
       // BUDGET_MIN above BUDGET_MAX, which only the sanitizer keeps out of the active set
       64000: begin
@@ -490,7 +574,11 @@ module tb_loopchk;
         k.budget_max = MW_W'($urandom_range(5000, 1000));
         change(k);
       end
-      66000: set_src(SRC_EST);
+      // a fallback that drops the step of an est_valid one to five cycles earlier
+      66000: begin
+        set_src(SRC_EST);
+        switch_after_est = $urandom_range(5, 1);
+      end
       67000: begin
         k.budget_min = MW_W'($urandom_range(1500, 100));
         k.budget_max = MW_W'($urandom_range(16'hFFFF, 12000));
@@ -503,15 +591,20 @@ module tb_loopchk;
         k.budget_step = BSTEP_W'($urandom_range(64, 1));
         change(k);
       end
+      72000: start_rejoin();
       // exit while a step is in progress, re-entry a few buckets later
       76000: begin
         set_src(SRC_TELEM);
         exit_after_switch = 1'b1;
       end
+      // the re-entry sets a new limit, and a source switch in the entry cycle starts a step there
       76000 + 16 * 8: begin
         k.mode[MODE_PWRCAP] = 1'b1;
+        k.pwr_limit = limit_away(k.pwr_limit);
         change(k);
+        set_src(SRC_EST);
       end
+      77000: set_src(SRC_TELEM);
       82000: set_src(SRC_NONE);
       84000: begin
         k.safe_budget = MW_W'($urandom_range(20000, 500));
@@ -534,7 +627,7 @@ module tb_loopchk;
     $fwrite(fd, "cycle,commit,mode,bucket_len,src,src_switch,est_valid,period_end,bucket_end,");
     $fwrite(fd, "pwr_raw,pwr_mw,est_mw,est_cmd_mw,est_recip,limit,sp_step,kp,ki,");
     $fwrite(fd, "budget_min,budget_max,safe_budget,budget_step,depth,ew_act,ew_rd,ew_wr,");
-    $fwrite(fd, "credit_held,emergency,");
+    $fwrite(fd, "credit_held,emergency,pool_limit,rejoin,in_use,");
     for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "step%0d,", d);
     for (int i = 0; i < NUM_SUBCH * NUM_RANKS; i++) $fwrite(fd, "cfg_rank%0d,", i);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "cfg_subch%0d,", s);
@@ -542,7 +635,7 @@ module tb_loopchk;
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "cfg_rd%0d,cfg_wr%0d,", s, s);
     $fwrite(fd, "ramp_act,ramp_rate,emer_act,emer_rd,emer_wr,");
     for (int i = 0; i < THERM_STEPS; i++) $fwrite(fd, "therm_act%0d,therm_rd%0d,therm_wr%0d,", i, i, i);
-    $fwrite(fd, "update,budget,loop_in_force,safe,refill,in_force,");
+    $fwrite(fd, "update,budget,loop_in_force,safe,refill,in_force,meas_mw,meas_valid,meas_bound,");
     for (int i = 0; i < NUM_SUBCH * NUM_RANKS; i++) $fwrite(fd, "rank%0d,", i);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "subch%0d,", s);
     $fwrite(fd, "chan");
@@ -558,7 +651,8 @@ module tb_loopchk;
             energy_if.est_cmd_mw, k.est_recip, k.pwr_limit, k.setpoint_step, k.kp, k.ki);
     $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,", k.budget_min, k.budget_max, k.safe_budget, k.budget_step,
             k.credit_depth, k.ew_act, k.ew_rd, k.ew_wr);
-    $fwrite(fd, "%0d,%0d,", ecredit_if.credit_held, therm_if.emergency);
+    $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,", ecredit_if.credit_held, therm_if.emergency, pool_if.limit,
+            pool_if.rejoin, pool_if.in_use);
     for (int d = 0; d < NUM_DIMMS; d++) $fwrite(fd, "%0d,", therm_if.step[d]);
     for (int s = 0; s < NUM_SUBCH; s++) for (int r = 0; r < NUM_RANKS; r++) $fwrite(fd, "%0d,", k.rank_act_limit[s][r]);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,", k.subch_act_limit[s]);
@@ -569,6 +663,7 @@ module tb_loopchk;
       $fwrite(fd, "%0d,%0d,%0d,", k.therm_act_limit[i], k.therm_rd_rate[i], k.therm_wr_rate[i]);
     $fwrite(fd, "%0d,%0d,%0d,%0d,%0d,%0d,", loop_if.update, loop_if.budget, loop_if.in_force, loop_if.safe,
             ecredit_if.refill, ecredit_if.in_force);
+    $fwrite(fd, "%0d,%0d,%0d,", pool_if.meas_mw, pool_if.meas_valid, pool_if.bound);
     for (int s = 0; s < NUM_SUBCH; s++)
       for (int r = 0; r < NUM_RANKS; r++) $fwrite(fd, "%0d,", limit_if.rank_act_limit[s][r]);
     for (int s = 0; s < NUM_SUBCH; s++) $fwrite(fd, "%0d,", limit_if.subch_act_limit[s]);
@@ -591,6 +686,9 @@ module tb_loopchk;
                 loop_if.safe,
                 ecredit_if.refill,
                 ecredit_if.in_force,
+                pool_if.meas_mw,
+                pool_if.meas_valid,
+                pool_if.bound,
                 limit_if.rank_act_limit,
                 limit_if.subch_act_limit,
                 limit_if.chan_act_limit,
