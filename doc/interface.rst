@@ -2144,7 +2144,7 @@ in ``s+6``. Every intermediate fits without saturation: ``|P|`` and ``|K|`` are 
 ``I + P`` below 2^34. BUDGET_MIN and BUDGET_MAX are the values in cycle ``s+6``.
 
 The estimator offset ``O`` (17 bits, signed) is ``MP - est_mw`` of the start cycle of the last step
-whose ``M`` is ``MP``. Both measure the same period, so ``O`` is the error of the estimate on that
+whose ``M`` is ``MP``, written in that start cycle even when a switch then drops the step. Both measure the same period, so ``O`` is the error of the estimate on that
 period's traffic. A step on the estimate, a switch step included, adds it back, so a fallback and a
 return within a period or two do not move the budget by the error of the energy weights. During a
 fallback of any length the estimator still sets how ``M`` moves. ``O`` resets to 0 and is 0 in every
