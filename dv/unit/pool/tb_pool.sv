@@ -747,6 +747,35 @@ module tb_pool;
     end_test();
   endtask
 
+  // A master rise k cycles after a token arrives in t, for k = 0 to 5. The token is dropped for
+  // k < 2. For k = 2 and 3 the rise meets the visit, whose borrow leaves the ring with B = 0 in
+  // t + 4. From k = 4 the visit has written B = 500 and the rise drops it.
+  task automatic test_master_rise();
+    for (int k = 0; k < 6; k++) begin
+      begin_test($sformatf("master rise %0d cycles after the token", k));
+      join_ring(6);
+      visit(6, '{20000, 1, 1}, '{1000, 0}, '{750, 0}, EV_BORROW, '{250, 0, 0});
+      if (k < 2) begin
+        send_dropped(token(6, 750, 0));
+      end else begin
+        send_visit(token(6, 750, 0), token(6, 500, 0));
+        expect_event(cyc + 3, EV_BORROW);
+      end
+      tick(k);
+      cfg.pool_master = 1'b1;
+      if (k < 4) begin
+        tick(4 - k);
+        check_loan(0, 0, 0);  // t + 4
+      end else begin
+        check_loan(500, 0, 0);
+      end
+      tick(2);
+      check_loan(0, 0, 0);
+      check_limit(10000, 10000);
+      end_test();
+    end
+  endtask
+
   // Lease expiry and restore at their exact cycles, and ENABLE clearing Q.
   task automatic test_lease();
     int t;
@@ -1427,6 +1456,7 @@ module tb_pool;
     test_drain();
     test_busy();
     test_master();
+    test_master_rise();
     test_lease();
     test_limit();
     test_dead_band();
