@@ -6,8 +6,9 @@ TOP_SEEDS_pool_recall := 1 2 3
 TOP_SEEDS_pool_loss   := 1 2 3
 TOP_SEEDS_pool_lend   := 1 2
 TOP_SEEDS_pool_regs   := 1 2
+TOP_SEEDS_pool_master_rise := 1 2
 
-POOL_NAMES   := pool_borrow pool_recall pool_loss pool_lend pool_regs
+POOL_NAMES   := pool_borrow pool_recall pool_loss pool_lend pool_regs pool_master_rise
 POOL_TARGETS := $(addprefix test_top_,$(POOL_NAMES))
 TOP_TESTS    += $(POOL_TARGETS)
 

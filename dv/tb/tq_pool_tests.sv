@@ -907,6 +907,370 @@ package tq_pool_test_pkg;
 
   endclass
 
+  // MASTER RISE: the block alone on a ring of four register stages borrows from its one token and
+  // is made the master at a random point of the token's round. Every round starts from a new
+  // token, until the rise has landed in each of the eight cycles of a round.
+  class test_pool_master_rise extends tq_pool_test;
+    localparam int STAGES = 4;
+    localparam int ROUND = 4 + STAGES;    // cycles of one trip round the ring
+    localparam int FREE = 6000;           // F of every token put on the ring
+    localparam int LIMIT_MW = 3000;
+    localparam int TELEMETRY_MW = 4500;
+    localparam int TELEMETRY_JITTER = 20;  // keeps the samples from reading as stuck
+    localparam int SAMPLE_CYCLES = 64;
+    localparam int MIN_ROUNDS = 24, MAX_ROUNDS = 64;
+
+    // ring
+    bit [FLIT_W-1:0] staged[longint];     // by the cycle the flit reaches the block's input
+    bit [FLIT_W-1:0] arrived[longint];    // by arrival cycle, until the cycle it is due out
+    bit [FLIT_W-1:0] put_on[$];           // tokens waiting for the input
+    longint arrivals[$], exits[$], drops[$];  // drops by decision cycle
+    int exit_free[longint], arrival_free[longint];
+    longint borrow_seen = -1;             // exit of a visit that lowered F
+    int start_sum;                        // B - Lt when the next token goes on
+
+    // F of the token as last seen on the ring, and the bound on F + B - Lt, from the cycle of
+    // the register state they describe
+    longint free_from[$], bound_from[$];
+    int free_value[$], bound_value[$];
+
+    // readouts
+    longint loan_reads, sum_errors;
+    int last_lent;
+    bit telemetry_on;
+    longint next_sample;
+
+    int phase_hits[ROUND];
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      bucket_len = 4;
+      period = 256;
+    endfunction
+
+    // ONE-TOKEN RING
+    task run_loop();
+      forever begin
+        @(env.tick);
+        loop_step(env.cycle - 1);
+      end
+    endtask
+
+    function void loop_step(longint c);
+      bit valid = 1'b0;
+      bit [FLIT_W-1:0] data = '0;
+
+      // the block's output
+      if (ring_vif.out_valid === 1'bx || (ring_vif.out_valid === 1'b1 && $isunknown(ring_vif.out_data)))
+        fail($sformatf("pool_valid_o or the flit on pool_data_o is unknown in cycle %0d", c));
+      if (ring_vif.out_valid === 1'b1) begin
+        staged[c + longint'(STAGES)] = ring_vif.out_data;
+        if (!arrived.exists(c - 4)) begin
+          fail($sformatf("flit %h out in cycle %0d with none in four cycles before", ring_vif.out_data, c));
+        end else begin
+          if (!tq_is_token(ring_vif.out_data) || tq_flit_epoch(ring_vif.out_data) != tq_flit_epoch(arrived[c - 4]))
+            fail($sformatf("token %h in cycle %0d left as %h in cycle %0d", arrived[c - 4], c - 4,
+                           ring_vif.out_data, c));
+          if (tq_flit_free(ring_vif.out_data) < tq_flit_free(arrived[c - 4]) && borrow_seen < 0) borrow_seen = c;
+        end
+        exits.push_back(c);
+        exit_free[c] = tq_flit_free(ring_vif.out_data);
+        free_from.push_back(c);
+        free_value.push_back(tq_flit_free(ring_vif.out_data));
+      end else if (arrived.exists(c - 4)) begin
+        drops.push_back(c - 3);
+      end
+      if (arrived.exists(c - 4)) arrived.delete(c - 4);
+
+      // the block's input
+      if (staged.exists(c)) begin
+        valid = 1'b1;
+        data = staged[c];
+        staged.delete(c);
+      end else if (put_on.size() > 0) begin
+        valid = 1'b1;
+        data = put_on.pop_front();
+        free_from.push_back(c);
+        free_value.push_back(tq_flit_free(data));
+        bound_from.push_back(c);
+        bound_value.push_back(start_sum + tq_flit_free(data));
+      end
+      ring_vif.in_valid = valid;
+      ring_vif.in_data = data;
+      if (valid) begin
+        arrived[c] = data;
+        arrivals.push_back(c);
+        arrival_free[c] = tq_flit_free(data);
+      end
+    endfunction
+
+    // Puts a token on the ring once it is empty and returns its arrival cycle
+    task put_token(int epoch, output longint at);
+      int mark = arrivals.size();
+      put_on.push_back(tq_token(epoch, FREE, 0));
+      while (arrivals.size() == mark) wait_cycles(1);
+      at = arrivals[mark];
+      $display("INFO %s token of epoch %0d with F=%0d on the ring in cycle %0d", name, epoch, FREE, at);
+    endtask
+
+    function int ledger_at(longint from[$], int value[$], longint x, output bit found);
+      found = 1'b0;
+      for (int i = from.size() - 1; i >= 0; i--) begin
+        if (from[i] <= x) begin
+          found = 1'b1;
+          return value[i];
+        end
+      end
+      return 0;
+    endfunction
+
+    function longint last_arrival_upto(longint x);
+      for (int i = arrivals.size() - 1; i >= 0; i--) if (arrivals[i] <= x) return arrivals[i];
+      return -1;
+    endfunction
+
+    // TELEMETRY
+    task run_telemetry();
+      forever begin
+        @(pwr.tick);
+        if (!telemetry_on || pwr.cycle < next_sample) continue;
+        pwr.pvif.pwr_valid = 1'b1;
+        pwr.pvif.pwr_sample = MW_W'(TELEMETRY_MW - TELEMETRY_JITTER + $urandom_range(2 * TELEMETRY_JITTER));
+        pwr.pvif.pwr_status = '0;
+        next_sample = pwr.cycle + longint'(SAMPLE_CYCLES);
+      end
+    endtask
+
+    // READOUTS
+    // A read shows B and Lt of some cycle from two before the access to its end. F + B - Lt must
+    // be within the bound for one of those cycles.
+    function void check_loan(bit [31:0] data, longint a0, longint a1, string what);
+      int b = int'(data[12:0]), lt = int'(data[31:16]);
+      bit ok = 1'b0, checked = 1'b0;
+      string seen = "";
+      for (longint x = a0 - 2; x <= a1; x++) begin
+        bit has_free, has_bound;
+        int f = ledger_at(free_from, free_value, x, has_free);
+        int bound = ledger_at(bound_from, bound_value, x, has_bound);
+        if (!has_free || !has_bound) continue;
+        checked = 1'b1;
+        ok |= f + b - lt <= bound;
+        seen = {seen, $sformatf(" [%0d: F=%0d bound=%0d]", x, f, bound)};
+      end
+      last_lent = lt;
+      if (!checked) return;
+      loan_reads++;
+      if (!ok) begin
+        sum_errors++;
+        if (sum_errors <= 10)
+          fail($sformatf("%s: POOL_LOAN read in cycles %0d..%0d gives B=%0d Lt=%0d, so F + B - Lt is above its bound in every cycle the read can show:%s",
+                         what, a0, a1, b, lt, seen));
+      end
+    endfunction
+
+    task poll_loan();
+      forever begin
+        bit [31:0] data;
+        longint a0, a1;
+        if (!polling || main_apb || env.stop) begin
+          wait_cycles(1);
+          continue;
+        end
+        lull_apb = 1'b1;
+        a0 = now();
+        reg_read(REG_POOL_LOAN, data);
+        a1 = now();
+        lull_apb = 1'b0;
+        check_loan(data, a0, a1, "poll");
+        wait_cycles(1);
+      end
+    endtask
+
+    task read_loan(string what, output int borrowed, output int lent);
+      bit [31:0] data;
+      longint a0, a1;
+      read_main(REG_POOL_LOAN, data, a0, a1);
+      check_loan(data, a0, a1, what);
+      borrowed = int'(data[12:0]);
+      lent = int'(data[31:16]);
+    endtask
+
+    task commit_ctrl(bit master, output longint active);
+      take_apb();
+      shadow.master = master;
+      reg_write(REG_POOL_CTRL, {30'd0, master, 1'b1});
+      reg_commit();
+      active = env.commit_cycle + 1;
+      if (master) begin
+        bit has_free;
+        bound_from.push_back(active + 1);
+        bound_value.push_back(ledger_at(free_from, free_value, active, has_free));
+      end
+      main_apb = 1'b0;
+    endtask
+
+    // SET-UP
+    task program_block();
+      take_apb();
+      program_weights();
+      reg_write(REG_WINDOW, 32'(bucket_len));
+      reg_write(REG_EST_PERIOD, 32'(period));
+      starve_bound = 1024;
+      env.starve_bound = starve_bound;
+      reg_write(REG_STARVE_BOUND, 32'(starve_bound));
+      reg_write(REG_PWR_LIMIT, 32'(LIMIT_MW));
+      reg_write(REG_MODE, 32'h4);
+      shadow.step = 400;
+      shadow.margin = 0;
+      shadow.max_borrow = 4000;
+      shadow.floor_mw = 0;
+      shadow.lease = 60000;
+      shadow.round = 16;
+      shadow.enable = 1'b1;
+      shadow.master = 1'b0;
+      write_pool();
+      reg_commit();
+      main_apb = 1'b0;
+    endtask
+
+    // Rejoin: a token of epoch 3 is dropped, a token of epoch 5 is taken
+    task rejoin();
+      bit [31:0] data;
+      longint a0, a1, at;
+      int b, lt;
+      put_token(3, at);
+      wait_cycles(6);
+      if (drops.size() == 0 || drops[$] != at + 1) fail($sformatf("the first token after reset, in cycle %0d, was not dropped", at));
+      read_main(REG_POOL_STATUS, data, a0, a1);
+      if (!data[4]) fail($sformatf("POOL_STATUS reads %h after the first token, REJOIN must be 1", data));
+      read_loan("rejoin", b, lt);
+      if (b != 0 || lt != 0) fail($sformatf("POOL_LOAN gives B=%0d Lt=%0d in rejoin", b, lt));
+      start_sum = b - lt;
+      put_token(5, at);
+      wait_cycles(6);
+      if (!exit_free.exists(at + 4)) fail($sformatf("the second token after reset, in cycle %0d, was not taken", at));
+      read_main(REG_POOL_STATUS, data, a0, a1);
+      if (data[4] || data[3:0] != 4'd5)
+        fail($sformatf("POOL_STATUS reads %h after the second token, expected REJOIN 0 and epoch 5", data));
+    endtask
+
+    // One round: wait for a borrow, then the rise, then the checks
+    task rise_round(int round, longint token_at, output bit stop);
+      longint limit, rise, fall, t, visit_exit;
+      int phase, b, lt, lt_before, drops_before;
+      bit [31:0] data;
+      longint a0, a1;
+      stop = 1'b0;
+      borrow_seen = -1;
+      limit = now() + 16 * period;
+      while (borrow_seen < 0 && now() < limit) wait_cycles(1);
+      if (borrow_seen < 0) begin
+        fail($sformatf("round %0d: the block borrowed nothing from the token of cycle %0d in %0d cycles", round,
+                       token_at, 16 * period));
+        stop = 1'b1;
+        return;
+      end
+      wait_cycles($urandom_range(2 * ROUND - 1, 0));
+
+      lt_before = last_lent;
+      drops_before = drops.size();
+      commit_ctrl(1'b1, rise);
+      t = last_arrival_upto(rise);
+      phase = t < 0 ? -1 : int'(rise - t);
+      if (phase < 0 || phase >= ROUND) begin
+        fail($sformatf("round %0d: no token arrived in the round before the rise in cycle %0d", round, rise));
+        stop = 1'b1;
+        return;
+      end
+      phase_hits[phase]++;
+      while (now() < rise + 2 * ROUND) wait_cycles(1);
+
+      // the master drops every token it decides on from the rise
+      foreach (exits[i])
+        if (exits[i] > rise + 2)
+          fail($sformatf("round %0d: token out in cycle %0d, after the rise in cycle %0d", round, exits[i], rise));
+      if (staged.size() > 0 || drops.size() != drops_before + 1)
+        fail($sformatf("round %0d: %0d tokens dropped and %0d still on the ring after the rise in cycle %0d", round,
+                       drops.size() - drops_before, staged.size(), rise));
+
+      // the loan is gone, and a visit the rise met starts and ends without one
+      read_loan($sformatf("round %0d after the rise", round), b, lt);
+      if (b != 0)
+        fail($sformatf("round %0d: POOL_LOAN gives B=%0d after the rise in cycle %0d, %0d cycles after the token arrived",
+                       round, b, rise, phase));
+      visit_exit = t + 4;
+      if ((phase == 2 || phase == 3) && !exit_free.exists(visit_exit))
+        fail($sformatf("round %0d: the token of cycle %0d, taken before the rise in cycle %0d, did not leave", round, t,
+                       rise));
+      if ((phase == 2 || phase == 3) && exit_free.exists(visit_exit) &&
+          exit_free[visit_exit] + b - lt > arrival_free[t] - lt_before) begin
+        string which = "second";
+        if (phase == 2) which = "first";
+        fail($sformatf("round %0d: the visit of the token of cycle %0d, with the rise in its %s cycle, changed F + B - Lt from %0d + 0 - %0d to %0d + %0d - %0d",
+                       round, t, which, arrival_free[t], lt_before, exit_free[visit_exit], b, lt));
+      end
+      read_main(REG_POOL_LIMIT, data, a0, a1);
+      if ($signed(data[17:0]) != LIMIT_MW - lt)
+        fail($sformatf("round %0d: POOL_LIMIT reads %0d after the rise, expected %0d", round, $signed(data[17:0]),
+                       LIMIT_MW - lt));
+      $display("INFO %s round %0d: borrow seen in cycle %0d, rise in cycle %0d, %0d cycles after the token arrived in cycle %0d with F=%0d, out with F=%0d; B=%0d Lt=%0d after it",
+               name, round, borrow_seen, rise, phase, t, arrival_free[t],
+               exit_free.exists(visit_exit) ? exit_free[visit_exit] : -1, b, lt);
+
+      commit_ctrl(1'b0, fall);
+      read_loan($sformatf("round %0d before its token", round), b, lt);
+      start_sum = b - lt;
+      foreach (phase_hits[p]) if (phase_hits[p] == 0) return;
+      stop = round + 1 >= MIN_ROUNDS;
+    endtask
+
+    virtual task body();
+      longint at;
+      bit stop;
+      int rounds = 0;
+      string hits = "";
+      start_pwr();
+      fork
+        run_loop();
+        run_telemetry();
+        poll_loan();
+      join_none
+      program_block();
+      pwr.sync_hot = 1'b1;
+      pwr.temp.enabled = 1'b1;
+      telemetry_on = 1'b1;
+      traffic(64'd10_000_000);
+
+      rejoin();
+      polling = 1'b1;
+      at = arrivals[$];
+      while (rounds < MAX_ROUNDS) begin
+        rise_round(rounds, at, stop);
+        rounds++;
+        if (stop) break;
+        wait_cycles($urandom_range(ROUND - 1, 0));
+        put_token((5 + rounds) % 16, at);
+      end
+
+      polling = 1'b0;
+      wait_cycles(16);
+      foreach (phase_hits[p]) begin
+        hits = {hits, $sformatf(" %0d", phase_hits[p])};
+        if (phase_hits[p] == 0) fail($sformatf("no rise landed %0d cycles after a token's arrival in %0d rounds", p, rounds));
+      end
+      if (loan_reads < 100) fail($sformatf("only %0d POOL_LOAN reads were checked against the bound", loan_reads));
+      $display("SUMMARY %s seed=%0d rounds=%0d rises_by_cycle_after_arrival%s loan_reads=%0d sum_errors=%0d tokens=%0d dropped=%0d",
+               name, seed, rounds, hits, loan_reads, sum_errors, arrivals.size(), drops.size());
+      env.stop = 1'b1;
+      wait_traffic();
+      check_model();
+    endtask
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_pool_borrow t1;
@@ -914,12 +1278,14 @@ package tq_pool_test_pkg;
     test_pool_loss t3;
     test_pool_lend t4;
     test_pool_regs t5;
+    test_pool_master_rise t6;
     case (name)
       "pool_borrow": begin t1 = new(name, vif, avif, seed); return t1; end
       "pool_recall": begin t2 = new(name, vif, avif, seed); return t2; end
       "pool_loss": begin t3 = new(name, vif, avif, seed); return t3; end
       "pool_lend": begin t4 = new(name, vif, avif, seed); return t4; end
       "pool_regs": begin t5 = new(name, vif, avif, seed); return t5; end
+      "pool_master_rise": begin t6 = new(name, vif, avif, seed); return t6; end
       default: return null;
     endcase
   endfunction
