@@ -3242,9 +3242,10 @@ every other cycle it counts up. An instance in drain keeps ``Q`` when POOL_CTRL.
 that its lease still runs from its last token, as its lender's restore does. An instance that
 becomes the active master drops what it borrowed in the same cycle (``B = 0``, no lease expiry is
 raised), because its lease starts again with ``Q``. When its lease runs out in that same cycle, the
-expiry is raised with the ``B`` it drops. A visit in whose first or second cycle the instance
-becomes the active master starts from ``B = 0`` and ends with ``B = 0``, so what it borrows leaves
-the ring. A token that comes back after exactly
+expiry is raised with the ``B`` it drops. A visit in whose first cycle the instance becomes the
+active master reads no loan, and a visit in whose first or second cycle it does ends with ``B = 0``.
+What such a visit borrows leaves the ring, and what it hands back from the dropped loan goes into
+the token. A token that comes back after exactly
 POOL_ROUND cycles finds ``Q = POOL_ROUND - 1``, so a lease of POOL_ROUND does not end on a ring that
 keeps its bound. With ``Lease`` POOL_LEASE and ``Round``
 POOL_ROUND, an instance that is enabled or in drain and not in rejoin:

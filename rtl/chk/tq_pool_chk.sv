@@ -10,18 +10,19 @@ module tq_pool_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      ring_valid_i,
     input logic        [ FLIT_W-1:0] ring_data_i,
-    input logic                      flit_valid,     // the registered input, decided on
+    input logic                      flit_valid,      // the registered input, decided on
     input logic        [ FLIT_W-1:0] flit_data,
     input logic                      ring_valid_o,
     input logic        [ FLIT_W-1:0] ring_data_o,
     input logic        [   MW_W-1:0] limit_out,
     input logic                      in_use,
     input logic                      rejoin_out,
-    input pool_event_t               events,         // of the current cycle
+    input pool_event_t               events,          // of the current cycle
     input pool_state_t               state,
     input pool_event_t               events_out,
     input pool_state_t               state_out,
     input logic        [ POOL_W-1:0] borrowed,
+    input logic        [ POOL_W-1:0] visit_borrowed,  // loan the visit reads in its first cycle
     input logic        [ LENT_W-1:0] lent,
     input logic        [ LENT_W-1:0] claim,
     input logic        [EPOCH_W-1:0] epoch,
@@ -33,9 +34,9 @@ module tq_pool_chk
     input logic                      first_dropped,
     input logic                      take,
     input logic                      rejoin_drop,
-    input logic                      visit_start,    // first visit cycle
-    input logic                      visit_write,    // second visit cycle
-    input token_t                    visit_token,    // token in the second visit cycle
+    input logic                      visit_start,     // first visit cycle
+    input logic                      visit_write,     // second visit cycle
+    input token_t                    visit_token,     // token in the second visit cycle
     input logic        [ POOL_W-1:0] borrowed_next,
     input logic        [ LENT_W-1:0] lent_next,
     input logic        [ LENT_W-1:0] claim_next,
@@ -303,6 +304,8 @@ module tq_pool_chk
   // CASES OF A VISIT
   // The visit reads the registers and the measurement in its first cycle, and B, Lt and C hold
   // until its write, so the checks below compare the write with the state and token it started from.
+  // A master rise in the first cycle drops the loan the visit would read, so the cases are decided
+  // on the loan the visit reads.
   logic signed [WIDE_W-1:0] limit_now;  // E outside rejoin
   logic signed [WIDE_W-1:0] want_level;  // M + POOL_MARGIN
   logic signed [WIDE_W-1:0] surplus_level;  // M + 2 x POOL_MARGIN
@@ -324,7 +327,7 @@ module tq_pool_chk
   logic        [WIDE_W-1:0] returned;  // x when positive, else 0
   logic        [WIDE_W-1:0] returned_loan;  // min(x, B)
 
-  assign limit_now     = $signed(WIDE_W'(cfg.pwr_limit) + WIDE_W'(borrowed) - WIDE_W'(lent));
+  assign limit_now     = $signed(WIDE_W'(cfg.pwr_limit) + WIDE_W'(visit_borrowed) - WIDE_W'(lent));
   assign want_level    = $signed(WIDE_W'(meas_mw) + WIDE_W'(cfg.pool_margin));
   assign surplus_level = $signed(WIDE_W'(meas_mw) + (WIDE_W'(cfg.pool_margin) << 1));
 
