@@ -557,11 +557,11 @@ which is the ``8 W`` term (the charge arrives one cycle late and the permit is r
 after ``v`` went through a closed permit, so it belongs to ``U``, ``F``, ``M`` or ``X``. When no
 cycle of the interval has the permit at 1, every pass belongs to one of them.
 
-The credit bound assumes that no credit reached its saturation value (see `Read and write
-credits (tq_cas_limit)`_), which takes a debt of 32,768 commands and is flagged by the bound checker.
-In the same way the energy bound assumes that the energy credit is not at its saturation value
-``-2^27`` in any cycle from ``a + 1`` to ``b`` (a debt of 8,388,608 pJ, also flagged by the bound
-checker).
+Both bounds also hold over intervals in which a credit is at its saturation value (``-2^23`` for a
+read or write credit, ``-2^27`` for the energy credit): a credit drops charges only that far below
+zero, where its permit is 0, so every dropped charge is of a ``U``, ``F``, ``M`` or ``X`` pass,
+which the bounds count outside the refill. The bound checkers count the cycles at saturation, report
+them at the end of the run and check both bounds over every interval, saturated ones included.
 The first three offers after reset are left out whole, so the reset value of a credit never lets a
 command through before the first update.
 
@@ -1525,8 +1525,10 @@ bound relies on. A normal credit reaches it only when exempt and forced passes h
 refill by that much since it was last positive, and an emergency credit only when this happens in
 emergency. The bounds above do not rule this out, because forced passes to many starving banks can
 outrun a slow rate for as long as the starvation lasts. Should it happen, the credit stays at the
-limit and the charges beyond it are lost, so the credit bound no longer holds for intervals that
-include them. The bound checker flags a credit at the limit.
+limit and the charges beyond it are lost. The bound still holds, because the limit acts only on a
+credit below ``-2^23 + 512``, whose permit is 0, so the lost charges are of exempt and forced
+passes. The bound checker counts the cycles each credit spends at the limit, reports them at the end
+of the run and checks the bound over every interval.
 
 Permits
 ~~~~~~~
@@ -1691,8 +1693,10 @@ number of cycles, so the burst it allows is the same share of the budget at ever
 
 The lower limit ``-2^27`` (a debt of 8,388,608 pJ) is a saturation value, not a floor the bound of
 `Passes beyond the caps`_ relies on. It is reached only when exempt, forced, urgent and
-minimum-share passes outrun the refill by that much. Charges beyond it are lost, and the bound
-checker flags a credit at the limit.
+minimum-share passes outrun the refill by that much. Charges beyond it are lost, and the bound still
+holds, because the limit acts only more than two cycles of the heaviest charge below zero, so the
+permit was 0 for every pass whose charge it drops. The bound checker counts the cycles at the limit,
+reports them at the end of the run and checks the bound over every interval.
 
 Permit
 ~~~~~~

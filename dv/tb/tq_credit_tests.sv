@@ -95,7 +95,7 @@ package tq_credit_test_pkg;
     longint n_open_left;             // reads left out with the permit 1, in credit-only runs
     bit credit_only;                 // no throttle but the credit can refuse a read
     tq_leave_rules rules = new();
-    bit floor_reached;
+    longint floor_cycles;            // cycles in which the credit may be at its saturation value
 
     // starvation tracker of the aliasing test
     tq_credit_starve starve;
@@ -247,10 +247,9 @@ package tq_credit_test_pkg;
             nl = min2(nl, 0);
             nh = max2(nh, 0);
           end
-          if (nl == CREDIT_FLOOR && !floor_reached) begin
-            floor_reached = 1'b1;
-            err(c, "the credit may have reached its saturation value, so the bound does not apply");
-          end
+          // Charges are lost only at the saturation value, far below zero, where every pass went
+          // through a closed permit, so the bound still applies. The cycles are counted.
+          if (nl == CREDIT_FLOOR) floor_cycles++;
         end
         c_lo.push_back(nl);
         c_hi.push_back(nh);
@@ -1077,15 +1076,207 @@ package tq_credit_test_pkg;
     endtask
   endclass
 
+  // SATURATION OF THE CREDITS
+  // Odd seeds: TREFI 65535 and a DRAM that allows no pull-in, so the scheduler never has room for
+  // a refresh and every rank stays urgent from reset. MODE 6 with RD_CAP and WR_CAP at rate 1 and
+  // depth 2, the budget between 0 and 1 mW, PWR_LIMIT 1 and STARVE_BOUND 16. Subchannel 0 gets
+  // reads only and subchannel 1 writes only, to rank 0, up to one a cycle each and all exempt: they
+  // take the energy credit to -2^27 and the read credit of subchannel 0 to -2^23. Even seeds: the
+  // power cap alone under full traffic with STARVE_BOUND 64 and MIN_SHARE 4, at a budget of 0 mW
+  // until forced, minimum-share and exempt passes take the energy credit to -2^27, then at 300 mW,
+  // where it climbs slowly, then at 3000 mW until it permits passes again, so that intervals from
+  // the saturation to permitted passes are checked too.
+  // The bound checkers count the cycles at saturation and check every interval, and the monitor
+  // checks the energy bound at the ports over every interval.
+  class test_credit_saturate extends tq_credit_test;
+    localparam longint LEVEL_FLOOR = CREDIT_FLOOR >>> 4;  // CREDIT_LEVEL at saturation, pJ
+    localparam int CAS_FLOOR = -(1 << 23);
+    longint limit = 50000;                   // cycles after the entry
+    longint poll = 500;
+    longint energy_at = -1;                  // first CREDIT_LEVEL read at the saturation value
+    longint cas_at = -1;                     // first poll with the read credit of subchannel 0 saturated
+
+    function new(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif, int unsigned seed);
+      super.new(name, vif, avif, seed);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (seed % 2 == 1) begin
+        // no refresh falls due in the run and none may be pulled in
+        cfg.trefi_cycles = 65535;
+        foreach (cfg.ref_offset[s, r]) cfg.ref_offset[s][r] = 65000;
+        cfg.dram_pullin = 0;
+        cfg.p_ref_early = 0;
+        cfg.rfm_after = 0;
+        cfg.p_row_hit = 100;
+        cfg.p_ap = 0;
+        cfg.p_wrp = 0;
+        cfg.rank_mask = 1;  // no rank switch between column commands
+      end
+    endfunction
+
+    virtual task body();
+      if (seed % 2 == 1) urgent_run();
+      else share_run();
+    endtask
+
+    // Subchannel 0 draws reads only and subchannel 1 writes only
+    function void split_traffic();
+      tq_cmd_cfg c1;
+      cfg.p_write = 0;
+      c1 = new cfg;
+      c1.p_write = 100;
+      env.sched[1].cfg = c1;
+    endfunction
+
+    // CREDIT_LEVEL against the monitor, and the first read at the saturation value
+    task poll_level();
+      longint lvl;
+      check_level(lvl);
+      if (lvl == LEVEL_FLOOR && energy_at < 0) begin
+        energy_at = now();
+        $display("INFO %s CREDIT_LEVEL reads %0d pJ, the saturation value, in cycle %0d", name, lvl, now());
+      end
+    endtask
+
+    // The read credit of subchannel 0 in the environment's credit model, which follows the
+    // block's passes
+    function bit cas_saturated();
+      return env.model.cas.credit[0][0][0] == CAS_FLOOR;
+    endfunction
+
+    task urgent_run();
+      longint entry, closed;
+      bit [31:0] forced_end, throttled_end;
+      start_pwr();
+      start_monitor();
+      split_traffic();
+      program_credit(2000, 1200, 1400, 40000, 6000, 16384, 16, 0, 1, 1);
+      reg_write(REG_EST_PERIOD, 32'hF_FFFF);  // no source, so the budget request is SAFE_BUDGET
+      reg_write(REG_REF_CFG0, {8'h0, 4'd4, 4'd4, 16'hFFFF});
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        reg_write(REG_RD_CAP0 + 12'(4 * s), {6'd0, 10'd2, 16'd1});
+        reg_write(REG_WR_CAP0 + 12'(4 * s), {6'd0, 10'd2, 16'd1});
+      end
+      reg_write(REG_PWR_LIMIT, 32'd1);
+      reg_write(REG_STARVE_BOUND, 32'd16);
+      reg_commit();
+      check_credit_cfg();
+      // the entry budget is BUDGET_MIN, the request SAFE_BUDGET of 1 mW
+      mon.pin_request(1);
+      mon.entry_lo = 0;
+      traffic(64'd10_000_000);
+      counters_start();
+      commit_mode(4'h6, entry);
+      while (now() - entry < limit && (energy_at < 0 || cas_at < 0)) begin
+        wait_cycles(int'(poll));
+        poll_level();
+        if (cas_at < 0 && cas_saturated()) begin
+          cas_at = now();
+          $display("INFO %s read credit of subchannel 0 at %0d by cycle %0d, write credit of subchannel 1 at %0d",
+                   name, CAS_FLOOR, now(), env.model.cas.credit[1][1][0]);
+        end
+      end
+      // on at the saturation values for a while
+      wait_cycles(1000);
+      poll_level();
+      counters_end(closed, forced_end, throttled_end);
+      report_saturation(entry, longint'(forced_end - forced_start), closed);
+      $display("MEASURED %s read credit of subchannel 0 %0d, write credit of subchannel 1 %0d at the end", name,
+               env.model.cas.credit[0][0][0], env.model.cas.credit[1][1][0]);
+      if (cas_at < 0 || env.model.cas.saturated == 0)
+        fail($sformatf("the read credit of subchannel 0 did not reach %0d within %0d cycles", CAS_FLOOR, limit));
+    endtask
+
+    task share_run();
+      longint entry, closed, lvl, low, open_at = -1, open_before;
+      bit [31:0] forced_end, throttled_end;
+      start_pwr();
+      start_monitor();
+      program_credit(2000, 1200, 1400, 40000, 6000, 16384, 4095, 0, 0, 0);
+      reg_write(REG_EST_PERIOD, 32'hF_FFFF);  // no source, so the budget request is SAFE_BUDGET
+      reg_write(REG_STARVE_BOUND, 32'd64);
+      reg_write(REG_MIN_SHARE, 32'd4);
+      reg_commit();
+      check_credit_cfg();
+      mon.pin_request(0);
+      traffic(64'd10_000_000);
+      counters_start();
+      commit_mode(4'h4, entry);
+      while (now() - entry < limit && energy_at < 0) begin
+        wait_cycles(int'(poll));
+        poll_level();
+      end
+      wait_cycles(1000);
+      poll_level();
+
+      // 300 mW: the credit climbs from the saturation value
+      pin_change(0, 300);
+      check_level(low);
+      for (int k = 0; k < 4; k++) begin
+        wait_cycles(int'(poll));
+        check_level(lvl);
+      end
+      $display("INFO %s CREDIT_LEVEL %0d pJ at 300 mW, %0d pJ by cycle %0d", name, low, lvl, now());
+      if (energy_at >= 0 && lvl <= low) fail("the credit did not climb from its saturation value at 300 mW");
+
+      // 3000 mW: the credit reaches zero and permits passes again
+      pin_change(300, 3000);
+      open_before = mon.n_decisions[PERMIT_OPEN];
+      for (int k = 0; k < 40 && open_at < 0; k++) begin
+        wait_cycles(int'(poll) / 2);
+        check_level(lvl);
+        if (lvl >= 0) open_at = now();
+      end
+      wait_cycles(2000);
+      $display("INFO %s CREDIT_LEVEL read 0 pJ or more from cycle %0d at 3000 mW, %0d decisions with the permit 1 since",
+               name, open_at, mon.n_decisions[PERMIT_OPEN] - open_before);
+      if (open_at < 0) fail("the credit never read 0 or more at 3000 mW after its saturation");
+      counters_end(closed, forced_end, throttled_end);
+      report_saturation(entry, longint'(forced_end - forced_start), closed);
+    endtask
+
+    // The budget pinned at mw by the next commit, from from_mw. The monitor's request changes
+    // between the first write and the end of the commit: at once for the upper trajectory and at
+    // the end for the lower one, through the switch to the safe level that it models for a lost
+    // source (the source is none throughout, so SAFE_BUDGET is the request).
+    task pin_change(int from_mw, int mw);
+      mon.u_value = longint'(from_mw) << 12;
+      mon.none_lo = -1;
+      mon.none_hi = -1;
+      mon.safe_budget = mw;
+      mon.none_lo = now();
+      reg_write(REG_PI_LIMITS, {16'(mw), 16'(mw)});
+      reg_write(REG_PI_CFG, {16'(mw), 16'd500});
+      reg_commit();
+      mon.none_hi = now();
+      mon.budget_min = mw;
+      mon.budget_max = mw;
+    endtask
+
+    function void report_saturation(longint entry, longint forced, longint closed);
+      $display("MEASURED %s entry=%0d energy_credit_saturated_read=%0d column_credits_saturated=%0d model_column_saturated_updates=%0d monitor_floor_cycles=%0d forced_passes=%0d",
+               name, entry, energy_at, cas_at, env.model.cas.saturated, mon.floor_cycles, forced);
+      if (energy_at < 0)
+        fail($sformatf("CREDIT_LEVEL never read the saturation value %0d pJ within %0d cycles of the entry", LEVEL_FLOOR,
+                       limit));
+      close_bound(forced, closed);
+      check_model();
+    endfunction
+  endclass
+
   function automatic tq_top_test create(string name, virtual tq_cmd_if vif, virtual tq_apb_if avif,
                                         int unsigned seed);
     test_credit_burst t1;
     test_credit_e1 t2;
     test_credit_e2 t3;
+    test_credit_saturate t4;
     case (name)
       "credit_burst": begin t1 = new(name, vif, avif, seed); return t1; end
       "credit_e1": begin t2 = new(name, vif, avif, seed); return t2; end
       "credit_e2": begin t3 = new(name, vif, avif, seed); return t3; end
+      "credit_saturate": begin t4 = new(name, vif, avif, seed); return t4; end
       default: return null;
     endcase
   endfunction

@@ -1,4 +1,5 @@
-// Bound checks of tq_cas_limit on credit updates, permit ranges and honoured permits.
+// Bound checks of tq_cas_limit on credit updates, permit ranges, honoured permits and the column
+// bound over every interval.
 module tq_cas_limit_chk
   import tq_pkg::*;
 #(
@@ -28,6 +29,13 @@ module tq_cas_limit_chk
   localparam int ALLOW_MAX = NUM_PASS;
   localparam int FULL_RATE = 2 * ONE;
   localparam longint SATURATED = -(longint'(1) << (CREDIT_W - 1));
+  localparam int NUM_CREDITS = 4;  // read, write, emergency read, emergency write
+
+  // Failures are counted for the summary at the end of the run. A credit at its saturation value
+  // is legal and no failure: the credits at it are counted apart, once a cycle each.
+  int unsigned failures = 0;
+  int unsigned saturations;  // 2-state, 0 from the start
+  longint unsigned bound_checks;  // credit-cycles whose intervals a_bound checked
 
   function automatic int allow_of(input int credit);
     if (credit < 0) return 0;
@@ -103,7 +111,10 @@ module tq_cas_limit_chk
   // VIOLATIONS
   logic [NUM_SUBCH-1:0] allow_range;
   logic [NUM_SUBCH-1:0] credit_range;
+  // A credit at its saturation value is no violation. The flag is for testbenches.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] credit_saturated;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] credit_update;
   logic [NUM_SUBCH-1:0] emer_update;
   logic [NUM_SUBCH-1:0] allow_mismatch;
@@ -176,15 +187,87 @@ module tq_cas_limit_chk
     end
   end
 
+  // COLUMN BOUND OVER EVERY INTERVAL
+  // Over cycles a to b, with P the reads (or writes) that are neither exempt nor forced, 256 P is
+  // at most 256 D(a - 1) plus the rates R(a) to R(b - 1), which is within the bound of the
+  // specification. The emergency credits obey it over every interval with the emergency level
+  // high from a to b. It holds at the saturation value too: the floor acts only on a credit below
+  // -2^23 + 512, whose permit is 0, so the charges it drops are all of exempt and forced passes.
+  // With Y(t) the sum of 256 P - R up to cycle t, the key of start a is Y(a - 1) + 256 D(a - 1),
+  // and every interval that ends in cycle b is checked against the least key of its starts. Y
+  // restarts at reset, and a start needs the cycle before it out of reset.
+  longint sum_q[NUM_SUBCH][NUM_CREDITS];  // Y of the cycle before
+  longint least_q[NUM_SUBCH][NUM_CREDITS];  // least key of the starts up to the cycle before
+  logic least_valid_q[NUM_SUBCH][NUM_CREDITS];
+  longint sum_now[NUM_SUBCH][NUM_CREDITS];
+  longint least_now[NUM_SUBCH][NUM_CREDITS];
+  logic least_valid_now[NUM_SUBCH][NUM_CREDITS];
+  longint bound_excess[NUM_SUBCH][NUM_CREDITS];
+  logic [NUM_SUBCH-1:0][NUM_CREDITS-1:0] bound_checked;
+  logic [NUM_SUBCH-1:0][NUM_CREDITS-1:0] bound_over;
+  logic [NUM_SUBCH-1:0] credit_bound;
+  int unsigned saturated_count;  // credits at the saturation value in this cycle
+
+  always_comb begin
+    saturated_count = 0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      int plain[2];
+      plain = '{0, 0};
+      for (int l = 0; l < NUM_PASS; l++) begin
+        if (lane[s][l].valid && !lane[s][l].exempt && !lane[s][l].forced) begin
+          if (lane[s][l].cls == CLS_RD) plain[0]++;
+          if (lane[s][l].cls == CLS_WR) plain[1]++;
+        end
+      end
+      for (int k = 0; k < NUM_CREDITS; k++) begin
+        longint rate;
+        longint cap;
+        logic   high;
+        logic   start_valid;
+        rate = (k == 0) ? longint'(rd_rate[s]) : (k == 1) ? longint'(wr_rate[s]) :
+            (k == 2) ? longint'(emer_rd_rate) : longint'(emer_wr_rate);
+        cap = longint'(ONE) * ((k % 2 == 0) ? longint'(rd_depth[s]) : longint'(wr_depth[s]));
+        high = k < 2 || emergency;
+        start_valid = high && least_valid_q[s][k];
+        bound_excess[s][k] = sum_q[s][k] + longint'(ONE * plain[k%2]) - least_q[s][k];
+        bound_checked[s][k] = rst_n && start_valid;
+        bound_over[s][k] = bound_checked[s][k] && bound_excess[s][k] > 0;
+        sum_now[s][k] = rst_n ? sum_q[s][k] + longint'(ONE * plain[k%2]) - rate : 0;
+        least_now[s][k] = sum_now[s][k] + cap;
+        if (start_valid && least_q[s][k] < least_now[s][k]) least_now[s][k] = least_q[s][k];
+        least_valid_now[s][k] = rst_n;
+      end
+      credit_bound[s] = |bound_over[s];
+      if (live_q) begin
+        saturated_count += (longint'(rd_credit[s]) == SATURATED) ? 1 : 0;
+        saturated_count += (longint'(wr_credit[s]) == SATURATED) ? 1 : 0;
+        saturated_count += (longint'(emer_rd_credit[s]) == SATURATED) ? 1 : 0;
+        saturated_count += (longint'(emer_wr_credit[s]) == SATURATED) ? 1 : 0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_q <= sum_now;
+    least_q <= least_now;
+    least_valid_q <= least_valid_now;
+    bound_checks <= bound_checks + longint'($countones(bound_checked));
+    if (rst_n) saturations <= saturations + saturated_count;
+  end
+
   // ASSERTIONS
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     a_allow_range :
     assert property (@(posedge clk) disable iff (!rst_n) !allow_range[s])
-    else $error("subchannel %0d column allow above %0d", s, ALLOW_MAX);
+    else begin
+      failures++;
+      $error("subchannel %0d column allow above %0d", s, ALLOW_MAX);
+    end
 
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n) !credit_range[s])
-    else
+    else begin
+      failures++;
       $error(
           "subchannel %0d credit above its cap: rd %0d wr %0d emer %0d %0d",
           s,
@@ -193,25 +276,38 @@ module tq_cas_limit_chk
           emer_rd_credit[s],
           emer_wr_credit[s]
       );
+    end
 
-    // A saturated credit has lost charges, so the column bound no longer holds
-    a_credit_saturated :
-    assert property (@(posedge clk) disable iff (!rst_n) !credit_saturated[s])
-    else $error("subchannel %0d credit reached its saturation value", s);
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) !credit_bound[s])
+    else begin
+      failures++;
+      $error(
+          "subchannel %0d column bound exceeded (excess /256 over D and the rates: rd %0d wr %0d emer %0d %0d)",
+          s,
+          bound_excess[s][0],
+          bound_excess[s][1],
+          bound_excess[s][2],
+          bound_excess[s][3]
+      );
+    end
 
     a_credit_update :
     assert property (@(posedge clk) disable iff (!rst_n) !credit_update[s])
-    else
+    else begin
+      failures++;
       $error(
           "subchannel %0d credit did not keep its debt: rd %0d wr %0d",
           s,
           rd_credit[s],
           wr_credit[s]
       );
+    end
 
     a_emer_credit_update :
     assert property (@(posedge clk) disable iff (!rst_n) !emer_update[s])
-    else
+    else begin
+      failures++;
       $error(
           "subchannel %0d emergency credit off its update (emergency %0b): rd %0d wr %0d",
           s,
@@ -219,20 +315,36 @@ module tq_cas_limit_chk
           emer_rd_credit[s],
           emer_wr_credit[s]
       );
+    end
 
     a_allow_credit :
     assert property (@(posedge clk) disable iff (!rst_n) !allow_mismatch[s])
-    else $error("subchannel %0d column allow does not follow its credit", s);
+    else begin
+      failures++;
+      $error("subchannel %0d column allow does not follow its credit", s);
+    end
 
     a_transparent :
     assert property (@(posedge clk) disable iff (!rst_n) !not_transparent[s])
-    else $error("subchannel %0d full rate gave an allow below %0d", s, ALLOW_MAX);
+    else begin
+      failures++;
+      $error("subchannel %0d full rate gave an allow below %0d", s, ALLOW_MAX);
+    end
 
     for (genvar l = 0; l < NUM_PASS; l++) begin : g_lane
       a_col_permitted :
       assert property (@(posedge clk) disable iff (!rst_n) !col_unpermitted[s][l])
-      else $error("read or write on lane %0d.%0d passed without a credit permit", s, l);
+      else begin
+        failures++;
+        $error("read or write on lane %0d.%0d passed without a credit permit", s, l);
+      end
     end
   end
+
+  final
+    $display(
+        "SUMMARY %m saturated_credit_cycles=%0d bound_checks=%0d failures=%0d", saturations,
+        bound_checks, failures
+    );
 
 endmodule

@@ -1,4 +1,5 @@
-// Bound checks of tq_energy_credit on the credit update, its permit and the withhold counts.
+// Bound checks of tq_energy_credit on the credit update, its permit, the energy bound over every
+// interval and the withhold counts.
 module tq_energy_credit_chk
   import tq_pkg::*;
 (
@@ -20,10 +21,12 @@ module tq_energy_credit_chk
     input logic        [  EHELD_W-1:0]               credit_held
 );
 
-  // Failures are counted for testbenches that run on past the first one. Saturation counts its
-  // own, so a testbench that drives the credit to its limit can tell the flags apart.
+  // Failures are counted for testbenches that run on past the first one. A credit at its
+  // saturation value is legal and no failure: the cycles at it are counted apart, and reported
+  // with the interval checks at the end of the run.
   int unsigned failures = 0;
-  int unsigned saturations = 0;
+  int unsigned saturations;  // 2-state, 0 from the start
+  longint unsigned bound_checks;  // cycles whose intervals a_bound checked
 
   localparam longint SATURATED = -(longint'(1) << (ECREDIT_W - 1));
   localparam longint UNIT = longint'(1) << EFRAC_W;  // 1 pJ
@@ -83,6 +86,62 @@ module tq_energy_credit_chk
     credit_count_q <= credit_count;
   end
 
+  // ENERGY BOUND OVER EVERY INTERVAL
+  // Take an interval of cycles a to b with the credit in force from a to b - 1, and v its last
+  // cycle with the permit 1. The passes of cycles a to v - 2 that met the permit 1 take at most
+  // K(a - 1) plus the refills of cycles a to v - 1, and cycles v - 1 and v hold at most eight
+  // passes of a throttled class outside the urgent, forced and minimum-share ones, which gives the
+  // bound of the specification. This holds at the saturation value too: its floor acts only while
+  // the credit is far below zero, more than two cycles of the heaviest charge, so the permit was 0
+  // in the cycle of every pass whose charge it drops. So every interval is checked, in each cycle
+  // v with the permit 1, against the least key of its possible starts. G sums 16 times the energy
+  // of the passes met by the permit 1, H the refills, and the key of start a is
+  // G(a - 1) - H(a - 1) + K(a - 1). Both sums restart at reset.
+  logic   in_force_now;  // in force and out of reset: the update follows the credit formula
+  longint open_energy;  // 1/16 pJ
+  longint g_now, h_now, key_now;
+  longint g_q, g_q2, h_q;  // G of the cycle before and the one before it, H of the cycle before
+  longint key_q1, key_q2, key_q3;  // keys of the last three cycles
+  logic   in_force_q1, in_force_q2;
+  longint least_q;  // least key of the starts of an interval that ends in the cycle before
+  logic   least_valid_q;
+  longint least;
+  logic   least_valid;
+  longint bound_excess;
+  logic   bound_wrong;
+
+  always_comb begin
+    in_force_now = rst_n && in_force;
+    open_energy = (rst_n && permit) ? UNIT * energy : 0;
+    g_now = rst_n ? g_q + open_energy : 0;
+    h_now = rst_n ? h_q + longint'(refill) : 0;
+    key_now = g_now - h_now + cap_of(longint'(depth), longint'(refill));
+    // Starts a up to v - 2, each with the credit in force from a to v - 1
+    least = least_q;
+    least_valid = least_valid_q;
+    if (in_force_q2 && (!least_valid || key_q3 < least)) begin
+      least = key_q3;
+      least_valid = 1'b1;
+    end
+    if (!in_force_q1) least_valid = 1'b0;
+    bound_excess = g_q2 - h_q - least;
+    bound_wrong = rst_n && permit && least_valid && bound_excess > 0;
+  end
+
+  always_ff @(posedge clk) begin
+    g_q <= g_now;
+    g_q2 <= g_q;
+    h_q <= h_now;
+    key_q1 <= key_now;
+    key_q2 <= key_q1;
+    key_q3 <= key_q2;
+    in_force_q1 <= in_force_now;
+    in_force_q2 <= in_force_q1;
+    least_q <= least;
+    least_valid_q <= rst_n && least_valid;
+    if (rst_n && permit && least_valid) bound_checks <= bound_checks + 1;
+  end
+
   // EXPECTED VALUES
   longint expected;
   logic   update_wrong;
@@ -130,13 +189,17 @@ module tq_energy_credit_chk
     $error("energy credit %0d above its cap %0d", level, cap_q);
   end
 
-  // A saturated credit has lost charges, so the energy bound no longer holds
-  a_saturated :
-  assert property (@(posedge clk) disable iff (!rst_n) !saturated)
+  // The saturation value is legal, so a cycle at it is counted, not failed
+  always_ff @(posedge clk) begin
+    if (rst_n && saturated) saturations <= saturations + 1;
+  end
+
+  a_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !bound_wrong)
   else begin
     failures++;
-    saturations++;
-    $error("energy credit reached its saturation value");
+    $error("energy bound: passes through the permit 1 exceed the cap and the refills by %0d/16 pJ",
+           bound_excess);
   end
 
   a_permit :
@@ -159,5 +222,11 @@ module tq_energy_credit_chk
     failures++;
     $error("energy credit state not at its reset values in the first cycle after reset");
   end
+
+  final
+    $display(
+        "SUMMARY %m saturated_cycles=%0d bound_checks=%0d failures=%0d", saturations, bound_checks,
+        failures
+    );
 
 endmodule
