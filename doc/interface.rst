@@ -518,7 +518,8 @@ is on the PHY lanes (and its ``sched_accept_o`` bit is set) in cycle ``u + 1``.
        ``REF_SB`` have an energy weight.
      - Set by the scheduler and the refresh guard, not by a throttle.
 
-Every other pass of a throttled class is one the throttle permitted, and no charge is ever dropped.
+Every other pass of a throttled class is one the throttle permitted, and a charge is dropped only at
+a credit's saturation value (below).
 The following then holds for every interval and every throttle. An interval ends after cycle ``b``,
 and its count includes the passes of cycles ``a`` to ``b``.
 
@@ -1663,7 +1664,7 @@ Credit
 At the end of cycle ``t`` the unit registers the weight of each of the four lanes of the issue bus
 in cycle ``t``, 0 for a lane that is not valid. ``Q`` in cycle ``t + 1`` is the sum of the four, the
 energy of the passes of cycle ``t``. Every pass counts, exempt, forced, urgent and minimum-share
-passes included, and no charge is ever dropped.
+passes included, and a charge is dropped only at the saturation value of ``C`` (below).
 
 The credit ``C`` is updated from ``Q``, the refill, the depth ``D`` (CREDIT_CFG.DEPTH) and
 ``in_force``, all as they are in cycle ``t``. Its cap ``K`` is the larger of the depth and 256

@@ -462,7 +462,7 @@ module tb_credit;
     chk_saturations = dut.u_energy_credit_chk.saturations;
     missing = missing_coverage();
     pass = mismatches == 0 && directed_errors == 0 && directed_checks > 0 && missing == 0 &&
-           chk_saturations == saturated_expected && chk_failures == chk_saturations;
+           chk_saturations == saturated_expected && chk_failures == 0;
     $display(
         "tb_credit seed=%0d cycles=%0d mismatches=%0d directed_errors=%0d/%0d checker_failures=%0d saturations=%0d (expected %0d) below_zero=%0d closed=%0d coverage_holes=%0d %s",
         seed, cycle, mismatches, directed_errors, directed_checks, chk_failures, chk_saturations,
