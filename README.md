@@ -198,13 +198,13 @@ if it starts to pass.
 | Hot activates per rank over any interval with steering in force (review finding H5) | at most RH_BURST + ceil((t - 1) / G), minimum-share and forced passes apart | never above it: the checker of `tq_rh_steer` over every interval of up to 48 cycles and over every interval with constant settings in all top-level runs, the unit bench over 6.3 to 12.9 million intervals per seed (met exactly in intervals of up to 511 cycles), and `rh_h5_bound` with 24 pairs of hot passes in consecutive cycles in 40 rounds. Proved unbounded by k-induction at full ranges (10 s) and in the stated form with RH_GAP up to 15 and RH_BURST up to 7 (146 s) | `make test` (`test_rh`, `test_top_rh_bound`, `test_top_rh_h5_bound`), `make formal` (`formal_rh`) |
 | Largest RAA count of a hammered bank, RAAMMT 96, RAAIMT 32, REF_DEC 8, RH_HOT 40, RH_GAP 64, RH_BURST 2 | measured | 39 with steering off and 41 on at a refresh-management delay of 200 cycles (the peak barely passes RH_HOT), 53 off and 44 on at 800 cycles, as the DRAM model counts them | `make test` (`test_top_rh_figure`) |
 | Steering findings H1 to H4 at the top | as the review table states | H2: the debt never below -2 with 46 and 49 dropped charges, and every later sparse activate passed on a token; H3: a raised RH_HOT in force 377 cycles after its commit; H4: 7 deferred hot activates per seed offered again after 1,500 cycles, none forced; H1: `tenant_last_unit` wasted no unit on either seed, and under a rank limit the flag of `tenant_reserve_wait` now clears, with reservations of at most 119 and 80 cycles (334 and 300 before) | `make test` (`test_top_rh_h*`, `test_top_tenant_last_unit`, `test_top_tenant_reserve_wait`) |
-| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +244.7 ps on main with steering, the event-log macro and the lean windows (commit 48c0396), from the APB address port, and +281.5 ps in the reduced build. Before: +277.9 ps with the lean windows and +272.5 ps with the macro (each alone, before steering), +289.9 ps before both (commit de09335) | `make synth` |
-| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1223.9 ps into the permit flops and +1334.1 ps into the energy credit on main with steering (commit 48c0396), +1463.0 and +1522.2 ps in the reduced build. Before: +1279.7 ps with the lean windows and +1287.8 ps with the macro, each alone; +1210.4 and +1313.3 ps before both (commit de09335) | `make synth` |
-| Worst hold slack, slow corner, before placement | 0 ps or more | +47.9 ps on main with steering (commit 48c0396), +48.5 ps in the reduced build. The macro-only run had +48.3 ps into the macro's write address against its 50 ps hold time | `make synth` |
-| Cells, whole block | guide: 60,000 to 100,000 | 204,260 in the flat run on main with steering and both area changes (commit 48c0396), from 238,159 before them; 114,255 in the reduced build. Hierarchical runs: 219,704 with steering and 225,867 before it (commit 303995f, with both area changes); steering adds 14,456 cells (6,206 in `tq_gate`, 5,384 in `tq_stats`, 1,815 in `tq_rh_steer`, 635 in `tq_csr`, 416 elsewhere) and the late RAA flags save 20,072 (56,408 to 36,336). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
+| Worst setup slack, slow corner, before placement | 0 ps or more at 3125 ps | +328.1 ps on main with the loop and pool repairs (commit f35856d), from the APB address port, and +270.0 ps in the reduced build | `make synth` |
+| Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1275.8 ps into the permit flops and +1294.8 ps into the energy credit (commit f35856d), +1521.2 and +1598.0 ps in the reduced build | `make synth` |
+| Worst hold slack, slow corner, before placement | 0 ps or more | +48.3 ps (commit f35856d), +48.3 ps in the reduced build | `make synth` |
+| Cells, whole block | guide: 60,000 to 100,000 | 204,837 in the flat run (commit f35856d), 114,789 in the reduced build. Hierarchical run: 219,641, of which the loop and pool repairs add 253 cells to `tq_cap_loop` (15,429) and 14 to `tq_pool` (5,987). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
 | Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes. With steering (commit 48c0396): `tq_decide` +58.7 / +16.1 ps at WC and +800.3 / +4.5 ps at BC, 48,549 cells (54,053 before); `tq_stats` with the event-log macro +178.8 / +14.2 and +674.9 / +5.6 ps, 20,884 cells (34,914 before); `tq_csr` +531.8 / +13.9 and +752.6 / +4.8 ps, 31,655 cells. The other five on the RTL of commit 81ebb2e. Worst setup +58.7 ps (`tq_decide`, WC), worst hold +4.5 ps (`tq_decide`, BC). Per partition below and in `doc/architecture.rst` | `make pnr` |
-| Netlist from X, control outputs known after reset | every control output known | passed on the flow's synthesized netlist of the whole block at the reduced sizes on main with steering, the event-log macro (its model) and the lean windows (commit 48c0396, 136,703 cells, 62 minutes and 1.2 GB for the synthesis on a loaded machine), 207 cycles after reset checked | `make gate_netlist`, `make gate_x` |
-| Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error. The same five runs on the RTL at the reduced sizes give the same summaries for `rh_bound` | `make gate_top`, `make gate_top_rtl` |
+| Netlist from X, control outputs known after reset | every control output known, the hot-bank mask included | passed on the flow's synthesized netlist of the whole block at the reduced sizes (commit f35856d, 138,911 cells in the flow's synthesis report, 20 minutes and 1.2 GB for the synthesis), 8 reset cycles and 207 cycles after reset checked, `hint_rh_hot_o` 0 in reset and known after it. A copy of the bench that forces one mask bit high in reset and one bit to X after it fails with three errors | `make gate_netlist`, `make gate_x` |
+| Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.1 % of lines and 95.2 % of branches, and all 684 test-plan bins (the tenant permit, flag and event groups included), merged from 163 top-level runs on main in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build and of the default eight-tenant build, on `tq_decide` with its tFAW tracker, refresh guard, CAS limiter and energy credit cut to free permits, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (CPU seconds beside two layouts: four tenants step 11 s, window 15 s, reach 26 s; eight tenants step 11 s, window 31 s, reach 32 s) On the steering RTL every earlier task proved again (order 12 s, refresh guard 4 s, refresh gate 11 s, tenant step 17 and 19 s, tenant window 21 and 24 s), with the steering permit and the hot mask free inputs of the gate proofs. New: the RAA flags of each rank (the count, the one-cycle-late block, request and hot flags, the reach pulse, and an activate let through by the block finding its bank below RAAMMT, for offers that keep scheduler rule 6) proved unbounded in four tasks of 27 to 33 s; a hot activate passing a closed steering permit only under the minimum share or forced, in the order proof; and the hot-activate bound of `tq_rh_steer` (`formal_rh`, 10 s at full ranges and 146 s in the stated form at reduced ranges, with a reach task that meets the bound exactly) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
 | Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 60 rows. The 14 rows drawn for steering (M053 to M066 on `tq_rh_steer`, the late RAA flags, the split-flag release and the age restart) are all killed by `test_rh`, `test_ref`, `test_budget` and `test_gate`; M064 (the reset of the hot mask) survived until `test_ref` compared the outputs just after reset. Of the other rows, run one by one on the steering tree, 42 are killed, M019 is proved equivalent by eqy and M030 and M036 are waived with their reasons; M031 was not judged there because its target failed in that tree before the last model change. M032 and M033 left the table with their lines (the per-outcome RAA thresholds). The last whole `make mutants-ci` is that of `.ci/run` | `make mutants-ci` |
