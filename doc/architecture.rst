@@ -493,6 +493,12 @@ leave-out counters, the hot-bank counts and the log source), 1,815 in ``tq_rh_st
 in the refresh guard and ``tq_tenant``. The late RAA flags took the counters from 56,408 to 36,336
 cells in the same change, so the block came out 6,163 cells smaller.
 
+The repairs of the power loop and the pool (commit f35856d) were synthesized in the same way, with
+219,641 cells in all. ``tq_cap_loop`` grew by 253 cells to 15,429 (the estimator offset, its clip
+and the setpoint select of the entry cycle) and ``tq_pool`` by 14 to 5,987 (the visit's loan input
+and the registered master rise). The other units moved by up to 213 cells, the spread of the
+synthesis, because their RTL did not change.
+
 We cut the RAA counters twice. First each count's step was applied one cycle late: a bank keeps
 a base count and two flags for an activate or a decrement in the last cycle, and the decrement of
 each BA is registered with them. One adder per bank then adds the step from registers alone. This
