@@ -496,8 +496,9 @@ cells in the same change, so the block came out 6,163 cells smaller.
 The repairs of the power loop and the pool (commit f35856d) were synthesized in the same way, with
 219,641 cells in all. ``tq_cap_loop`` grew by 253 cells to 15,429 (the estimator offset, its clip
 and the setpoint select of the entry cycle) and ``tq_pool`` by 14 to 5,987 (the visit's loan input
-and the registered master rise). The other units moved by up to 213 cells, the spread of the
-synthesis, because their RTL did not change.
+and the registered master rise). ``tq_act_budget`` went from 8,966 to 8,849 with the split release
+compare moved into ``tq_act_split``, which eqy proved equivalent. The other units did not change
+and moved by up to 213 cells (``tq_stats``), the spread of the synthesis.
 
 We cut the RAA counters twice. First each count's step was applied one cycle late: a bank keeps
 a base count and two flags for an activate or a decrement in the last cycle, and the decrement of
