@@ -928,6 +928,8 @@ package tq_pool_test_pkg;
     int exit_free[longint], arrival_free[longint];
     longint borrow_seen = -1;             // exit of a visit that lowered F
     int start_sum;                        // B - Lt when the next token goes on
+    int loan;                             // B - Lt as the last visit left it
+    int loan_read[longint];               // B - Lt a visit reads, by the token's arrival
 
     // F of the token as last seen on the ring, and the bound on F + B - Lt, from the cycle of
     // the register state they describe
@@ -976,6 +978,7 @@ package tq_pool_test_pkg;
             fail($sformatf("token %h in cycle %0d left as %h in cycle %0d", arrived[c - 4], c - 4,
                            ring_vif.out_data, c));
           if (tq_flit_free(ring_vif.out_data) < tq_flit_free(arrived[c - 4]) && borrow_seen < 0) borrow_seen = c;
+          loan += tq_flit_free(arrived[c - 4]) - tq_flit_free(ring_vif.out_data);
         end
         exits.push_back(c);
         exit_free[c] = tq_flit_free(ring_vif.out_data);
@@ -994,6 +997,7 @@ package tq_pool_test_pkg;
       end else if (put_on.size() > 0) begin
         valid = 1'b1;
         data = put_on.pop_front();
+        loan = start_sum;
         free_from.push_back(c);
         free_value.push_back(tq_flit_free(data));
         bound_from.push_back(c);
@@ -1005,6 +1009,7 @@ package tq_pool_test_pkg;
         arrived[c] = data;
         arrivals.push_back(c);
         arrival_free[c] = tq_flit_free(data);
+        loan_read[c] = loan;
       end
     endfunction
 
@@ -1032,6 +1037,24 @@ package tq_pool_test_pkg;
       for (int i = arrivals.size() - 1; i >= 0; i--) if (arrivals[i] <= x) return arrivals[i];
       return -1;
     endfunction
+
+    // The loan read by the visit of the token that arrived in t. The block never holds B and Lt
+    // together, so B follows from B - Lt.
+    function int borrowed_read(longint t);
+      if (!loan_read.exists(t) || loan_read[t] < 0) return 0;
+      return loan_read[t];
+    endfunction
+
+    // What a visit met by the rise in its second cycle hands back into the token from the loan
+    // it read. F rises by the hand-back plus any lend, and the lend is the part above the loan.
+    task handed_back(longint t, output int returned);
+      longint limit = now() + 2 * ROUND;
+      returned = 0;
+      while (!exit_free.exists(t + 4) && now() < limit) wait_cycles(1);
+      if (!exit_free.exists(t + 4) || exit_free[t + 4] <= arrival_free[t]) return;
+      returned = exit_free[t + 4] - arrival_free[t];
+      if (returned > borrowed_read(t)) returned = borrowed_read(t);
+    endtask
 
     // TELEMETRY
     task run_telemetry();
@@ -1107,8 +1130,11 @@ package tq_pool_test_pkg;
       active = env.commit_cycle + 1;
       if (master) begin
         bit has_free;
+        longint t = last_arrival_upto(active);
+        int returned = 0;
+        if (t >= 0 && active - t == 3) handed_back(t, returned);
         bound_from.push_back(active + 1);
-        bound_value.push_back(ledger_at(free_from, free_value, active, has_free));
+        bound_value.push_back(ledger_at(free_from, free_value, active, has_free) + returned);
       end
       main_apb = 1'b0;
     endtask
@@ -1161,7 +1187,7 @@ package tq_pool_test_pkg;
     // One round: wait for a borrow, then the rise, then the checks
     task rise_round(int round, longint token_at, output bit stop);
       longint limit, rise, fall, t, visit_exit;
-      int phase, b, lt, lt_before, drops_before;
+      int phase, b, lt, lt_before, drops_before, loan_in;
       bit [31:0] data;
       longint a0, a1;
       stop = 1'b0;
@@ -1197,28 +1223,30 @@ package tq_pool_test_pkg;
         fail($sformatf("round %0d: %0d tokens dropped and %0d still on the ring after the rise in cycle %0d", round,
                        drops.size() - drops_before, staged.size(), rise));
 
-      // the loan is gone, and a visit the rise met starts and ends without one
+      // the loan is gone. A visit the rise met ends without one and reads none when the rise
+      // came in its first cycle.
       read_loan($sformatf("round %0d after the rise", round), b, lt);
       if (b != 0)
         fail($sformatf("round %0d: POOL_LOAN gives B=%0d after the rise in cycle %0d, %0d cycles after the token arrived",
                        round, b, rise, phase));
       visit_exit = t + 4;
+      loan_in = phase == 3 ? borrowed_read(t) : 0;
       if ((phase == 2 || phase == 3) && !exit_free.exists(visit_exit))
         fail($sformatf("round %0d: the token of cycle %0d, taken before the rise in cycle %0d, did not leave", round, t,
                        rise));
       if ((phase == 2 || phase == 3) && exit_free.exists(visit_exit) &&
-          exit_free[visit_exit] + b - lt > arrival_free[t] - lt_before) begin
+          exit_free[visit_exit] + b - lt > arrival_free[t] + loan_in - lt_before) begin
         string which = "second";
         if (phase == 2) which = "first";
-        fail($sformatf("round %0d: the visit of the token of cycle %0d, with the rise in its %s cycle, changed F + B - Lt from %0d + 0 - %0d to %0d + %0d - %0d",
-                       round, t, which, arrival_free[t], lt_before, exit_free[visit_exit], b, lt));
+        fail($sformatf("round %0d: the visit of the token of cycle %0d, with the rise in its %s cycle, changed F + B - Lt from %0d + %0d - %0d to %0d + %0d - %0d",
+                       round, t, which, arrival_free[t], loan_in, lt_before, exit_free[visit_exit], b, lt));
       end
       read_main(REG_POOL_LIMIT, data, a0, a1);
       if ($signed(data[17:0]) != LIMIT_MW - lt)
         fail($sformatf("round %0d: POOL_LIMIT reads %0d after the rise, expected %0d", round, $signed(data[17:0]),
                        LIMIT_MW - lt));
-      $display("INFO %s round %0d: borrow seen in cycle %0d, rise in cycle %0d, %0d cycles after the token arrived in cycle %0d with F=%0d, out with F=%0d; B=%0d Lt=%0d after it",
-               name, round, borrow_seen, rise, phase, t, arrival_free[t],
+      $display("INFO %s round %0d: borrow seen in cycle %0d, rise in cycle %0d, %0d cycles after the token arrived in cycle %0d with F=%0d and B - Lt=%0d, out with F=%0d; B=%0d Lt=%0d after it",
+               name, round, borrow_seen, rise, phase, t, arrival_free[t], loan_read.exists(t) ? loan_read[t] : 0,
                exit_free.exists(visit_exit) ? exit_free[visit_exit] : -1, b, lt);
 
       commit_ctrl(1'b0, fall);
