@@ -260,8 +260,11 @@ package tq_pwr_test_pkg;
     int credit_depth = 16384, budget_step = 16;
     int pullin_timeout = 16, cas_depth = 8;
     int bucket_len = 16;
-    int slew = 1000, range_max = 8000;
+    int slew = 1000, range_min = 0, range_max = 8000, status_mask = 'hFFFF;
     int interval_min = 50, interval_max = 70;
+    real noise_mw = 8.0, noise_pct = 0.0;
+    bit above_weights;  // DRAM energies above the EW_* reset values, which stay in force
+    longint capped_from;  // cycle of the cap-on commit
     int settle_limit = 64000, tail = 16384;
     int loop_delay = 110;  // period end to refill change, with margin
     real band = 0.03, overshoot_limit = 0.05;
@@ -302,6 +305,7 @@ package tq_pwr_test_pkg;
           if (rest[i] == "_") begin
             mix = rest.substr(0, i - 1);
             corrupt = rest.substr(i + 1, rest.len() - 1) == "corrupt" ? 100 : 0;
+            case_setup();
             break;
           end
         end
@@ -334,14 +338,58 @@ package tq_pwr_test_pkg;
       void'($value$plusargs("interval_max=%d", interval_max));
     endfunction
 
-    // Energies of the DRAM model, programmed into EW_* as they are
+    // Clean and corrupted cases differ only in the corruption. Both run on a DRAM whose energies
+    // the weights underestimate, and with the telemetry checks of the corruption profile.
+    function void case_setup();
+      above_weights = 1'b1;
+      status_mask = 'h0001;
+      range_min = 300;
+      range_max = 50000;
+      slew = 400;
+      interval_min = 56;
+      interval_max = 72;
+      noise_mw = 0.0;
+      noise_pct = 1.0;
+    endfunction
+
+    // Energies of the DRAM model, programmed into EW_* as they are unless the model lies above them
     task program_weights();
+      if (above_weights) begin
+        model_above_weights();
+        return;
+      end
       pwr.dram.set_weights(4000, 3000, 3200, 40000, 6000, 150, 60, 15);
       reg_write(REG_EW_CMD0, {16'd3000, 16'd4000});
       reg_write(REG_EW_CMD1, 32'd3200);
       reg_write(REG_EW_REF, {16'd6000, 16'd40000});
       reg_write(REG_EW_BG0, {16'd60, 16'd150});
       reg_write(REG_EW_BG1, 32'd15);
+    endtask
+
+    // EW_* keep their reset values, and the DRAM model draws 5 to 10 % more per command and per
+    // rank and cycle, so the estimate reads low by the error of the weights
+    task model_above_weights();
+      bit [31:0] cmd0, cmd1, refresh, bg0, bg1;
+      int weight[8], energy[8] = '{2200, 1300, 1500, 42000, 6500, 650, 270, 65};
+      string label[8] = '{"act", "rd", "wr", "ref_ab", "ref_sb", "active", "pd", "sr"};
+      string note = "";
+      reg_read(REG_EW_CMD0, cmd0);
+      reg_read(REG_EW_CMD1, cmd1);
+      reg_read(REG_EW_REF, refresh);
+      reg_read(REG_EW_BG0, bg0);
+      reg_read(REG_EW_BG1, bg1);
+      weight = '{int'(cmd0[15:0]), int'(cmd0[31:16]), int'(cmd1[15:0]), int'(refresh[15:0]),
+                 int'(refresh[31:16]), int'(bg0[15:0]), int'(bg0[31:16]), int'(bg1[15:0])};
+      pwr.dram.set_weights(energy[0], energy[1], energy[2], energy[3], energy[4], energy[5], energy[6],
+                           energy[7]);
+      foreach (energy[i]) begin
+        real ratio = weight[i] > 0 ? real'(energy[i]) / real'(weight[i]) : 0.0;
+        note = {note, $sformatf(" %s=%0d/%0d(+%0.1f%%)", label[i], energy[i], weight[i], 100.0 * (ratio - 1.0))};
+        if (ratio < 1.04 || ratio > 1.11)
+          fail($sformatf("DRAM model %s energy %0d pJ is not 4 to 11 %% above the EW weight %0d", label[i],
+                         energy[i], weight[i]));
+      end
+      $display("INFO %s DRAM model energy/EW weight in pJ:%s", name, note);
     endtask
 
     // The period must hold a whole number of windows and at least five loop delays
@@ -359,7 +407,8 @@ package tq_pwr_test_pkg;
       reg_write(REG_PI_CFG, {16'(safe_budget), 16'(sp_step)});
       reg_write(REG_PI_LIMITS, {16'(budget_max), 16'(budget_min)});
       reg_write(REG_CREDIT_CFG, {12'(budget_step), 20'(credit_depth)});
-      reg_write(REG_PT_RANGE, {16'(range_max), 16'd0});
+      reg_write(REG_PT_STATUS_MASK, 32'(status_mask));
+      reg_write(REG_PT_RANGE, {16'(range_max), 16'(range_min)});
       reg_write(REG_PT_SLEW, 32'(slew));
       reg_write(REG_PT_TIMING, {8'd0, 8'd4, 16'd2048});
       reg_write(REG_PT_RUNS, {16'd0, 8'd8, 8'd4});
@@ -376,9 +425,46 @@ package tq_pwr_test_pkg;
       pwr.temp.enabled = 1'b1;
       pwr.telem.interval_min = interval_min;
       pwr.telem.interval_max = interval_max;
-      pwr.telem.corrupt_rate(corrupt);
+      pwr.telem.noise_mw = noise_mw;
+      pwr.telem.noise_pct = noise_pct;
+      pwr.telem.range_max = range_max;
+      pwr.telem.bad_status = 16'h0001;
+      profile(corrupt);
       pwr.telem.enabled = 1'b1;
     endtask
+
+    // Of every thousand samples at 100: 30 with status bit 0, 20 above range, 30 at 1.4 times the
+    // power, 18 at half of it, and 2 that start a run of 9 identical values
+    function void profile(int per_mille);
+      pwr.telem.run_len = 9;
+      pwr.telem.corrupt_profile(3 * per_mille, 2 * per_mille, 3 * per_mille, 18 * per_mille / 10, per_mille / 5);
+    endfunction
+
+    // Fallbacks and returns to telemetry in cycles [from, to), and the returns that came within
+    // one estimation period of their fallback
+    function void count_switches(longint from, longint to, output int fallbacks, output int returns,
+                                 output int brief, input bit show = 1'b0);
+      longint fell = -1;
+      fallbacks = 0;
+      returns = 0;
+      brief = 0;
+      for (int i = 1; i < pwr.source_value.size(); i++) begin
+        longint at = pwr.source_cycle[i];
+        if (at < from || at >= to) continue;
+        if (pwr.source_value[i-1] == int'(SRC_TELEM)) begin
+          fallbacks++;
+          fell = at;
+        end else if (pwr.source_value[i] == int'(SRC_TELEM) && fell >= 0) begin
+          returns++;
+          if (at - fell < period) brief++;
+          if (show)
+            $display("INFO %s fallback in cycle %0d, back on telemetry in cycle %0d after %0d cycles", name, fell,
+                     at, at - fell);
+          fell = -1;
+        end
+      end
+      if (show && fell >= 0) $display("INFO %s fallback in cycle %0d, still on the estimate", name, fell);
+    endfunction
 
     task take_apb();
       while (lull_apb) wait_cycles(1);
@@ -490,7 +576,7 @@ package tq_pwr_test_pkg;
     // Background and refresh power of every rank of the build, which no budget moves
     function real floor_mw();
       real ranks = real'(NUM_RANKS_TOTAL);
-      return ranks * 150.0 * MW_PER_PJ_CYCLE + ranks * 40000.0 / 1248.0 * MW_PER_PJ_CYCLE;
+      return ranks * pwr.dram.bg_active * MW_PER_PJ_CYCLE + ranks * pwr.dram.e_ref_ab / 1248.0 * MW_PER_PJ_CYCLE;
     endfunction
 
     // Uncapped power over the last four periods, and the three limits from it
@@ -508,9 +594,9 @@ package tq_pwr_test_pkg;
       $display("INFO %s config window=%0d period=%0d kp=0x%0h ki=0x%0h setpoint_step=%0d budget=%0d..%0d safe_budget=%0d credit_depth=%0d budget_step=%0d telemetry_interval=%0d..%0d slew=%0d corrupt_per_mille=%0d pullin_timeout=%0d",
                name, 16 * bucket_len, period, kp, ki, sp_step, budget_min, budget_max, safe_budget, credit_depth,
                budget_step, interval_min, interval_max, slew, corrupt, pullin_timeout);
-      $display("INFO %s traffic %s density=%0d req_rate=%0d row_hit=%0d auto_precharge=%0d write=%0d, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d",
+      $display("INFO %s traffic %s density=%0d req_rate=%0d row_hit=%0d auto_precharge=%0d write=%0d, uncapped=%0.1f mW floor=%0.1f mW limits %0d %0d %0d (%0.3f %0.3f %0.3f of the uncapped power)",
                name, mix, cfg.density, cfg.req_rate, cfg.p_row_hit, cfg.p_ap, cfg.p_write, p0, p_floor, l_hi, l_lo,
-               l_up);
+               l_up, l_hi / p0, l_lo / p0, l_up / p0);
     endtask
 
     // The setpoint tracks PWR_LIMIT only while the cap is off, so the limit goes first
@@ -521,6 +607,7 @@ package tq_pwr_test_pkg;
       reg_write(REG_MODE, 32'h4);
       reg_commit();
       main_apb = 1'b0;
+      capped_from = env.commit_cycle + 1;
     endtask
 
     virtual task body();
@@ -553,21 +640,33 @@ package tq_pwr_test_pkg;
     task finish_run(real p0);
       string met = "met";
       bit [31:0] fallbacks;
+      int seen_before, seen_after, returns, brief, capped_fallbacks, capped_returns, capped_brief;
+      count_switches(0, now() + 1, seen_before, returns, brief);
       take_apb();
       reg_read(REG_FALLBACK_EVENTS, fallbacks);
       main_apb = 1'b0;
-      $display("INFO %s telemetry samples=%0d corrupted=%0d (spike %0d, status %0d, stuck %0d) fallbacks=%0d", name,
-               pwr.telem.n_samples, pwr.telem.n_corrupt, pwr.telem.n_kind[SMP_SPIKE],
-               pwr.telem.n_kind[SMP_STATUS], pwr.telem.n_kind[SMP_STUCK], fallbacks);
+      count_switches(0, now() + 1, seen_after, returns, brief);
+      count_switches(capped_from, now() + 1, capped_fallbacks, capped_returns, capped_brief, 1'b1);
+      $display("INFO %s telemetry samples=%0d corrupted=%0d (status %0d, range %0d, high %0d, low %0d, stuck %0d in %0d runs) fallbacks=%0d",
+               name, pwr.telem.n_samples, pwr.telem.n_corrupt, pwr.telem.n_kind[SMP_STATUS],
+               pwr.telem.n_kind[SMP_RANGE], pwr.telem.n_kind[SMP_HIGH], pwr.telem.n_kind[SMP_LOW],
+               pwr.telem.n_kind[SMP_STUCK], pwr.telem.n_runs, fallbacks);
+      $display("MEASURED pwr_cap_switches capped_from=%0d fallbacks=%0d returns=%0d within_one_period=%0d (whole run: fallbacks=%0d returns=%0d within_one_period=%0d)",
+               capped_from, capped_fallbacks, capped_returns, capped_brief, seen_after, returns, brief);
       if (corrupt > 0 && pwr.telem.n_corrupt * 1000 < pwr.telem.n_samples * (corrupt - 20))
         fail("fewer corrupted samples than programmed");
+      if (int'(fallbacks) < seen_before || int'(fallbacks) > seen_after)
+        fail($sformatf("FALLBACK_EVENTS reads %0d, but the source probe saw %0d fallbacks", fallbacks, seen_after));
+      if (corrupt > 0 && capped_brief == 0)
+        fail("no fallback and return within one estimation period under the cap, so the runs of identical samples never reached BAD_RUN");
       check_mix();
       env.stop = 1'b1;
       wait_traffic();
       check_model();
       foreach (step_run[i]) if (step_run[i] && !step_met[i]) met = "missed";
-      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f%s%s target=%s",
-               name, seed, mix, corrupt / 10, period, sp_step, p0, figures(0, "down"), figures(1, "up"), met);
+      $display("SUMMARY pwr_cap_figures test=%s seed=%0d traffic=%s corrupt_pct=%0d period=%0d setpoint_step=%0d uncapped_mw=%0.1f%s%s fallbacks=%0d returns=%0d within_one_period=%0d target=%s",
+               name, seed, mix, corrupt / 10, period, sp_step, p0, figures(0, "down"), figures(1, "up"),
+               capped_fallbacks, capped_returns, capped_brief, met);
     endtask
 
     function string figures(int index, string label);

@@ -38,6 +38,8 @@ class tq_pwr_env;
   longint acts_offered, acts_left;
   longint rank_acts[NUM_SUBCH][NUM_RANKS];  // activates on the PHY lanes
   tq_act_offer offer_log[$];
+  longint source_cycle[$];     // changes of the power source, as the probe saw them
+  int source_value[$];
   bit log_acts;
   int bucket_len = 64;
 
@@ -98,6 +100,12 @@ class tq_pwr_env;
 
   function void observe();
     tq_offer old = env.offers.exists(cycle - LATENCY) ? env.offers[cycle - LATENCY] : null;
+
+    // power source
+    if (probe_source >= 0 && (source_value.size() == 0 || source_value[$] != probe_source)) begin
+      source_cycle.push_back(cycle);
+      source_value.push_back(probe_source);
+    end
 
     // interrupt line
     if (cvif.irq === 1'b1 && !irq_prev) irq_rises.push_back(cycle);

@@ -21,6 +21,7 @@ package tq_pwr_env_pkg;
   longint probe_credit_only;  // of those, leave-outs that no other throttle refused
   longint probe_other_out;  // throttle leave-outs that another throttle refused
   probe_step_t probe_steps[$];
+  int probe_source = -1;  // pwr_src of the last cycle, -1 before the first one out of reset
 
   `include "tq_dram_power.svh"
   `include "tq_telem_model.svh"

@@ -1,4 +1,4 @@
-// Taps on the energy credit and the power loop for the measurement prints of the power tests.
+// Taps on the energy credit, the power loop and the power source for the power tests.
 module tq_credit_probe
   import tq_pkg::*;
 (
@@ -59,6 +59,20 @@ module tq_loop_probe
 
 endmodule
 
+module tq_source_probe
+  import tq_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input pwr_src_e source
+);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) tq_pwr_env_pkg::probe_source = int'(source);
+  end
+
+endmodule
+
 bind tq_energy_credit tq_credit_probe u_probe (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -81,4 +95,10 @@ bind tq_cap_pi tq_loop_probe u_probe (
     .est_valid (energy_if.est_valid),
     .est_mw    (energy_if.est_mw),
     .est_cmd_mw(energy_if.est_cmd_mw)
+);
+
+bind tq_stats tq_source_probe u_source_probe (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .source(telem_if.pwr_src)
 );

@@ -5,7 +5,7 @@ function automatic real tq_gauss();
   return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
 endfunction
 
-typedef enum int {SMP_GOOD, SMP_SPIKE, SMP_STATUS, SMP_STUCK, SMP_RANGE} tq_smp_e;
+typedef enum int {SMP_GOOD, SMP_STATUS, SMP_RANGE, SMP_HIGH, SMP_LOW, SMP_STUCK} tq_smp_e;
 
 // BOARD POWER TELEMETRY
 class tq_telem_model;
@@ -17,13 +17,16 @@ class tq_telem_model;
   real sensor_tau = 48.0;      // cycles
   real offset_mw = 0.0;
   real noise_mw = 8.0;         // standard deviation
+  real noise_pct = 0.0;        // further standard deviation, in percent of the power
   bit enabled;
   longint sent_cycle[$];       // good samples as sent, for the mean the loop should hold
   int sent_value[$];
 
-  // random faults, per mille of samples
-  int pm_spike, pm_status, pm_stuck, pm_dropout;
-  int stuck_len = 6;
+  // random faults, per 10,000 samples
+  int bp_status, bp_range, bp_high, bp_low, bp_run, bp_dropout;
+  int run_len = 9;             // identical values of a stuck run, the first one included
+  real high_gain = 1.4, low_gain = 0.5;
+  int range_max = 60000;       // PT_RANGE.MAX, so range faults lie above it
   int dropout_min = 600, dropout_max = 1200;
   logic [15:0] bad_status = 16'h0004;
 
@@ -40,7 +43,7 @@ class tq_telem_model;
   logic [MW_W-1:0] random_stuck_value;
 
   // record
-  longint n_samples, n_corrupt, n_kind[5];
+  longint n_samples, n_corrupt, n_kind[6], n_runs;
   longint last_strobe = -1, last_good = -1, first_bad = -1;
   int bad_in_row;
   longint bad_run_strobe[int];  // cycle of the strobe that made the bad run n samples long
@@ -54,10 +57,20 @@ class tq_telem_model;
     vif.pwr_status = '0;
   endfunction
 
-  function void corrupt_rate(int per_mille);
-    pm_spike = per_mille * 4 / 10;
-    pm_status = per_mille * 4 / 10;
-    pm_stuck = per_mille - pm_spike - pm_status;
+  // Shares of the samples, per 10,000: bad status, above PT_RANGE.MAX, high and low by the two
+  // gains, and the first value of a stuck run
+  function void corrupt_profile(int status, int range, int high, int low, int run);
+    bp_status = status;
+    bp_range = range;
+    bp_high = high;
+    bp_low = low;
+    bp_run = run;
+  endfunction
+
+  function logic [MW_W-1:0] to_sample(real mw);
+    if (mw < 0.0) mw = 0.0;
+    if (mw > 65535.0) mw = 65535.0;
+    return MW_W'(longint'(mw));
   endfunction
 
   function void drop_for(longint now, longint cycles);
@@ -94,13 +107,11 @@ class tq_telem_model;
     if (!enabled || cycle < quiet_until || cycle < next_at) return;
     next_at = cycle + $urandom_range(interval_max, interval_min);
 
-    v = filt_mw + noise_mw * tq_gauss();
-    if (v < 0.0) v = 0.0;
-    if (v > 65535.0) v = 65535.0;
-    value = MW_W'(longint'(v));
+    v = filt_mw + (noise_mw + noise_pct / 100.0 * filt_mw) * tq_gauss();
+    value = to_sample(v);
 
     // DIRECTED FAULTS FIRST
-    pick = $urandom_range(999);
+    pick = $urandom_range(9999);
     if (force_stuck > 0) begin
       force_stuck--;
       value = stuck_value;
@@ -113,16 +124,23 @@ class tq_telem_model;
       random_stuck--;
       value = random_stuck_value;
       kind = SMP_STUCK;
-    end else if (pick < pm_spike) begin
-      value = MW_W'($urandom_range(65535, 3 * int'(value) < 65535 ? 3 * int'(value) : 65535));
-      kind = SMP_SPIKE;
-    end else if (pick < pm_spike + pm_status) begin
-      status = bad_status | 16'($urandom) & 16'h00F0;
+    end else if (pick < bp_status) begin
+      status = bad_status;
       kind = SMP_STATUS;
-    end else if (pick < pm_spike + pm_status + pm_stuck) begin
-      random_stuck = stuck_len - 1;
+    end else if (pick < bp_status + bp_range) begin
+      value = MW_W'($urandom_range(65535, range_max + 1));
+      kind = SMP_RANGE;
+    end else if (pick < bp_status + bp_range + bp_high) begin
+      value = to_sample(v * high_gain);
+      kind = SMP_HIGH;
+    end else if (pick < bp_status + bp_range + bp_high + bp_low) begin
+      value = to_sample(v * low_gain);
+      kind = SMP_LOW;
+    end else if (pick < bp_status + bp_range + bp_high + bp_low + bp_run) begin
+      random_stuck = run_len - 1;
       random_stuck_value = value;
-    end else if (pick < pm_spike + pm_status + pm_stuck + pm_dropout) begin
+      n_runs++;
+    end else if (pick < bp_status + bp_range + bp_high + bp_low + bp_run + bp_dropout) begin
       drop_for(cycle, $urandom_range(dropout_max, dropout_min));
       return;
     end
@@ -133,13 +151,17 @@ class tq_telem_model;
     n_samples++;
     n_kind[int'(kind)]++;
     last_strobe = cycle;
+    if (kind != SMP_GOOD) n_corrupt++;
     if (kind == SMP_GOOD) begin
       sent_cycle.push_back(cycle);
       sent_value.push_back(int'(value));
       last_good = cycle;
+    end
+
+    // High and low samples pass the checks, clamped or not, so they end a bad run
+    if (kind inside {SMP_GOOD, SMP_HIGH, SMP_LOW}) begin
       bad_in_row = 0;
     end else begin
-      n_corrupt++;
       if (bad_in_row == 0) first_bad = cycle;
       bad_in_row++;
       bad_run_strobe[bad_in_row] = cycle;
