@@ -242,10 +242,17 @@ outcome.
      - A step of PWR_LIMIT down and one up on the energy credit, with reads at a high row-hit rate,
        the mixed stream (each kind at least 10 % of the activates, reads and writes of each
        subchannel) or an activate-heavy stream with writes at a low row-hit rate, on both
-       subchannels. The clean runs have good telemetry and the corrupt runs corrupt 10 % of the
-       samples. The loop runs with EST_PERIOD 6,144 (24 windows of 256 cycles), SETPOINT_STEP
-       900 mW, PT_SLEW 1000 mW, a sample every 50 to 70 cycles and the rule's gains for every mix
-       (KI 0x0800, KP 0x0100). Power is the mean of the testbench's DRAM power model over
+       subchannels. The DRAM power model draws ACT 2,200 pJ, RD 1,300, WR 1,500, REF_AB 42,000,
+       REF_SB 6,500 and per rank and cycle 650 pJ active, 270 in power-down and 65 in self-refresh,
+       5 % to 10 % above the reset EW weights, which the test reads back. The clean runs have good
+       telemetry with 1 % noise. The corrupt runs corrupt 10 % of the samples: 3 % with status bit
+       0, 2 % above PT_RANGE, 3 % at 1.4 times the power, 1.8 % at half, and runs of 9 repeated
+       values starting at 0.2 % of the samples, which reach BAD_RUN, so the source falls back and
+       returns. They must see at least one return within an estimation period of its fallback, and
+       FALLBACK_EVENTS must agree with the switches seen. The loop runs with EST_PERIOD 6,144 (24
+       windows of 256 cycles), SETPOINT_STEP 900 mW, PT_SLEW 400 mW, PT_RANGE 300 to 50,000 mW,
+       PT_TIMING.STUCK 4 and STALE 2,048, a sample every 56 to 72 cycles and the rule's gains for
+       every mix (KI 0x0800, KP 0x0100). Power is the mean of the testbench's DRAM power model over
        period-long blocks from the commit. Each step must settle within 3 % of the limit by the
        end of a block no later than 64,000 cycles and stay there, and no block may pass the limit
        in the direction of the step by 5 % or more. The reference model runs on the credit

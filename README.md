@@ -177,10 +177,10 @@ if it starts to pass.
 | Latency from offer to PHY and response | 3 cycles | 3 cycles, compared by the scoreboard in every cycle of the cycle-exact runs | `make test` (every exact `test_top_*` run) |
 | Emergency, qualified input to first withheld activate | at most 8 cycles | 0 cycles (the decision in the first cycle with the qualified level high withholds). The test asserts that no forbidden activate passes from F + 2 cycles after the first clock edge that samples the pin high, for filters F of 1 to 4 | `make test` (`test_top_pwr_emergency`, `test_therm`) |
 | Fallback, telemetry loss to estimator in control | timeout plus 16 cycles | source switch 2 cycles after the stale timeout, seen at `irq_o` (`test_top_pwr_fallback`), loop update 8 and limits 13 cycles after a switch (`test_loop`), so within STALE + 15 | `make test` (`test_top_pwr_fallback`, `test_loop`) |
-| Power cap after a step in the limit (window 256, EST_PERIOD 6144, KI 0x0800, KP 0x0100 for every mix), three seeds per case: reads at a high row-hit rate, the mixed stream, and activates with writes at a low row-hit rate, each with clean and with 10 % corrupted telemetry | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | met by 18 of 18 runs (3 of 3 seeds in each of the six cases): every step down settled in 36,864 cycles (43,008 on one corrupted activate seed) and every step up in 24,576 to 36,864 cycles; overshoot at most 2.36 %, and the worst period after settling 2.99 % from the limit | `make test` (`test_top_pwr_cap`) |
-| Power cap, step up with a 1,024-cycle lull in every period (review finding E3) | the same | met by 3 of 3 seeds, settled in 30,720 cycles, overshoot 0.67 % to 1.32 % | `make test` (`test_top_pwr_cap_lull`) |
+| Power cap after a step in the limit (window 256, EST_PERIOD 6144, KI 0x0800, KP 0x0100 for every mix) on a DRAM model drawing 5 % to 10 % above the EW weights, three seeds per case: reads at a high row-hit rate, the mixed stream, and activates with writes at a low row-hit rate, each with clean telemetry and with 10 % corrupted samples whose repeated runs reach BAD_RUN | within 3 % in 64,000 cycles, overshoot under 5 %, with clean and with 10 % corrupted telemetry | met by 18 of 18 runs: every step down settled in 24,576 cycles and every step up in 12,288 to 18,432 cycles; overshoot at most 1.31 %, and the worst period after settling 2.81 % from the limit. The corrupted runs fell back and returned 5 to 12 times under the cap, each return within one estimation period of its fallback. On the RTL before the estimator offset all nine corrupted runs miss the target (overshoot up to 6.87 %) | `make test` (`test_top_pwr_cap`) |
+| Power cap, step up with a 1,024-cycle lull in every period (review finding E3) | the same | met by 3 of 3 seeds, settled in 30,720 cycles, overshoot 0.98 % to 1.41 % | `make test` (`test_top_pwr_cap_lull`) |
 | Power cap with a rank budget withholding beside the credit, and with one tenant held at 4 activates a window (review finding T2) | the same | met by `pwr_cap_rank` on seed 1 of 3 (seed 2 meets the figures but not the test's own check on the rank budget, seed 3 misses them, see the known issues) and by `tenant_pwr_step` (step to 1,131 mW settled in 24,576 cycles, overshoot 1.77 %), and `tenant_pwr_windup` on 2 of 2 seeds, with the held tenant's refusals above the leave-outs with the credit closed in every period (settled in 49,152 cycles, worst error 1.81 % and 1.14 %, no overshoot). On a scratch copy with the plan's earlier anti-windup rule `tenant_pwr_windup` stays 12 % short on both seeds (`doc/design_review.rst`) | `make test` (`test_top_pwr_cap_rank`, `test_top_tenant_pwr_step`, `test_top_tenant_pwr_windup`) |
-| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 0.84 % to 1.12 % above over 3 seeds | `make test` (`test_top_pwr_corner_stuck`) |
+| Stuck telemetry at full scale, then recovering | every period after the return under 5 % above the limit | worst period 0.69 % to 0.76 % above over 3 seeds | `make test` (`test_top_pwr_corner_stuck`) |
 | Passes beyond a cap, counted by term | within the specification's bound | the overrun left after the urgent and forced terms is at most the depth in every measurement (3.91 at depth 4, 10.80 at depth 11); with no temperature source 18 of 2,025 capped reads of subchannel 0 passed urgent (`test_top_ref_bound_bw`), and 141 of 790 in the 6,001 cycles after a reset, when every rank starts urgent (`test_top_bw_cap`) | `make test` (`test_top_ref_bound_*`, `test_top_bw_cap`) |
 | Energy of passes beyond the credit, counted by term | within the specification's bound | within it over every interval with the credit in force: the worst interval ran 28.7 nJ over the refills and the urgent, minimum-share and exempt terms against an allowance of 32.4 nJ (depth and two late cycles), and 20.5 nJ after an emergency release; leaving the cap (120 buckets) and losing the power source (73 buckets) stayed within the ramped refill and the depth | `make test` (`test_top_credit_burst`, `test_top_credit_e2`) |
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
