@@ -288,6 +288,25 @@ outcome.
        above the budget. The energy of the passes of every bucket must stay within the ramped
        refill and the depth (review finding E2).
      -
+   * - credit_saturate
+     - 1, 2
+     - Seed 1 keeps every rank urgent (TREFI 65535) with MODE 6, RD_CAP and WR_CAP at rate 1 and
+       depth 2, BUDGET_MAX 1 and PWR_LIMIT 1, and sends two urgent reads a cycle on subchannel 0
+       and two writes on subchannel 1, until CREDIT_LEVEL reads the energy credit's saturation
+       value and the column credits reach theirs. Seed 2 runs the power cap at budgets of 0, 300
+       and 3,000 mW with STARVE_BOUND 64 and MIN_SHARE 4 under full traffic, so intervals from a
+       saturated credit to permitted passes are checked. No assertion may fire, and the bound
+       checkers and the test's monitor check the column and energy bounds over every interval.
+     -
+   * - pool_master_rise
+     - 1, 2
+     - The block's ring output goes back to its input through four stages, so one token
+       circulates. After the block has borrowed, POOL_CTRL 3 is committed at a random point of the
+       round, until the master rise has met every cycle of the round. F + B - Lt, from the ring and
+       POOL_LOAN, must never rise across a visit, a visit met by the rise in its first cycle must
+       work from no loan, and after the rise POOL_LOAN must read B = 0 and POOL_LIMIT the base
+       less Lt.
+     -
    * - throttle_caps, throttle_credit
      - 1, 2
      - The static budget and the bandwidth cap binding at once under saturating traffic, at least
