@@ -364,11 +364,14 @@ for the 1,688 pins that the tenant fields of the configuration bus bring.
   The statistics counters were tried with an 8-bit low part and one shared upper incrementer on a
   copy, which saved 151 cells and cost area, so they stay as they are.
 - A credit saturates after a debt of 32,768 commands. Forced passes to many starving banks can
-  outrun a slow rate, because STARVE_BOUND is sanitized per rank while the ages are per bank.
-  Only the bound checker flags a saturated credit, and no register shows it. The energy credit
-  saturates at a debt of 8,388,608 pJ (about 7,000 reads at the reset weight), which the same
-  forced passes could reach under a very low budget. Its bound checker flags that too, and
-  CREDIT_LEVEL shows the credit.
+  outrun a slow rate, because STARVE_BOUND is sanitized per rank while the ages are per bank. The
+  energy credit saturates at a debt of 8,388,608 pJ (about 7,000 reads at the reset weight), which
+  the same forced passes could reach under a very low budget, and CREDIT_LEVEL shows it. No
+  register shows a saturated column credit. The bounds hold at saturation, and the bound checkers
+  count the saturated cycles and check the bounds over every interval (`test_top_credit_saturate`
+  reaches both saturation values), but at the top level a column credit at its saturation value
+  with rate 1 never recovers within the run, so intervals from a saturated column credit to
+  permitted passes are checked only in the unit benches.
 - MIN_SHARE is clamped to at least 1, so with a subchannel limit below 4 the minimum share can
   still exceed that limit by up to 3 per window. Urgent passes are bounded only by the scheduler
   sending the refresh, and the specification gives no cycle figure for how long a rank may stay
