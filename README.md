@@ -186,7 +186,7 @@ if it starts to pass.
 | A replayed read in step with the credit's open cycles (review finding E1) | forced within the starvation bound | forced every time: 575 and 837 such reads, the longest wait 99 cycles against a bound of 136 and 52 against 72 | `make test` (`test_top_credit_e1`) |
 | Loop against a floating-point NumPy model | within the stated 1 LSB | within 1 LSB of `LOOP_BUDGET` at every update (worst 0.978 LSB), and the refill, in-force flag, safe flag, update pulses and all 15 limits equal to the model in every cycle, 6 seeds; 11 deliberately wrong model variants each fail | `make test` (`test_loopchk`) |
 | Filters against SciPy `lfilter` | within 1 LSB | 0 LSB with exact rounding (every output against the integer sum rounded half to even, the sum checked against `lfilter`) over 20,000 samples per stream with 146 to 172 seeded restarts and 164 to 207 ties each, 61 to 86 of them rounded down to even, 2 seeds | `make test` (`test_fir`) |
-| Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 28 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 13 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 11 top-level runs. Proved unbounded on a ring of three units with the registers held (see the formal row) | `make test` (`ring_*`, `test_top_pool_*`), `make formal` |
+| Budget pooling, conservation sum | the sum of every effective limit and the budget in flight never above the sum of the bases | never above it, checked every cycle from the testbench's own model in 28 ring runs (8 random runs of 200,000 cycles with hop delays of 1 to 8 stages, lost and delayed flits, resets in mid-visit, base writes and disables) and in the 13 protocol-model cases; the one exception the specification allows (a reset of an instance short after a base write) stayed within its shortfall. No conservation excess and no readout mismatch in the 13 top-level runs, `pool_master_rise` with a master rise in every cycle of a token round among them. Proved unbounded on a ring of three units with the registers held (see the formal row) | `make test` (`ring_*`, `test_top_pool_*`), `make formal` |
 | Rounds for a capped channel to take its maximum borrow from eleven idle peers | measured | 16 rounds (1,750 and 1,605 cycles) for 4,000 mW at a step of 250 mW in the ring of twelve units; 3 rounds (136 and 138 cycles) at the top level, where the margin of 500 mW covers the 521 to 548 mW borrowed | `make test` (`ring_master_reset`, `test_top_pool_borrow`) |
 | Cycles for every instance to reach its base after a token loss | within POOL_LEASE + POOL_ROUND (608 at POOL_LEASE 456, POOL_ROUND 152) | 607 cycles with the lender last to see the token and 549 and 557 with the borrower last; the new token 675 to 736 cycles after the loss. At the top level the block's limit was at its base 973 to 1,151 cycles after the loss against 1,152 | `make test` (`ring_b1_loss`, `test_top_pool_loss`) |
 | Cycles for a recall to be paid | measured | a disabled lender's 5 W in 2,254 and 2,066 cycles (15 and 14 rounds), 6 x 5 W with all twelve bound in 2,354 and 2,176 (16 and 15 rounds), a short lender from -2 W to its 2 W floor in 1,887 and 1,734; at the top level every recall paid 2,884 and 2,204 cycles after the peers' load rose. With the token filled to `H`, a draining borrower handed back 5,000 mW in 15 and 14 rounds, and paid a recall of it in 17 and 15 (`ring_full_token`) | `make test` (`ring_b1_disable`, `ring_b2_move`, `ring_b2_base`, `ring_full_token`, `test_top_pool_recall`) |
