@@ -53,6 +53,7 @@ all: lint elab test
 -include dv/tb/tenant.mk
 -include dv/tb/tenant_directed.mk
 -include dv/tb/rh.mk
+-include dv/tb/loop_entry.mk
 -include dv/tb/reduced.mk
 -include dv/ring/ring.mk
 -include syn/flow.mk

@@ -92,6 +92,7 @@ module tb_top;
     if (test == null) test = tq_pool_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_tenant_test_pkg::create(name, cif, apb, seed);
     if (test == null) test = tq_rh_test_pkg::create(name, cif, apb, seed);
+    if (test == null) test = tq_loop_entry_test_pkg::create(name, cif, apb, seed);
     if (test == null) begin
       $display("FAIL %s seed=%0d: no such test", name, seed);
       $fatal(1);

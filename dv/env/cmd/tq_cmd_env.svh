@@ -43,6 +43,8 @@ class tq_cmd_env;
   // leave-out, to its pass; latest pass to each bank
   longint max_wait[3], max_throttle_wait[3];
   longint over_bound;
+  longint late_from = -1;  // commands first throttled from this cycle on are timed in late_wait
+  longint late_wait[3];  // their longest wait from the first throttle leave-out, to a pass or a later leave-out
   int starve_bound = 1024;
   longint bank_pass[NUM_SUBCH][NUM_RANKS][NUM_BANKS];
   longint inexact_cycles;
@@ -75,6 +77,7 @@ class tq_cmd_env;
     foreach (max_wait[k]) begin
       max_wait[k] = 0;
       max_throttle_wait[k] = 0;
+      late_wait[k] = 0;
     end
     foreach (bank_pass[s, r, b]) bank_pass[s][r][b] = -1;
     foreach (n_passed[s]) begin
@@ -286,12 +289,16 @@ class tq_cmd_env;
               $display("STARVE cycle=%0d sub=%0d %s throttled %0d cycles after its first throttle leave-out in cycle %0d, bound %0d, offers (cycle:position:outcome)%s",
                        old.cycle, s, c.image(), old.cycle - c.first_throttle, c.first_throttle, starve_bound, c.trace);
           end
+          if (late_from >= 0 && c.first_throttle >= late_from && old.cycle - c.first_throttle > late_wait[k])
+            late_wait[k] = old.cycle - c.first_throttle;
           continue;
         end
         bank_pass[s][c.rank][c.bank()] = old.cycle;
         if (old.cycle - c.first_offer > max_wait[k]) max_wait[k] = old.cycle - c.first_offer;
         if (c.first_throttle >= 0 && old.cycle - c.first_throttle > max_throttle_wait[k])
           max_throttle_wait[k] = old.cycle - c.first_throttle;
+        if (late_from >= 0 && c.first_throttle >= late_from && old.cycle - c.first_throttle > late_wait[k])
+          late_wait[k] = old.cycle - c.first_throttle;
       end
     end
   endfunction

@@ -11,6 +11,7 @@ package tq_pwr_env_pkg;
     int budget;
     int est_mw;
     int est_cmd_mw;
+    longint cycle;  // finish cycle, numbered from 1 after reset
   } probe_step_t;
 
   longint probe_force_cycles;  // cycles with the credit in force
@@ -21,6 +22,7 @@ package tq_pwr_env_pkg;
   longint probe_credit_only;  // of those, leave-outs that no other throttle refused
   longint probe_other_out;  // throttle leave-outs that another throttle refused
   probe_step_t probe_steps[$];
+  longint probe_est_cycles[$];  // est_valid pulses, numbered from 1 after reset
 
   `include "tq_dram_power.svh"
   `include "tq_telem_model.svh"

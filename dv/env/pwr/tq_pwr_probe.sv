@@ -46,16 +46,21 @@ module tq_loop_probe
     input logic     [MW_W-1:0] est_cmd_mw
 );
 
+  longint cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycles <= 0;
+    else cycles <= cycles + 1;
+  end
+
   // Steps and estimates in the order they finish
   always_ff @(posedge clk) begin
     if (rst_n && finish && source != SRC_NONE) begin
       tq_pwr_env_pkg::probe_steps.push_back('{int'(measured), int'(setpoint), freeze, int'(budget),
-                                            int'(est_mw), int'(est_cmd_mw)});
+                                            int'(est_mw), int'(est_cmd_mw), cycles + 1});
     end
+    if (rst_n && est_valid) tq_pwr_env_pkg::probe_est_cycles.push_back(cycles + 1);
   end
-
-  logic unused;
-  assign unused = est_valid;
 
 endmodule
 
