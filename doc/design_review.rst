@@ -687,6 +687,71 @@ How the tests fail on the plan as first written, from those second runs:
   bound allows 1, the first in cycles 980 and 981. With the bound of the specification all 3,321
   intervals are within it.
 
+Found in top-level runs after steering
+--------------------------------------
+
+These were found by driving the block at the top level with inputs chosen against the
+specification, and each was reproduced on the RTL before its fix. Each test below fails on that RTL
+through its own checks or a bound checker and passes on the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - PWR_LIMIT and MODE 4 committed together. The setpoint stopped tracking PWR_LIMIT in the
+       entry cycle, which is the first cycle with the new limit, so it kept the old limit and fell
+       by SETPOINT_STEP per period. Power stayed about 25 % above the new limit for over 200,000
+       cycles.
+     - medium
+     - The setpoint takes PWR_LIMIT in the entry cycle too, and a step that starts there ramps from
+       it. The other places where state follows a register only while its mode is off take the
+       register in the entry cycle already.
+     - ``test_top_pwr_cap_entry_limit``; ``test_loop``, ``test_loopchk`` (variant
+       ``entry_keeps_setpoint``)
+   * - D2
+     - A fallback and a return within one estimation period. Every period a switch touches was
+       controlled on the estimate, so with DRAM energies about 8 % above the weights each glitch
+       added 77 to 100 mW to the budget, and the next periods ran 4 % to 7 % above the limit.
+     - medium
+     - The estimator offset: a step on a period mean keeps the mean less the estimate of that
+       period, and a step on the estimate adds it back.
+     - ``test_top_pwr_cap`` (the three corrupted cases, whose DRAM model draws 5 % to 10 % above
+       the weights and whose telemetry runs reach BAD_RUN); ``test_loop``, ``test_loopchk``
+       (variant ``offset_none``)
+   * - D3
+     - A loop step that starts in the last cycles of a rejoin took the floor as SP1 and wrote it
+       back after the rejoin had ended, so the setpoint ramped up from the floor again and the
+       budget sat at BUDGET_MIN for several periods.
+     - medium
+     - A step that starts while the setpoint tracks a rejoin writes the limit of its cycle
+       ``s+6``.
+     - ``test_top_pwr_rejoin_step``; ``test_loop``, ``test_loopchk`` (variant
+       ``rejoin_writes_sp1``)
+   * - D4
+     - POOL_CTRL.MASTER becomes active in the first cycle of a token visit. The visit had read the
+       loan before the drop of that cycle and wrote it back with its new borrow, raising
+       F + B - Lt.
+     - high
+     - A visit met by the rise in its first cycle reads no loan, and one met in either cycle ends
+       with ``B = 0``. The pool checker decides a visit's case on the loan the visit reads.
+     - ``test_top_pool_master_rise`` (a rise in every cycle of the round); ``test_pool``
+       (``test_master_rise``)
+   * - D5
+     - Urgent reads and writes outrun tiny caps and a 1 mW power limit until the credits reach
+       their saturation values. The bound checkers failed there, although every charge the
+       saturation drops is of an urgent, forced, minimum-share or exempt pass, which the bounds
+       count outside the refill.
+     - medium
+     - The checkers count the saturated cycles and check the bounds over every interval,
+       saturated ones included. The specification states that the bounds hold at saturation.
+     - ``test_top_credit_saturate``; ``test_credit``; ``test_budget``
+
 Open findings
 -------------
 

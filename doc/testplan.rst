@@ -261,6 +261,21 @@ outcome.
        again 1,024 cycles or more after its first throttle leave-out. Each run prints one
        ``SUMMARY pwr_cap_figures`` line.
      -
+   * - pwr_cap_entry_limit
+     - 1, 2
+     - Full-load mixed traffic with MODE 0 and the uncapped power measured over two periods, then
+       PWR_LIMIT at 0.8 of it and MODE 4 committed by one write of CTRL.COMMIT. Every loop step
+       from the commit must take the new limit as SP1, and the power must settle within 3 % of it
+       within 64,000 cycles with an overshoot under 5 %.
+     -
+   * - pwr_rejoin_step
+     - 1, 2
+     - MODE 4, BUCKET_LEN 6 and EST_PERIOD 96 committed in one commit after reset, so that a loop
+       step starts in cycle 1,279 and spans the end of the rejoin in cycle 1,281 (pooling never
+       enabled). The test fails if it misses that alignment. Every later step must take PWR_LIMIT
+       as SP1, LOOP_BUDGET must leave BUDGET_MIN within two periods of the rejoin's end, and no
+       command first throttled from seven periods after it may wait more than 64 cycles.
+     -
    * - pwr_cap_lull
      - 1-3
      - A step up with a 1,024-cycle lull (no offers) in every estimation period, otherwise as the
