@@ -737,7 +737,7 @@ through its own checks or a bound checker and passes on the fix.
      - POOL_CTRL.MASTER becomes active in the first cycle of a token visit. The visit had read the
        loan before the drop of that cycle and wrote it back with its new borrow, raising
        F + B - Lt.
-     - high
+     - medium
      - A visit met by the rise in its first cycle reads no loan, and one met in either cycle ends
        with ``B = 0``. The pool checker decides a visit's case on the loan the visit reads.
      - ``test_top_pool_master_rise`` (a rise in every cycle of the round); ``test_pool``
