@@ -1,5 +1,4 @@
-// Bound checks of tq_cas_limit on credit updates, permit ranges, honoured permits and the column
-// bound over every interval.
+// Bound checks of tq_cas_limit: credit updates, permits and the column bound.
 module tq_cas_limit_chk
   import tq_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Bound checks of tq_energy_credit on the credit update, its permit, the energy bound over every
-// interval and the withhold counts.
+// Bound checks of tq_energy_credit: credit update, permit, energy bound and withhold counts.
 module tq_energy_credit_chk
   import tq_pkg::*;
 (
