@@ -267,14 +267,8 @@ module tq_cas_limit_chk
     assert property (@(posedge clk) disable iff (!rst_n) !credit_range[s])
     else begin
       failures++;
-      $error(
-          "subchannel %0d credit above its cap: rd %0d wr %0d emer %0d %0d",
-          s,
-          rd_credit[s],
-          wr_credit[s],
-          emer_rd_credit[s],
-          emer_wr_credit[s]
-      );
+      $error("subchannel %0d credit above its cap: rd %0d wr %0d emer %0d %0d", s, rd_credit[s],
+             wr_credit[s], emer_rd_credit[s], emer_wr_credit[s]);
     end
 
     a_credit_bound :
@@ -283,37 +277,23 @@ module tq_cas_limit_chk
       failures++;
       $error(
           "subchannel %0d column bound exceeded (excess /256 over D and the rates: rd %0d wr %0d emer %0d %0d)",
-          s,
-          bound_excess[s][0],
-          bound_excess[s][1],
-          bound_excess[s][2],
-          bound_excess[s][3]
-      );
+          s, bound_excess[s][0], bound_excess[s][1], bound_excess[s][2], bound_excess[s][3]);
     end
 
     a_credit_update :
     assert property (@(posedge clk) disable iff (!rst_n) !credit_update[s])
     else begin
       failures++;
-      $error(
-          "subchannel %0d credit did not keep its debt: rd %0d wr %0d",
-          s,
-          rd_credit[s],
-          wr_credit[s]
-      );
+      $error("subchannel %0d credit did not keep its debt: rd %0d wr %0d", s, rd_credit[s],
+             wr_credit[s]);
     end
 
     a_emer_credit_update :
     assert property (@(posedge clk) disable iff (!rst_n) !emer_update[s])
     else begin
       failures++;
-      $error(
-          "subchannel %0d emergency credit off its update (emergency %0b): rd %0d wr %0d",
-          s,
-          emergency_q,
-          emer_rd_credit[s],
-          emer_wr_credit[s]
-      );
+      $error("subchannel %0d emergency credit off its update (emergency %0b): rd %0d wr %0d", s,
+             emergency_q, emer_rd_credit[s], emer_wr_credit[s]);
     end
 
     a_allow_credit :
@@ -342,8 +322,10 @@ module tq_cas_limit_chk
 
   final
     $display(
-        "SUMMARY %m saturated_credit_cycles=%0d bound_checks=%0d failures=%0d", saturations,
-        bound_checks, failures
+        "SUMMARY %m saturated_credit_cycles=%0d bound_checks=%0d failures=%0d",
+        saturations,
+        bound_checks,
+        failures
     );
 
 endmodule

@@ -101,7 +101,7 @@ module tq_energy_credit_chk
   longint g_now, h_now, key_now;
   longint g_q, g_q2, h_q;  // G of the cycle before and the one before it, H of the cycle before
   longint key_q1, key_q2, key_q3;  // keys of the last three cycles
-  logic   in_force_q1, in_force_q2;
+  logic in_force_q1, in_force_q2;
   longint least_q;  // least key of the starts of an interval that ends in the cycle before
   logic   least_valid_q;
   longint least;
@@ -124,7 +124,7 @@ module tq_energy_credit_chk
     end
     if (!in_force_q1) least_valid = 1'b0;
     bound_excess = g_q2 - h_q - least;
-    bound_wrong = rst_n && permit && least_valid && bound_excess > 0;
+    bound_wrong  = rst_n && permit && least_valid && bound_excess > 0;
   end
 
   always_ff @(posedge clk) begin
@@ -224,7 +224,9 @@ module tq_energy_credit_chk
 
   final
     $display(
-        "SUMMARY %m saturated_cycles=%0d bound_checks=%0d failures=%0d", saturations, bound_checks,
+        "SUMMARY %m saturated_cycles=%0d bound_checks=%0d failures=%0d",
+        saturations,
+        bound_checks,
         failures
     );
 
