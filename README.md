@@ -202,7 +202,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1275.8 ps into the permit flops and +1294.8 ps into the energy credit (commit f35856d), +1521.2 and +1598.0 ps in the reduced build | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +48.3 ps (commit f35856d), +48.3 ps in the reduced build | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 204,837 in the flat run (commit f35856d), 114,789 in the reduced build. Hierarchical run: 219,641, of which the loop and pool repairs add 253 cells to `tq_cap_loop` (15,429) and 14 to `tq_pool` (5,987). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes. With steering (commit 48c0396): `tq_decide` +58.7 / +16.1 ps at WC and +800.3 / +4.5 ps at BC, 48,549 cells (54,053 before); `tq_stats` with the event-log macro +178.8 / +14.2 and +674.9 / +5.6 ps, 20,884 cells (34,914 before); `tq_csr` +531.8 / +13.9 and +752.6 / +4.8 ps, 31,655 cells. The other five on the RTL of commit 81ebb2e. Worst setup +58.7 ps (`tq_decide`, WC), worst hold +4.5 ps (`tq_decide`, BC). Per partition below and in `doc/architecture.rst` | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes on commit f35856d in one `make -j2 pnr` (resumed once, see below): worst setup +140.4 ps (`tq_decide`, WC), worst hold +3.9 ps (`tq_decide`, BC), 147,144 cells in the eight partitions. Per partition below | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known, the hot-bank mask included | passed on the flow's synthesized netlist of the whole block at the reduced sizes (commit f35856d, 138,911 cells in the flow's synthesis report, 20 minutes and 1.2 GB for the synthesis), 8 reset cycles and 207 cycles after reset checked, `hint_rh_hot_o` 0 in reset and known after it. A copy of the bench that forces one mask bit high in reset and one bit to X after it fails with three errors | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.6 % of lines and 96.6 % of branches, and all 705 test-plan bins, merged from 195 top-level runs (the two known failures left out) in the last `.ci/run` | `make coverage` |
@@ -214,30 +214,33 @@ if it starts to pass.
 
 ### Layout by partition
 
-Each partition ran in a flow of its own. `tq_decide`, `tq_stats` and `tq_csr`, which steering and
-the area changes touched, ran on commit 48c0396 (`tq_stats` on 674a60a, whose files of that partition are the same), one
-detailed router at a time. The other five
-partitions have the RTL of commit 81ebb2e (the later commits named change no RTL file of theirs,
-only `tq_thermal`'s utilization in `syn/flow.mk`). The split release compare moved inside
-`tq_act_budget` after 48c0396, and eqy proved that unit equivalent before and after. Slack is from
-`syn/pnr_sta.tcl` on the routed design, and the run time and memory are those of the whole flow
-and its largest process (for `tq_csr` the part from detailed routing on, see
-`doc/architecture.rst`).
+All eight partitions were laid out by `make -j2 pnr` on commit f35856d, which carries the repairs of
+the power loop and the pool; the later commits change no file of the layout's source lists. The
+kernel ended the detailed router of `tq_csr` for lack of memory in the first invocation, after
+`tq_stats` had finished and while `tq_csr` was past global routing. A second `make -j2 pnr` in the
+same build folder and at the same commit ran the rest, with the stock flow taking up the stages
+the first invocation had completed, and `scripts/pnr_report.py` passed on all eight. During that
+run the router of `tq_decide` was held stopped for about 55 minutes until that of `tq_csr` had
+finished, so that the two never ran together. Slack is from `syn/pnr_sta.tcl` on the routed design.
+The run time and memory are those of the second invocation and its largest process, so `tq_stats`
+shows only its corner timing, `tq_csr` the part from detailed routing on, and `tq_decide` includes
+the stopped time.
 
-| Partition | Commit | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
-|---|---|---|---|---|---|---|
-| `tq_decide` | 48c0396 | +58.7 / +16.1 | +800.3 / +4.5 | 48,549 | 2.39 | 16.0 |
-| `tq_stats` | 674a60a | +178.8 / +14.2 | +674.9 / +5.6 | 20,884 | 1.68 | 8.6 |
-| `tq_csr` | 48c0396 | +531.8 / +13.9 | +752.6 / +4.8 | 31,655 | 0.87 | 12.0 |
-| `tq_cap_loop` | b36c7c8 | +397.2 / +18.8 | +840.7 / +7.2 | 15,232 | 0.36 | 5.9 |
-| `tq_telem` | b36c7c8 | +747.2 / +13.0 | +856.0 / +5.0 | 13,250 | 0.30 | 4.7 |
-| `tq_pool` | b36c7c8 | +125.9 / +36.7 | +869.7 / +13.4 | 7,447 | 0.20 | 3.1 |
-| `tq_energy_est` | 560454f | +348.8 / +37.2 | +486.0 / +14.1 | 7,499 | 0.18 | 3.8 |
-| `tq_thermal` | b36c7c8 | +163.6 / +43.3 | +244.3 / +23.4 | 2,474 | 0.09 | 2.3 |
+| Partition | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
+|---|---|---|---|---|---|
+| `tq_decide` | +140.4 / +8.7 | +777.7 / +3.9 | 47,951 | 2.02 | 15.6 |
+| `tq_stats` | +178.8 / +14.2 | +674.9 / +5.6 | 20,884 | first run | first run |
+| `tq_csr` | +531.8 / +13.9 | +752.6 / +4.8 | 31,655 | 1.12 | 11.9 |
+| `tq_cap_loop` | +442.0 / +19.1 | +839.1 / +6.9 | 15,592 | 0.95 | 6.7 |
+| `tq_telem` | +740.7 / +13.8 | +850.3 / +5.3 | 13,260 | 0.79 | 6.1 |
+| `tq_pool` | +190.6 / +68.6 | +870.3 / +33.0 | 7,827 | 0.29 | 4.6 |
+| `tq_energy_est` | +348.8 / +37.2 | +486.0 / +14.1 | 7,499 | 0.67 | 4.9 |
+| `tq_thermal` | +167.6 / +46.6 | +246.0 / +21.7 | 2,476 | 0.17 | 3.4 |
 
-Every partition has 0 unrouted nets and 0 DRC violations, and every port has its minimum and
-maximum delay. `tq_thermal` runs at 15 % utilization, because at 20 % its die has 1,668 pin places
-for the 1,688 pins that the tenant fields of the configuration bus bring.
+Every partition has 0 unrouted nets and 0 router DRC violations, and every port has its minimum and
+maximum delay (1,616 to 3,282 ports a partition). The eight hold 147,144 cells. `tq_thermal` runs at
+15 % utilization, because at 20 % its die has fewer pin places than the 1,737 ports of the
+partition.
 
 ## Known issues
 
