@@ -683,8 +683,27 @@ detailed router at a time:
   part took 0.87 h. The worst setup path at WC runs from the sanitizer's state to
   ``cfg_if.commit``.
 
-With that, the three partitions that steering changed pass on main's RTL. The other five
-partitions have the RTL of the fifth attempt.
+With that, the three partitions that steering changed passed. The other five kept the layouts of
+the fifth attempt, although steering had changed their ports: the configuration record gained the
+steering fields and a MODE bit, and the issue bus gained ``split_clear``, ``hot_pass`` and
+``steered``.
+
+The seventh attempt laid out all eight partitions with ``make -j2 pnr`` on commit f35856d, the
+repairs of the power loop and the pool. In the first invocation the kernel ended the detailed
+router of ``tq_csr`` for lack of memory, while the router of ``tq_stats`` and the test runs of the
+repairs shared the machine. A second ``make -j2 pnr`` in the same build folder took up the stages
+that the first had completed. When the router of ``tq_decide`` started before that of ``tq_csr``
+had finished, we held it stopped for about 55 minutes so the two never ran together, and we held
+the router of ``tq_cap_loop`` stopped while the one of ``tq_decide`` stood at 16 GB. Every
+partition passed, with the figures of the README's table:
+
+- ``tq_decide``: +140.4 ps setup and +8.7 ps hold at WC, +777.7 ps and +3.9 ps at BC, 47,951
+  cells, 15.6 GB at most.
+- ``tq_stats`` and ``tq_csr`` gave the figures of the sixth attempt again, because neither their
+  RTL nor the flow changed.
+- ``tq_cap_loop`` (+442.0 and +19.1 ps at WC, 15,592 cells) and ``tq_pool`` (+190.6 and +68.6 ps,
+  7,827 cells) carry the repairs. ``tq_telem``, ``tq_energy_est`` and ``tq_thermal`` have the
+  steering ports, ``tq_thermal`` 1,737 of them at 15 % utilization.
 
 The second layout attempt, on the RTL before the energy credit, ran every partition at once on a
 machine that the other builds and a full ``.ci/run`` shared, so the routers ran far slower than on

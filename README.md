@@ -156,7 +156,7 @@ Every check keeps its wall-clock and CPU seconds beside its log (`build/logs/<na
 | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there, the tenant tests included, and `tenant_absent`, which needs a build with fewer tenants (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit (`make synth_units` runs that part alone). The event log's register-file macro is a black box with its liberty timing | no |
 | `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
-| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, two partitions at a time with `make -j2 pnr` in an order that keeps the routers of `tq_decide`, `tq_csr` and `tq_stats` apart, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion. `make pnr_<partition> PNR_STOP=<stage>` stops the flow after a stage and skips the corner timing | no |
+| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, two partitions at a time with `make -j2 pnr`, in an order that starts `tq_decide` after `tq_csr` so that their routers (about 16 and 12 GB) seldom meet, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion. `make pnr_<partition> PNR_STOP=<stage>` stops the flow after a stage and skips the corner timing | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
 | `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; five top-level tests on the netlist at the reduced sizes: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding), `throttle_credit` (the energy credit binding on top) and `tenant_window` (one tenant far over its tenant budget, the others under theirs), seed 1 each, and `rh_bound` seed 3 (a hammered bank in each subchannel with steering in force, the hot-activate bound and the hot mask in every cycle); `make gate_top_rtl` runs the same on the RTL | no |
 
