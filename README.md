@@ -357,6 +357,15 @@ partition.
   counting and packing only. The hot mask itself is checked by the top-level reference model and
   the refresh guard's checker and unit bench.
 - `make test_top_reduced` was not run with the steering tests or after the steering RTL.
+- The estimator offset is the error of the estimate in the last period measured on telemetry. In a
+  long fallback during which the traffic mix or the power level moves far, the error of the
+  weights changes with it, and the offset no longer cancels it. The power-cap cases cover brief
+  fallbacks at a steady mix, and `test_top_pwr_corner_stuck` one fallback of a few periods.
+  `test_top_pwr_cap_entry_limit` and `test_top_pwr_rejoin_step` ran once by hand at the reduced
+  sizes (both passed) and are not in `make test_top_reduced`.
+- The unit case of a master rise in a visit (`test_pool`) only has a borrowing visit. A rise in
+  the second cycle of a visit that hands budget back is covered by `test_top_pool_master_rise`
+  alone.
 - The whole block is more than twice the guide. `doc/architecture.rst` has the cells per unit.
   The statistics counters were tried with an 8-bit low part and one shared upper incrementer on a
   copy, which saved 151 cells and cost area, so they stay as they are.
