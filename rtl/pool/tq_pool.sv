@@ -209,9 +209,9 @@ module tq_pool
   assign ring_data_o  = out_flit_q & {FLIT_W{rst_n}};
 
   // VISIT
-  // A visit reads the loan in its first cycle and writes it in its second. A new master drops
-  // its loan in either cycle, so the visit starts from no loan then and ends with none, and what
-  // it borrows leaves the ring.
+  // A visit reads the loan in its first cycle and writes it in its second. A master rise in the
+  // first cycle feeds the visit no loan, and a rise in either cycle drops the loan at the write,
+  // so what the visit borrows leaves the ring.
   logic              master_rise_q;
   logic              visit_drop;
   logic [POOL_W-1:0] visit_borrowed;

@@ -215,7 +215,8 @@ if it starts to pass.
 ### Layout by partition
 
 All eight partitions were laid out by `make -j2 pnr` on commit f35856d, which carries the repairs of
-the power loop and the pool; the later commits change no file of the layout's source lists. The
+the power loop and the pool. Of the files of the layout's source lists, the later commits change
+only a comment of `rtl/pool/tq_pool.sv`. The
 kernel ended the detailed router of `tq_csr` for lack of memory in the first invocation, after
 `tq_stats` had finished and while `tq_csr` was past global routing. A second `make -j2 pnr` in the
 same build folder and at the same commit ran the rest, with the stock flow taking up the stages
