@@ -264,6 +264,12 @@ class tq_cmd_env;
     cycle++;
   endfunction
 
+  // Longest wait of a command first throttled from late_from on, to a pass or a later leave-out
+  function void note_late(int k, tq_cmd c, longint cycle);
+    if (late_from >= 0 && c.first_throttle >= late_from && cycle - c.first_throttle > late_wait[k])
+      late_wait[k] = cycle - c.first_throttle;
+  endfunction
+
   // Longest waits by kind, from the first offer and from the first throttle leave-out that came
   // after the latest pass to the bank and the latest restart of its age. A bank expires at most
   // STARVE_BOUND cycles after that leave-out, so a later offer of the command must not get THROTTLE
@@ -289,16 +295,14 @@ class tq_cmd_env;
               $display("STARVE cycle=%0d sub=%0d %s throttled %0d cycles after its first throttle leave-out in cycle %0d, bound %0d, offers (cycle:position:outcome)%s",
                        old.cycle, s, c.image(), old.cycle - c.first_throttle, c.first_throttle, starve_bound, c.trace);
           end
-          if (late_from >= 0 && c.first_throttle >= late_from && old.cycle - c.first_throttle > late_wait[k])
-            late_wait[k] = old.cycle - c.first_throttle;
+          note_late(k, c, old.cycle);
           continue;
         end
         bank_pass[s][c.rank][c.bank()] = old.cycle;
         if (old.cycle - c.first_offer > max_wait[k]) max_wait[k] = old.cycle - c.first_offer;
         if (c.first_throttle >= 0 && old.cycle - c.first_throttle > max_throttle_wait[k])
           max_throttle_wait[k] = old.cycle - c.first_throttle;
-        if (late_from >= 0 && c.first_throttle >= late_from && old.cycle - c.first_throttle > late_wait[k])
-          late_wait[k] = old.cycle - c.first_throttle;
+        note_late(k, c, old.cycle);
       end
     end
   endfunction

@@ -1,4 +1,4 @@
-// Taps on the energy credit, the power loop and the power source for the power tests.
+// Taps on the energy credit and the power loop for the measurement prints of the power tests.
 module tq_credit_probe
   import tq_pkg::*;
 (
@@ -37,6 +37,7 @@ module tq_loop_probe
     input logic                rst_n,
     input logic                finish,
     input pwr_src_e            source,
+    input pwr_src_e            pwr_src,
     input logic     [MW_W-1:0] measured,
     input logic     [MW_W-1:0] setpoint,
     input logic                freeze,
@@ -60,20 +61,7 @@ module tq_loop_probe
                                             int'(est_mw), int'(est_cmd_mw), cycles + 1});
     end
     if (rst_n && est_valid) tq_pwr_env_pkg::probe_est_cycles.push_back(cycles + 1);
-  end
-
-endmodule
-
-module tq_source_probe
-  import tq_pkg::*;
-(
-    input logic     clk,
-    input logic     rst_n,
-    input pwr_src_e source
-);
-
-  always_ff @(posedge clk) begin
-    if (rst_n) tq_pwr_env_pkg::probe_source = int'(source);
+    if (rst_n) tq_pwr_env_pkg::probe_source = int'(pwr_src);
   end
 
 endmodule
@@ -93,6 +81,7 @@ bind tq_cap_pi tq_loop_probe u_probe (
     .rst_n     (rst_n),
     .finish    (finish),
     .source    (step_source_q),
+    .pwr_src   (telem_if.pwr_src),
     .measured  (measured_q),
     .setpoint  (setpoint_next_q),
     .freeze    (freeze_q),
@@ -100,10 +89,4 @@ bind tq_cap_pi tq_loop_probe u_probe (
     .est_valid (energy_if.est_valid),
     .est_mw    (energy_if.est_mw),
     .est_cmd_mw(energy_if.est_cmd_mw)
-);
-
-bind tq_stats tq_source_probe u_source_probe (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .source(telem_if.pwr_src)
 );
