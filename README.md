@@ -75,8 +75,9 @@ subchannel, in order, three cycles later. The contract at the ports and register
   step on the estimate adds the offset between the last period mean and the estimate of that
   period, so a brief fallback does not move the budget by the error of the energy weights. The
   setpoint takes PWR_LIMIT while the cap is off and in its entry cycle, so a commit that turns the
-  cap on with a new limit controls to that limit at once. One gain rule serves every mix, and the
-  specification gives it.
+  cap on with a new limit controls to that limit from the first step after the entry cycle. A step
+  that starts in the entry cycle moves the setpoint from the new limit towards the limit of the
+  cycle before. One gain rule serves every mix, and the specification gives it.
 - Emergency input through the synchronizer wrapper and a glitch filter of 1 to 4 cycles, whose
   qualified flop selects the emergency permits in the gate directly. Thermal steps per DIMM with
   hysteresis, and idle-rank power-down requests under a power or thermal cap.
