@@ -689,13 +689,14 @@ steering fields and a MODE bit, and the issue bus gained ``split_clear``, ``hot_
 ``steered``.
 
 The seventh attempt laid out all eight partitions with ``make -j2 pnr`` on commit f35856d, the
-repairs of the power loop and the pool. In the first invocation the kernel ended the detailed
-router of ``tq_csr`` for lack of memory, while the router of ``tq_stats`` and the test runs of the
-repairs shared the machine. A second ``make -j2 pnr`` in the same build folder took up the stages
-that the first had completed. When the router of ``tq_decide`` started before that of ``tq_csr``
-had finished, we held it stopped for about 55 minutes so the two never ran together, and we held
-the router of ``tq_cap_loop`` stopped while the one of ``tq_decide`` stood at 16 GB. Every
-partition passed, with the figures of the README's table:
+repairs of the power loop and the pool. In the first invocation the kernel ended the detailed router
+of ``tq_csr`` for lack of memory, while the flow of ``tq_stats`` and the test runs of the repairs
+shared the machine. Make then let ``tq_stats`` finish and started no other partition, so
+``tq_decide`` ran whole in the second invocation. That second ``make -j2 pnr``, in the same build
+folder, took up the stages that the first had completed. When the router of ``tq_decide`` started
+before that of ``tq_csr`` had finished, we held it stopped for about 55 minutes so the two never ran
+together, and we held the router of ``tq_cap_loop`` stopped while the one of ``tq_decide`` stood at
+16 GB. Every partition passed, with the figures of the README's table:
 
 - ``tq_decide``: +140.4 ps setup and +8.7 ps hold at WC, +777.7 ps and +3.9 ps at BC, 47,951
   cells, 15.6 GB at most.

@@ -98,8 +98,10 @@ synth_units: $(SYNTH_LIBS)
 # The reduced build is still too large for a layout to finish here in a few hours, so make pnr lays
 # it out partition by partition. The decision-to-permit units share one partition, so their loop is
 # timed whole, and every other unit is a partition of its own. make -j2 pnr runs two flows at a
-# time in this order, so the router of tq_decide (about 16 GB) never meets that of tq_csr (12 GB)
-# or tq_stats (9 GB) on a machine of 24 GB.
+# time, and this order starts tq_decide only when tq_csr or tq_stats has finished. Make does not
+# keep the routers apart. Where the router of tq_decide (about 16 GB) meets that of tq_csr (12 GB)
+# or tq_stats (9 GB), the two need 25 to 28 GB, so on a machine with less memory run make pnr
+# with one job.
 PNR_PARTS       := csr stats decide loop telem energy thermal pool
 PNR_TOP_decide  := tq_decide
 PNR_TOP_csr     := tq_csr

@@ -157,7 +157,7 @@ Every check keeps its wall-clock and CPU seconds beside its log (`build/logs/<na
 | `make test_top_reduced` | the top-level testbench built at the reduced sizes, one seed of every top-level test that can run there, the tenant tests included, and `tenant_absent`, which needs a build with fewer tenants (`dv/tb/reduced.mk` gives the reasons for the five left out) | no |
 | `make synth` | Yosys to ASAP7 RVT cells and OpenSTA at the slow corner, 3125 ps, for the full-size block and the reduced build, and a hierarchical run that `scripts/unit_cells.py` turns into cells per unit (`make synth_units` runs that part alone). The event log's register-file macro is a black box with its liberty timing | no |
 | `make model` | rumur model checks of the offer and replay rule and of the pooling token protocol (`doc/protocol_model.rst`), each with the plan's old rules as variants that must give their counterexamples | no |
-| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, two partitions at a time with `make -j2 pnr`, in an order that starts `tq_decide` after `tq_csr` so that their routers (about 16 and 12 GB) seldom meet, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion. `make pnr_<partition> PNR_STOP=<stage>` stops the flow after a stage and skips the corner timing | no |
+| `make pnr` | the stock OpenROAD flow on each layout partition (`tq_decide`, which holds the decision-to-permit units, and every other unit on its own) at the reduced sizes from `syn/config.mk` and `syn/tq.sdc`, then `syn/pnr_sta.tcl` for setup and hold at each corner and `scripts/pnr_report.py`, which fails on a missing report, an unparsed line or a missed criterion. `make -j2 pnr` runs two partitions at a time, and its order starts `tq_decide` only when `tq_csr` or `tq_stats` has finished, but make does not keep the routers apart. Where the router of `tq_decide` (about 16 GB) meets that of `tq_csr` (12 GB) or `tq_stats` (9 GB), the two need 25 to 28 GB, so on a machine with less memory run `make pnr` with one job. `make pnr_<partition> PNR_STOP=<stage>` stops the flow after a stage and skips the corner timing | no |
 | `make gate_netlist` | the stock flow's synthesis step alone on the whole block at the reduced sizes, with the layout's `syn/config.mk` (about 20 minutes on one core) | no |
 | `make gate_x`, `make gate_top` | after `make gate_netlist`: the netlist from X in Icarus with the ASAP7 cell models, every control output known after reset and an APB access in the first cycle; five top-level tests on the netlist at the reduced sizes: `path_random` (nothing throttled), `throttle_caps` (static budget and bandwidth cap binding), `throttle_credit` (the energy credit binding on top) and `tenant_window` (one tenant far over its tenant budget, the others under theirs), seed 1 each, and `rh_bound` seed 3 (a hammered bank in each subchannel with steering in force, the hot-activate bound and the hot mask in every cycle); `make gate_top_rtl` runs the same on the RTL | no |
 
@@ -203,7 +203,7 @@ if it starts to pass.
 | Decision-to-permit loop slack, slow corner, before placement | 0 ps or more | +1275.8 ps into the permit flops and +1294.8 ps into the energy credit (commit f35856d), +1521.2 and +1598.0 ps in the reduced build | `make synth` |
 | Worst hold slack, slow corner, before placement | 0 ps or more | +48.3 ps (commit f35856d), +48.3 ps in the reduced build | `make synth` |
 | Cells, whole block | guide: 60,000 to 100,000 | 204,837 in the flat run (commit f35856d), 114,789 in the reduced build. Hierarchical run: 219,641, of which the loop and pool repairs add 253 cells to `tq_cap_loop` (15,429) and 14 to `tq_pool` (5,987). Cells per unit in `doc/architecture.rst` | `make synth`, `make synth_units` |
-| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes on commit f35856d in one `make -j2 pnr` (resumed once, see below): worst setup +140.4 ps (`tq_decide`, WC), worst hold +3.9 ps (`tq_decide`, BC), 147,144 cells in the eight partitions. Per partition below | `make pnr` |
+| Layout at the reduced sizes, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | every partition passes on commit f35856d in two invocations of `make -j2 pnr` in one build folder: worst setup +140.4 ps (`tq_decide`, WC), worst hold +3.9 ps (`tq_decide`, BC), 147,144 cells in the eight partitions. Per partition below | `make pnr` |
 | Netlist from X, control outputs known after reset | every control output known, the hot-bank mask included | passed on the flow's synthesized netlist of the whole block at the reduced sizes (commit f35856d, 138,911 cells in the flow's synthesis report, 20 minutes and 1.2 GB for the synthesis), 8 reset cycles and 207 cycles after reset checked, `hint_rh_hot_o` 0 in reset and known after it. A copy of the bench that forces one mask bit high in reset and one bit to X after it fails with three errors | `make gate_netlist`, `make gate_x` |
 | Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.6 % of lines and 96.6 % of branches, and all 705 test-plan bins, merged from 195 top-level runs (the two known failures left out) in the last `.ci/run` | `make coverage` |
@@ -215,18 +215,14 @@ if it starts to pass.
 
 ### Layout by partition
 
-All eight partitions were laid out by `make -j2 pnr` on commit f35856d, which carries the repairs of
-the power loop and the pool. Of the files of the layout's source lists, the later commits change
-only a comment of `rtl/pool/tq_pool.sv`. The
-kernel ended the detailed router of `tq_csr` for lack of memory in the first invocation, after
-`tq_stats` had finished and while `tq_csr` was past global routing. A second `make -j2 pnr` in the
-same build folder and at the same commit ran the rest, with the stock flow taking up the stages
-the first invocation had completed, and `scripts/pnr_report.py` passed on all eight. During that
-run the router of `tq_decide` was held stopped for about 55 minutes until that of `tq_csr` had
-finished, so that the two never ran together. Slack is from `syn/pnr_sta.tcl` on the routed design.
-The run time and memory are those of the second invocation and its largest process, so `tq_stats`
-shows only its corner timing, `tq_csr` the part from detailed routing on, and `tq_decide` includes
-the stopped time.
+All eight partitions were laid out on commit f35856d, which carries the repairs of the power loop
+and the pool, by two invocations of `make -j2 pnr` in one build folder, the second taking up the
+stages that the first had completed. The architecture notes (Layout) give the course of the run.
+Of the files of the layout's source lists, the later commits change only a comment of
+`rtl/pool/tq_pool.sv`. `scripts/pnr_report.py` passed on all eight, and slack is from
+`syn/pnr_sta.tcl` on the routed design. The run time and memory are those of the second
+invocation and its largest process, so `tq_stats` shows only its corner timing, `tq_csr` the part
+from detailed routing on, and `tq_decide` includes the time its router was held stopped.
 
 | Partition | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
 |---|---|---|---|---|---|
