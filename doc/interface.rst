@@ -2115,9 +2115,9 @@ last completed period. ``F`` is 1 when ``WC(s) = 0``, and ``N`` is given in `Rep
 ``SP`` in cycle ``s`` is the setpoint of the cycle: the limit while the setpoint tracks a rejoin
 (see `Pool reset`_), PWR_LIMIT while ``MODE2`` is 0 and in an entry cycle, and the register ``SP``
 otherwise. ``L`` is the loop's limit in cycle ``s``, the pool's ``clip(E, 0, 65535)`` of cycle
-``s-1`` (see `Instance state`_ and `Loop setpoint`_). With pooling never enabled and no reset in the
-last POOL_LEASE + 2 x POOL_ROUND cycles, ``L`` is PWR_LIMIT of cycle ``s-1``. Then, with ``D``
-SETPOINT_STEP in cycle ``s``:
+``s-1`` (see `Instance state`_ and `Loop setpoint`_). With pooling never enabled and the pool out of
+rejoin in cycle ``s-1``, ``L`` is PWR_LIMIT of cycle ``s-1``. Then, with ``D`` SETPOINT_STEP in
+cycle ``s``:
 
 .. list-table::
    :header-rows: 1
@@ -2231,9 +2231,9 @@ from the command power of the last completed period, or from where the ramp of a
 got to if that is lower. ``SP`` takes PWR_LIMIT of the entry cycle, so a commit that turns the cap
 on and changes PWR_LIMIT starts the setpoint at the new limit. A step that starts in the entry cycle
 moves it from there towards ``L``, which is still the limit of the cycle before. With pooling never
-enabled and no recent reset, as in `Step`_, that step ends at most SETPOINT_STEP from the new limit
-and the next step reaches it. The credit starts at zero, because it is held at zero while it is not
-in force. If it is still in force from an earlier exit it keeps its level.
+enabled and the pool out of rejoin, as in `Step`_, that step ends at most SETPOINT_STEP from the new
+limit and the next step reaches it. The credit starts at zero, because it is held at zero while it
+is not in force. If it is still in force from an earlier exit it keeps its level.
 
 While ``MODE2`` is 0, or ``pwr_src`` is ``SRC_NONE``, and in an entry cycle, the controller tracks:
 ``U(t+1) = A(t+1)`` and ``P'(t+1) = 0``. While ``MODE2`` is 0, and in an entry cycle, ``SP`` also

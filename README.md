@@ -216,13 +216,12 @@ if it starts to pass.
 ### Layout by partition
 
 All eight partitions were laid out on commit f35856d, which carries the repairs of the power loop
-and the pool, by two invocations of `make -j2 pnr` in one build folder, the second taking up the
-stages that the first had completed. The architecture notes (Layout) give the course of the run.
-Of the files of the layout's source lists, the later commits change only a comment of
-`rtl/pool/tq_pool.sv`. `scripts/pnr_report.py` passed on all eight, and slack is from
-`syn/pnr_sta.tcl` on the routed design. The run time and memory are those of the second
-invocation and its largest process, so `tq_stats` shows only its corner timing, `tq_csr` the part
-from detailed routing on, and `tq_decide` includes the time its router was held stopped.
+and the pool, by two invocations of `make -j2 pnr` in one build folder. The architecture notes
+(Layout) give the course of the run. Of the files of the layout's source lists, the later commits
+change only a comment of `rtl/pool/tq_pool.sv`. `scripts/pnr_report.py` passed on all eight, and
+slack is from `syn/pnr_sta.tcl` on the routed design. The run time and memory are those of the
+second invocation and its largest process, so `tq_stats` shows only its corner timing, `tq_csr` the
+part from detailed routing on, and `tq_decide` includes the time its router was held stopped.
 
 | Partition | WC setup / hold (ps) | BC setup / hold (ps) | Cells | Flow (h) | Memory (GB) |
 |---|---|---|---|---|---|
