@@ -208,10 +208,10 @@ if it starts to pass.
 | Top-level tests on the netlist | pass | on the same netlist: `path_random` seed 1 passed with 12,387 cycles compared and nothing throttled; `throttle_caps` seed 1 passed with 11,145 cycles compared cycle for cycle, 15,214 throttle leave-outs (8,246 activates, 3,991 reads, 2,977 writes) and 158 forced passes; `throttle_credit` seed 1 passed with 19,545 throttle leave-outs, 14,532 of them by the energy credit, all of them leave-outs the credit may make, and no pass the model could not explain (compared end to end, because the model does not hold the credit); `tenant_window` seed 1 passed with 16,095 cycles compared cycle for cycle; `rh_bound` seed 3 passed with 14,590 cycles compared cycle for cycle, 950 hot passes (918 on a token), 17,610 hot activates refused by steering, 77,285 intervals within the bound and no hot-mask error | `make gate_top` |
 | Line and branch coverage of the RTL | 90 % each | 98.6 % of lines and 96.6 % of branches, and all 705 test-plan bins, merged from 195 top-level runs (the two known failures left out) in the last `.ci/run` | `make coverage` |
 | Formal proofs | proved | 4 of 4 proved unbounded by k-induction with the energy credit's permit, the tenant permits and every candidate's tenant free inputs of the gate proofs (faw 35 s, order 14 s, refresh guard 3 s, refresh gate 12 s on a loaded machine), with the registers free in their sanitized ranges and commits at any bucket end, on the two-rank build with all 32 banks. The pooling sum on a ring of three `tq_pool` units, with lost flits, hops of 0 or 1 stage, resets of any unit and free measurements, proved unbounded in six k-induction tasks that each assume the ones before (one unit's checks 203 s, token tracking 23 s, shares 16 s, balance 211 s, an arithmetic lemma 17 s, the sum 18 s, on a loaded machine), with the registers held and POOL_ROUND at least 15 (known issues). A reach run finds a lend, a borrow, a recall, an expiry, a token lost with a loan held, a new token and a reset in mid-visit in one trace of 106 steps (19 s). The tenant budget's step rule (the activates of a tenant that pass in a cycle outside the minimum share and forcing never take its window sum above its ramped limit of the cycle before) is proved unbounded for a tenant chosen freely and then held, so for every tenant of the four-tenant build and of the default eight-tenant build, on `tq_decide` with its tFAW tracker, refresh guard, CAS limiter and energy credit cut to free permits, with offers, classes, the map, the limits, MODE, BUCKET_LEN and RAMP free. Its window form (the plain passes of a tenant in any window never exceed the limit behind its latest plain pass) is proved unbounded on `tq_tenant` with buckets of 1 to 256 cycles, and a reach task shows a pass meeting the limit exactly (CPU seconds beside two layouts: four tenants step 11 s, window 15 s, reach 26 s; eight tenants step 11 s, window 31 s, reach 32 s) On the steering RTL every earlier task proved again (order 12 s, refresh guard 4 s, refresh gate 11 s, tenant step 17 and 19 s, tenant window 21 and 24 s), with the steering permit and the hot mask free inputs of the gate proofs. New: the RAA flags of each rank (the count, the one-cycle-late block, request and hot flags, the reach pulse, and an activate let through by the block finding its bank below RAAMMT, for offers that keep scheduler rule 6) proved unbounded in four tasks of 27 to 33 s; a hot activate passing a closed steering permit only under the minimum share or forced, in the order proof; and the hot-activate bound of `tq_rh_steer` (`formal_rh`, 10 s at full ranges and 146 s in the stated form at reduced ranges, with a reach task that meets the bound exactly) | `make formal` (`formal_pool_*`, `formal_tenant_*`) |
-| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 60 rows. The 14 rows drawn for steering (M053 to M066 on `tq_rh_steer`, the late RAA flags, the split-flag release and the age restart) are all killed by `test_rh`, `test_ref`, `test_budget` and `test_gate`; M064 (the reset of the hot mask) survived until `test_ref` compared the outputs just after reset. In the last `.ci/run` (commit 265a923) 57 rows are killed, M019 is proved equivalent by eqy and M030 and M036 are waived with their reasons. M032 and M033 left the table with their lines (the per-outcome RAA thresholds). No row was drawn for the loop, pool and checker repairs; the loop and pool rows (M036, M037, M042 to M047, M052) run on the repaired RTL | `make mutants-ci` |
+| Mutants (deliberate test bugs, applied to copies) | every row killed, at most two waived | 60 rows. The 14 rows drawn for steering (M053 to M066 on `tq_rh_steer`, the late RAA flags, the split-flag release and the age restart) are all killed by `test_rh`, `test_ref`, `test_budget` and `test_gate`; M064 (the reset of the hot mask) survived until `test_ref` compared the outputs just after reset. In the last two `.ci/run`s (commits c5c80cb and fed8c23) 57 rows are killed, M019 is proved equivalent by eqy and M030 and M036 are waived with their reasons. M032 and M033 left the table with their lines (the per-outcome RAA thresholds). No row was drawn for the loop, pool and checker repairs; the loop and pool rows (M036, M037, M042 to M047, M052) run on the repaired RTL | `make mutants-ci` |
 | Protocol model, offer and replay rule | no order, loss, duplication or deadlock error | none found in 3 runs, and each of the plan's 3 old rules gives its counterexample (not rerun this time, the gate is unchanged) | `make model` |
 | Protocol model, pooling token protocol, three instances | no conservation, ownership or progress error | none in 10 runs (up to 966,583 states and 48 s each), two of them with a fixed measurement per instance for the dead band and one with half steps for the room in the token, and 11 variants with a rule of the plan or of an earlier specification put back each give their counterexample; 13 case files replay such traces against the unit (`ring_case`) | `make model` |
-| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | on main (commit 265a923, a clean clone with an empty HOME), pinned to five cores (`taskset -c 0-4`) beside layouts: 53 minutes, 416 checks passed and 0 failed with 2 known failures, 6,378 CPU seconds in the runs and 4,184 in the 60 mutant rows with their builds (model builds not counted). No two-core run was made on this commit; see the known issues | `.ci/run` |
+| `.ci/run` time | about half an hour on this machine, well inside two hours on two cores | missed on two cores. A clean clone with an empty HOME, on all eight cores of this machine (commit c5c80cb): 38 minutes, 416 checks passed and 0 failed with 2 known failures, 6,646 CPU seconds in the runs and 7,334 in the 60 mutant rows with their builds (model builds not counted), 16,879 CPU seconds for the whole run. Pinned to two cores (`taskset -c 0,1`, so `nproc` gives 2) on commit fed8c23, whose later changes are to documents only: 2 hours 2 minutes, 416 passed and 0 failed, 6,482 and 5,356 CPU seconds, 14,291 for the whole run. See the known issues | `.ci/run` |
 
 ### Layout by partition
 
@@ -330,11 +330,10 @@ partition.
   and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
 - `make test_top_reduced` has not run as a whole since steering. `rh_bound` ran at the reduced
   sizes in `make gate_top_rtl` and on the netlist.
-- The last `.ci/run`, on a clean clone with an empty HOME pinned to five cores of a machine that
-  the layouts shared, passed in 53 minutes: 6,378 CPU seconds in the runs and 4,184 in the 60
-  mutant rows with their builds, with the model builds not counted. Over 200 CPU minutes in all,
-  that is close to the two-hour limit on two cores, so the mutant builds and the longest power
-  runs are the next things to trim.
+- `.ci/run` misses its two-hour limit on two cores. Pinned to two cores of this machine it took 2
+  hours 2 minutes (14,291 CPU seconds, of which 6,482 in the runs and 5,356 in the 60 mutant rows
+  with their builds), so on a two-core machine it would not land. On eight cores it takes 38
+  minutes. The mutant builds and the longest power runs are the next things to trim.
 - Twelve mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
   the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
   M052), and M031 rebuilds the whole block.
