@@ -330,10 +330,9 @@ partition.
   and power budget with the ranks of the build. The reduced runs are not part of `make ci`.
 - `make test_top_reduced` has not run as a whole since steering. `rh_bound` ran at the reduced
   sizes in `make gate_top_rtl` and on the netlist.
-- `.ci/run` misses its two-hour limit on two cores. Pinned to two cores of this machine it took 2
-  hours 2 minutes (14,291 CPU seconds, of which 6,482 in the runs and 5,356 in the 60 mutant rows
-  with their builds), so on a two-core machine it would not land. On eight cores it takes 38
-  minutes. The mutant builds and the longest power runs are the next things to trim.
+- `.ci/run` misses its two-hour limit on two cores (the `.ci/run` time row above), so on a two-core
+  machine it would not land. The mutant builds and the longest power runs are the next things to
+  trim.
 - Twelve mutant rows still rebuild their whole bench, because their mutant removes or adds a signal of
   the model's shared header (M005, M016, M018, M020, M026, M028, M031, M034, M035, M037, M049 and
   M052), and M031 rebuilds the whole block.
